@@ -1,0 +1,511 @@
+Gunma-TM interface
+==================
+
+Gunma-TM is a shared-buffer egress traffic manager. Packets arrive on one
+1024-bit AXI4-Stream, are admitted or dropped against shared-buffer
+thresholds, wait as 128-byte cells in a 2 MiB buffer, and are linked into one
+of 4,096 queues. A scheduler of three levels (queue, class, port) picks one
+packet per cycle, and the egress sends it on one 1024-bit stream whose TDEST
+names the port. This document is what is seen at the ports and registers. It
+is written so that the block can be verified from it alone.
+
+Clock, reset and initialization
+-------------------------------
+
+Everything runs on ``i_clk`` (425 MHz in the reference flow). ``i_rst_n`` is
+synchronous and active low. There is one clock domain and one reset, so a
+reset always resets the whole block.
+
+A reset discards every packet, queue, counter and register. A packet that is
+leaving on the egress when reset is asserted is cut off without ``tlast``, and
+the MAC must discard it. While ``i_rst_n`` is low, ``o_s_tready`` and
+``o_m_tvalid`` are low, ``o_pready`` is high and ``o_irq`` is low.
+
+After reset the block clears its queue, scheduler and statistics memories and
+fills its free lists. This initialization walk takes about ``NUM_QUEUES`` +
+300 cycles (about 4,400 cycles in the full build). During the walk
+``o_s_tready`` stays low and the status register reports initialization not
+done. APB accesses work from the first cycle after reset ends, including
+during the walk. Commands written during the walk wait in the command queue
+and run when it ends.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_QUEUES``
+     - 4096
+     - Number of queues (512 in the reduced build)
+   * - ``NUM_CELLS``
+     - 16384
+     - Cells of 128 bytes in the buffer, and also the number of packet
+       descriptors (2048 in the reduced build)
+   * - ``TIME_W``
+     - 32
+     - Width of the free-running cycle counter used by the shapers
+   * - ``PFC_EN``
+     - 1
+     - Priority flow control present
+   * - ``WRED_EN``
+     - 1
+     - WRED and ECN marking present
+   * - ``MCAST_EN``
+     - 1
+     - Multicast replication present
+
+The reduced build keeps 16 ports, 8 classes and 1,024 multicast groups.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_s_tvalid``, ``o_s_tready``
+     - in, out
+     - 1, 1
+     - Ingress handshake (plain AXI4-Stream)
+   * - ``i_s_tdata``
+     - in
+     - 1024
+     - Ingress data, byte 0 in bits 7:0
+   * - ``i_s_tkeep``
+     - in
+     - 128
+     - Ingress byte enables
+   * - ``i_s_tlast``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``i_s_tuser``
+     - in
+     - 43
+     - Classifier sideband, sampled on the first beat of a packet only
+   * - ``o_m_tvalid``
+     - out
+     - 1
+     - Egress beat valid (see the egress ready rule)
+   * - ``o_m_tdest``
+     - out
+     - 4
+     - Egress port of the beat
+   * - ``o_m_tdata``, ``o_m_tkeep``, ``o_m_tlast``
+     - out
+     - 1024, 128, 1
+     - Egress data, byte enables and last beat
+   * - ``i_m_tready``
+     - in
+     - 16
+     - Per-port ready, one cycle ahead of the beat it accepts
+   * - ``i_pfc_rx_valid``
+     - in
+     - 16
+     - One strobe per PFC frame received on a port
+   * - ``i_pfc_rx_enable``
+     - in
+     - 16 x 8
+     - Priority-enable vector of that frame
+   * - ``i_pfc_rx_quanta``
+     - in
+     - 16 x 8 x 16
+     - Pause time of each priority, in quanta of 512 bit times
+   * - ``o_pfc_xoff``
+     - out
+     - 16 x 8
+     - XOFF request per (ingress port, priority), as a level
+   * - ``i_psel`` to ``o_pslverr``
+     - APB
+     - 32-bit data, 16-bit address
+     - Register access (APB4)
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, the OR of enabled interrupt status bits
+   * - ``o_occ_adm_valid``, ``o_occ_adm``
+     - out
+     - 1, 35
+     - Admission event
+   * - ``o_occ_rel_valid``, ``o_occ_rel``
+     - out
+     - 1, 29
+     - Release event
+
+Multi-dimensional ports are packed with the port index outermost, so
+``i_pfc_rx_quanta[p][c]`` is the 16-bit quanta of priority ``c`` on port
+``p``. The record types of the sideband and the event ports are declared in
+the package ``gtm_pkg`` (``sideband_t``, ``occ_adm_t``, ``occ_rel_t``), and
+the bit positions below follow them.
+
+Ingress
+-------
+
+The ingress is a plain AXI4-Stream sink. A packet is the beats from its first
+beat up to and including the beat with ``tlast``. The sideband is sampled on
+the first beat only.
+
+.. list-table:: Sideband ``i_s_tuser``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``mcast``
+     - 1: ``dest`` is a multicast group number, 0: a queue number
+   * - 12:1
+     - ``dest``
+     - Queue number, or group number in bits 10:1
+   * - 16:13
+     - ``iport``
+     - Ingress port
+   * - 19:17
+     - ``prio``
+     - Priority 0 to 7
+   * - 33:20
+     - ``length``
+     - Packet length in bytes, 1 to 9,216
+   * - 34
+     - ``ecn_capable``
+     - The packet is ECN capable (ECT set)
+   * - 41:35
+     - ``hdr_offset``
+     - Byte offset of the IP header in the first beat
+   * - 42
+     - ``ipv6``
+     - The IP header is IPv6 (else IPv4)
+
+A packet of ``L`` bytes must arrive as ``n = ceil(L/128)`` beats. Every beat
+but the last has all 128 ``tkeep`` bits set, and the last has exactly the low
+``L - 128(n-1)`` bits set. The data of each beat is stored and sent as it
+came, so the bytes outside ``tkeep`` are not significant.
+
+A packet breaks these rules in one of these ways, and is then malformed:
+
+* its length field is 0 or above 9,216;
+* ``tlast`` comes before beat ``n``, or beat ``n`` has no ``tlast``;
+* a beat has the wrong ``tkeep``.
+
+A malformed packet is dropped when the fault is seen. The beats that are still
+to come, up to ``tlast``, are accepted and discarded. If the packet had been
+admitted, its reservation is released (one release event with
+``rel_queue`` and ``rel_shared`` set and the full cell count of the request)
+and the cells already written return to the free lists. The malformed-packet
+counter and its interrupt status bit are set. A packet with a bad length field
+makes no admission request and no event. A packet never enters a queue unless
+it arrived whole and well formed.
+
+``o_s_tready`` is low in reset, during initialization, and while the global
+enable is 0. The global enable is sampled at the first beat of each packet,
+so a packet that has started is always taken whole. In steady state the
+ingress takes one beat per cycle. It can stall when its beat buffer of 16
+beats is waiting for verdicts, when no buffer bank can take a write, or when
+the enqueue stream is backed up.
+
+Egress
+------
+
+The egress is one 1024-bit stream shared by all ports. ``o_m_tdest`` names
+the port of each beat. Beats of different ports interleave on the stream, but
+the beats of one port always form whole packets, one after another.
+
+**One-cycle ready rule.** This is a documented difference from plain
+AXI4-Stream. Each port has its own ready, and it works one cycle ahead. A MAC
+that drives ``i_m_tready[p]`` high in cycle *t* must accept a beat for port
+*p* in cycle *t+1*. The egress presents a beat for port *p* (``o_m_tvalid``
+high and ``o_m_tdest`` = *p*) only in a cycle that follows a cycle in which
+``i_m_tready[p]`` was high, and such a beat is taken in the cycle it is
+presented, whatever ``i_m_tready`` is in that cycle. There is no wait state
+on ``o_m_tvalid``, so a stalled port never blocks the shared stream. A port
+whose ready stays low keeps its partly sent packet and resumes it later,
+while the other ports carry on.
+
+A packet of length ``L`` leaves as ``n = ceil(L/128)`` beats with the data as
+it arrived. ``o_m_tkeep`` is all ones on every beat but the last, and the low
+``L - 128(n-1)`` bits on the last, which has ``o_m_tlast`` set. The only
+change ever made to the data is the ECN mark (see below). A packet leaves
+by the port of its queue at the time the packet was dequeued.
+
+Admission
+---------
+
+Every packet, and every copy of a multicast packet, is admitted or dropped
+before it is written. Accounting is in cells. A packet of ``L`` bytes counts
+``c = ceil(L/128)`` cells and one descriptor per copy.
+
+Each priority ``p`` maps to one of four pools (``pool(p)``) and is either
+lossless or lossy. The block keeps these counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Meaning
+   * - ``Q[q]``
+     - Cells held by queue ``q``
+   * - ``S[i][p]``
+     - Shared cells held by ingress port ``i`` at priority ``p``
+   * - ``H[i][p]``
+     - Headroom cells held by ``(i, p)`` (lossless priorities only)
+   * - ``P[k]``
+     - Shared cells held in pool ``k``, the sum of ``S[i][p]`` over the
+       pairs whose priority maps to ``k``
+   * - ``T``
+     - All cells held, the sum of ``P`` and ``H`` over everything
+   * - ``D``
+     - Descriptors held, one per admitted copy
+
+Every count starts at zero after reset. ``LLR``, the lossless reserve, is the
+descriptor count that lossless traffic may still need:
+
+    ``LLR`` = sum over lossless pools ``k`` of (``POOL_SIZE[k]`` - ``P[k]``)
+    + sum over ports ``i`` and lossless priorities ``p`` of
+    (``HEADROOM[p]`` - ``H[i][p]``)
+
+A pool is lossless when at least one lossless priority maps to it.
+
+A request for queue ``q`` from ingress port ``i`` at priority ``p`` with
+``c`` cells, where ``k = pool(p)``, is decided by the first rule that applies:
+
+#. Queue ``q`` is not live (never created, or deleted): drop,
+   ``ADM_DROP_DISABLED``.
+#. ``T + c > NUM_CELLS``: drop, ``ADM_DROP_BUFFER``.
+#. Lossless ``p``:
+
+   a. ``D + 1 > NUM_CELLS``: drop, ``ADM_DROP_DESC``.
+   b. ``S[i][p] + c <= XOFF[p]`` and ``P[k] + c <= POOL_SIZE[k]``: admit to
+      the shared pool, ``ADM_ADMIT`` with headroom 0.
+   c. ``H[i][p] + c <= HEADROOM[p]``: admit to headroom, ``ADM_ADMIT`` with
+      headroom 1.
+   d. Otherwise drop, ``ADM_DROP_HEADROOM``. This is a configuration fault:
+      it is counted and raises its interrupt status bit.
+
+#. Lossy ``p``:
+
+   a. ``P[k] + c > POOL_SIZE[k]``: drop, ``ADM_DROP_POOL``.
+   b. ``Q[q] + c > DT``: drop, ``ADM_DROP_QUEUE``. The dynamic threshold
+      ``DT`` is ``(POOL_SIZE[k] - P[k])`` shifted left by ``code - 6`` for an
+      alpha code of 6 or more, or right by ``6 - code`` (rounding down) for
+      a smaller code, where ``code`` is the alpha code of the queue's
+      threshold profile. So alpha runs from 1/64 (code 0) to 8 (code 9).
+   c. ``S[i][p] + c > PG_LIMIT[p]``: drop, ``ADM_DROP_PG``.
+   d. ``NUM_CELLS - D <= LLR``: drop, ``ADM_DROP_DESC``. So lossy copies can
+      never take the descriptors that lossless traffic may still need.
+   e. WRED, where built (see below).
+   f. Otherwise admit, ``ADM_ADMIT``.
+
+An admitted packet adds ``c`` to ``Q[q]`` and 1 to ``D``, and adds ``c`` to
+either ``S[i][p]`` and ``P[k]`` (headroom 0) or ``H[i][p]`` (headroom 1). The
+headroom bit travels with the packet, and its release returns the cells to
+the same count. A lossless packet is never dropped by a queue threshold or by
+WRED.
+
+Releases
+~~~~~~~~
+
+Cells are released in two shares. The queue share (``Q[q]`` by ``c`` and
+``D`` by 1) is released when the copy's last beat leaves the egress, and the
+shared share (``S`` and ``P``, or ``H``) when the packet's last copy has left.
+For a unicast packet both shares are released together, in one release event
+with ``rel_queue`` and ``rel_shared`` both set. A flushed or malformed packet
+is released the same way when it is discarded.
+
+Occupancy events
+~~~~~~~~~~~~~~~~
+
+The event ports report, in the order the admission unit applies them, every
+decision and every release. They are meant for telemetry and for a model that
+replays them. At most one decision and one release are reported per cycle.
+
+The ordering rule is exact. A decision reported in cycle *t* sees every
+release reported in cycles before *t*, and no release reported in cycle *t*
+or later. A decision reported in cycle *t* is seen by every decision reported
+after *t*. So a model that applies, in each cycle, the decision first and then
+the release, and applies the configuration registers in force, reproduces
+every verdict exactly.
+
+.. list-table:: Admission event ``o_occ_adm`` (``occ_adm_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``verdict.headroom``
+     - The packet was admitted to headroom
+   * - 4:1
+     - ``verdict.code``
+     - ``adm_code_e``: 0 admit, 1 admit and mark, 2 disabled queue, 3
+       buffer full, 4 pool, 5 queue threshold, 6 (ingress port, priority)
+       limit, 7 descriptors, 8 headroom overflow, 9 WRED, 10 above the WRED
+       maximum
+   * - 5
+     - ``req.copy_last``
+     - Last copy of a multicast packet (1 for unicast)
+   * - 6
+     - ``req.copy_first``
+     - First copy of a multicast packet (1 for unicast)
+   * - 7
+     - ``req.mcast``
+     - The request is a multicast copy
+   * - 8
+     - ``req.ecn_capable``
+     - From the sideband
+   * - 15:9
+     - ``req.cells``
+     - ``c``, 1 to 72
+   * - 18:16
+     - ``req.prio``
+     - Priority
+   * - 22:19
+     - ``req.iport``
+     - Ingress port
+   * - 34:23
+     - ``req.qid``
+     - Queue
+
+.. list-table:: Release event ``o_occ_rel`` (``occ_rel_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``rel_shared``
+     - Release the shared share (``S`` and ``P``, or ``H``)
+   * - 1
+     - ``rel_queue``
+     - Release the queue share (``Q`` and one descriptor)
+   * - 2
+     - ``headroom``
+     - The packet was admitted to headroom
+   * - 9:3
+     - ``cells``
+     - ``c``
+   * - 12:10
+     - ``prio``
+     - Priority
+   * - 16:13
+     - ``iport``
+     - Ingress port
+   * - 28:17
+     - ``qid``
+     - Queue
+
+Admission settings (pool map, lossless flags, pool sizes, limits and alpha
+codes) take effect for decisions reported from the third cycle after the APB
+access phase that writes them. A priority's pool and lossless flag must only
+be changed while it holds no cells, because releases use the settings in force
+when they are applied.
+
+Queues and scheduling
+---------------------
+
+Every queue is first in, first out. A queue belongs to one (port, class)
+node, set when it is created. Each port has eight classes, numbered 0 to 7,
+and a higher number is a higher priority.
+
+A port takes a new packet while it has fewer than eight packets pending of
+classes that are not paused, and a class while it has fewer than eight
+pending. A packet is pending from its dequeue until its first beat leaves.
+Among the ports that can take a packet and have an eligible class, ports are
+served round robin. Within a port, the classes that hold packets, are not
+paused and are under their limit are served in this order:
+
+#. classes within their committed rate, highest first (where the class
+   shaper is built);
+#. strict-priority classes, highest first;
+#. weighted classes, by deficit round robin over the class quantum.
+
+A class is never picked in two consecutive cycles. So when one strict class
+and lower classes are backlogged on a congested port, the lower classes can
+still be picked in a cycle right after the strict class was picked.
+
+Within a class, queues are served by deficit round robin in its surplus form.
+The queue at the head of the class's active list sends a packet whenever its
+deficit is positive, and the deficit drops by the packet length and may go
+negative by less than one packet. When the deficit is spent, the queue moves
+to the tail and gains one quantum. So over ``n`` complete visits a
+continuously backlogged queue is served ``n`` quanta to within one quantum
+plus one MTU, and this is the fairness bound that the tests check. A queue
+whose quantum is below its packet length gains a quantum per visit and sends
+once the deficit is positive again.
+
+The scheduler makes one decision per cycle in total, and one class gets at
+most one decision every second cycle (212 M decisions per second at 425 MHz).
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Enqueue and dequeue of one queue in one cycle
+     - Both take effect. The dequeue takes the oldest packet, which may be
+       the one being enqueued if the queue was empty; order per queue is
+       kept.
+   * - Enqueue to a queue whose last packet is being dequeued
+     - The queue stays scheduled or is scheduled again; the new packet
+       always leaves.
+   * - Decision and release in one cycle
+     - The decision does not see the release (see Occupancy events).
+   * - Two releases for one count
+     - Applied one per cycle, in the order reported.
+   * - APB write of an admission setting during traffic
+     - Applies from the third cycle after the access phase.
+   * - Command and packet arrival for one queue
+     - A create completes before the queue accepts packets; packets that
+       arrive before the create's completion may be dropped as arrivals to a
+       disabled queue.
+   * - Pause and a packet being committed on the same port
+     - The packet's first beat does not leave later than 12 cycles after the
+       pause frame (where flow control is built).
+
+Parts not yet built
+-------------------
+
+The following parts are specified by the architecture but are not in the
+block yet. Their ports exist and are held idle: ``o_pfc_xoff`` is all zero,
+received PFC frames are ignored, and no packet is marked. The rules below
+are settled, and the block will follow them when the parts land.
+
+* **Flow control.** A received PFC frame pauses each enabled priority with
+  non-zero quanta on that port, and zero quanta resumes it at once. No packet
+  of a paused priority starts on the port later than 12 cycles after the
+  frame, and expiry is exact to one cycle of the quanta time at the port's
+  speed. ``o_pfc_xoff[i][p]`` rises when ``H[i][p] > 0`` or
+  ``S[i][p] >= XOFF[p]``, and falls when ``H[i][p] = 0`` and
+  ``S[i][p] <= XON[p]``. The headroom term makes XOFF rise even when the
+  pool fills while every pair is below its XOFF point.
+* **WRED and ECN.** Lossy packets only, on the queue's instantaneous length
+  against a per-profile ramp, with a 32-bit LFSR that advances once per
+  evaluation and whose seed software writes. An ECN-capable packet that WRED
+  selects is marked instead of dropped.
+* **Multicast.** One admission request per member port. Lossless
+  descriptors are counted per (ingress port, priority) like cells and raise
+  XOFF in the same way, so lossless fan-out cannot use up the descriptors.
+  Every copy completion, from the egress and from a flush, goes through one
+  read-modify-write pipeline, which alone hands the chain back.
+* **Shaping.** A queue whose shaper is not limiting it keeps its place at the
+  head of its class for the whole visit. A cold bucket holds its class until
+  the refill result arrives, instead of sending the queue to the tail.
+* **Commands** to delete, flush and move a queue and to set a shaper, and
+  the statistics counters.
