@@ -509,3 +509,7 @@ are settled, and the block will follow them when the parts land.
   the refill result arrives, instead of sending the queue to the tail.
 * **Commands** to delete, flush and move a queue and to set a shaper, and
   the statistics counters.
+
+Until multicast is built, a packet with the ``mcast`` sideband flag is
+treated as malformed: it makes no admission request and no event, is
+discarded, and is counted with the malformed packets.
