@@ -1,0 +1,168 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it. Each row below is a fault that
+they could show, with the fix now in the design and the test or run that
+covers it. A covering test that does not exist yet is marked planned, and the
+part it needs is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A queue holds one packet and is at its class head. The pop empties it
+       while an enqueue lands in the same or the previous cycle without an
+       activation, so the queue is never scheduled again.
+     - high
+     - The queue manager alone decides emptiness at pop commit, counting
+       every enqueue up to that cycle. Only an enqueue that finds the queue
+       empty with no pop outstanding activates it.
+     - Queue manager unit test (enqueue at every cycle from peek to pop
+       commit). Assertion that a queue with packets is always scheduled is
+       planned.
+   * - R2
+     - A one-queue class is emptied by a pop in the same cycle as an
+       activation appends a second queue. The head update uses the stale link
+       and the second queue is lost.
+     - high
+     - Link writes are forwarded into the head update, and an append to a
+       class that empties in the same cycle becomes its head.
+     - Scheduler unit test (activation in every cycle around the last pop).
+       List integrity assertions.
+   * - R3
+     - Activation, head update, tail write, pop count and sub-list refill all
+       write queue RAMs in one cycle, beyond one write port, which halves
+       64-byte throughput.
+     - high
+     - Every RAM has exactly one writer. Fields with two writers are split
+       into one copy or counter per writer and combined where read.
+     - Queue manager unit test (one enqueue and one dequeue per cycle).
+       Top-level test ``b2b64``.
+   * - R4
+     - A cold shaped queue holds its class for the whole refill multiply, so
+       many low-rate shaped queues on one port cannot reach line rate.
+     - high
+     - Unshaped queues skip the bucket. See R17 for the cold-queue rule.
+     - Planned with the shaper.
+   * - R5
+     - Refill, cap, charge and sign test of a hot bucket do not fit in the
+       one-cycle head loop with the deficit update.
+     - high
+     - Only the 17-bit deficit sits in the head loop. The hot bucket takes
+       two stages after it, and a pick whose earlier charge went negative is
+       voided.
+     - Planned with the shaper (synthesis timing of the head loop).
+   * - R6
+     - A shaped queue that empties with a negative bucket is activated and
+       served at once by its next packet, so sparse traffic beats its rate.
+     - high
+     - Such a queue waits in the timing wheel, and activations are absorbed
+       while it is there.
+     - Planned with the shaper.
+   * - R7
+     - The bucket scrubber overwrites charges made to a hot bucket and a fast
+       queue over-sends by 0.13 %.
+     - high
+     - Scrubs enter the charge pipeline as zero-length charges under the same
+       bypass.
+     - Planned with the shaper.
+   * - R8
+     - Class and port nodes sharing the timing wheel with queues need more
+       than one insert and drain per cycle.
+     - high
+     - The wheel holds queue nodes only, with separate link memories per
+       level. Class and port buckets are flip-flops with their own
+       eligibility registers.
+     - Planned with the shaper.
+   * - R9
+     - A packet committed just before a pause waits behind a slow port's
+       beat buffer and starts long after the 12-cycle bound.
+     - high
+     - Cells are freed when their beat leaves. The beat arbiter never sends
+       the first beat of a paused class and cancels that packet so it is
+       fetched again.
+     - Planned with flow control (pause in every cycle around a commit on
+       25, 50 and 100 Gb/s ports).
+   * - R10
+     - Two paused lossless classes fill the port's pending entries and a
+       lossy class on the same port starves.
+     - high
+     - Pending entries per class, and the port limit counts only unpaused
+       classes.
+     - Planned with flow control.
+   * - R11
+     - Lossy multicast fan-out takes every descriptor, and a lossless packet
+       far below XOFF is dropped.
+     - high
+     - Descriptors are counted like cells, and lossy copies cannot take the
+       lossless reserve (``LLR``).
+     - Admission unit test (descriptor reserve). Planned with multicast.
+   * - R12
+     - A queue is moved off a port that never gets picked, and the lazy
+       migration never happens.
+     - high
+     - Classes with moved queues still linked get migration visits at least
+       every 16 cycles.
+     - Planned with queue moves.
+   * - R13
+     - The pause bound was counted from the commit instead of the first
+       beat.
+     - medium
+     - The bound is stated at the first beat.
+     - As R9.
+   * - R14
+     - Eight pairs share a lossless pool that fills while each pair is below
+       its XOFF point. No XOFF is sent, the headroom fills and a lossless
+       packet is dropped.
+     - high
+     - XOFF also rises while a pair holds any headroom cells and falls only
+       when its headroom is empty and its shared count is at or below XON.
+     - Planned with flow control (eight pairs congested at once, zero
+       lossless drops).
+   * - R15
+     - With four pending entries per class and eight per port, two strict
+       classes settle at four each and share the port equally.
+     - high
+     - Eight pending entries per class, so the port limit always binds
+       first.
+     - Top-level strict-priority test on a congested port.
+   * - R16
+     - Packets cancelled by a pause go back to pending entries that have
+       been refilled, so descriptors are overwritten and cells leak.
+     - high
+     - A descriptor stays in its pending entry, counted against the limits,
+       until its first beat leaves. A cancel only moves the class's fetch
+       pointer back.
+     - Planned with flow control (ready held low, pause with eight short
+       packets buffered).
+   * - R17
+     - A shaped queue within its rate is sent to the tail after one packet
+       because its bucket is cold, and falls far below its fair share.
+     - high
+     - A cold queue keeps its place at the head and its class waits for the
+       refill result, so only the first charge of a visit waits.
+     - Planned with the shaper (fairness of one shaped and one unshaped
+       queue in a class).
+   * - R18
+     - The egress and the free engine finish the last two copies of a
+       multicast packet in one cycle. Each sees the other's old count and
+       the chain is never freed (or, with forwarding both ways, freed
+       twice).
+     - high
+     - All copy completions go through one read-modify-write pipeline, which
+       alone hands the chain back.
+     - Planned with multicast and flush.
+   * - R19
+     - Lossless multicast with a large fan-out uses up the descriptors while
+       its cell counts stay below XOFF.
+     - high
+     - Lossless descriptors are counted per (ingress port, priority) and
+       raise XOFF like cells.
+     - Planned with multicast.
