@@ -513,3 +513,486 @@ are settled, and the block will follow them when the parts land.
 Until multicast is built, a packet with the ``mcast`` sideband flag is
 treated as malformed: it makes no admission request and no event, is
 discarded, and is counted with the malformed packets.
+
+Registers
+---------
+
+Software reaches the block through an APB4 slave with 32-bit data and a 16-bit
+byte address. The C header ``gtm_regs.h`` holds the same addresses, fields and
+codes as the tables below.
+
+Transfers
+~~~~~~~~~
+
+Every transfer has one wait state. The access phase lasts two cycles, with
+``o_pready`` low in the first and high in the second. Later register groups
+(statistics reads) will hold ``o_pready`` low for longer, so software and
+testbenches must wait for ``o_pready`` and not count cycles.
+
+A read returns the value that the register holds in the first cycle of the
+access phase. A write takes effect at the clock edge that ends the access
+phase, so the new value drives the block from the next cycle, and any later
+transfer reads it back. Read side effects (the pop of ``CMD_CPL``) happen at
+the same edge.
+
+``i_pprot`` is ignored, and so is ``i_pstrb`` on reads. Writes must set all
+four strobes. These transfers complete with ``o_pslverr`` high and have no
+effect at all:
+
+* an address that is not a multiple of 4;
+* an address that is neither a register below nor in a reserved range;
+* a write with ``i_pstrb`` other than ``4'b1111``;
+* a write to a read-only register;
+* a write of an alpha code above 9 to ``PROFILE_ALPHA``;
+* a write to ``CMD`` while 16 commands are pending.
+
+``o_prdata`` is zero whenever ``o_pslverr`` is high. Bits that a register
+does not list read as zero and ignore writes. The reserved ranges hold
+register groups still to come. They read as zero, ignore writes and complete
+without error.
+
+.. list-table:: Reserved ranges
+   :header-rows: 1
+
+   * - Range
+     - Kept for
+   * - 0x0088 to 0x008F
+     - Further command arguments (shaper rate and burst)
+   * - 0x0140 to 0x017F
+     - Port speed for flow control
+   * - 0x0600 to 0x06FF
+     - WRED profiles and the LFSR seed
+   * - 0x0800 to 0x09FF
+     - Multicast queue of each (port, priority)
+   * - 0x0A00 to 0x0A3F
+     - Multicast group table window
+   * - 0x0C00 to 0x0C3F
+     - Statistics windows
+   * - 0x1000 to 0x1FFF
+     - Class and port shapers
+
+Register map
+~~~~~~~~~~~~
+
+Access types are RO (read only), RW (read and write), W1C (write 1 to clear),
+WC (any write clears), WO (write only, reads as zero) and RP (a read pops).
+Reset values use ``NUM_QUEUES`` and ``NUM_CELLS`` of the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x47544D31
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x0008
+     - ``BUILD_SIZES``
+     - RO
+     - ``NUM_CELLS << 16 | NUM_QUEUES``
+   * - 0x000C
+     - ``BUILD_FEATURES``
+     - RO
+     - 0x00081000 plus the feature bits
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     - live values
+   * - 0x0014
+     - ``CTRL``
+     - RW
+     - 0
+   * - 0x0020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+   * - 0x0024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+   * - 0x0040
+     - ``LEN_ERROR_COUNT``
+     - RO, WC
+     - 0
+   * - 0x0044
+     - ``HEADROOM_FAULT_COUNT``
+     - RO, WC
+     - 0
+   * - 0x0048
+     - ``DROP_COUNT``
+     - RO, WC
+     - 0
+   * - 0x0080
+     - ``CMD_ARG0``
+     - RW
+     - 0
+   * - 0x0084
+     - ``CMD_ARG1``
+     - RW
+     - 0
+   * - 0x0090
+     - ``CMD``
+     - WO
+     - 0
+   * - 0x0094
+     - ``CMD_STATUS``
+     - RO
+     - 0
+   * - 0x0098
+     - ``CMD_CPL``
+     - RO, RP
+     - 0
+   * - 0x0100 + 4p
+     - ``PORT_CFG[p]``, p = 0 to 15
+     - RW
+     - 0x00001400
+   * - 0x0200 + 32p + 4c
+     - ``NODE_CFG[p][c]``, port p, class c
+     - RW
+     - 0x00002400
+   * - 0x0400 + 32p
+     - ``PRIO_MAP[p]``, p = 0 to 7
+     - RW
+     - 0
+   * - 0x0404 + 32p
+     - ``PG_LIMIT[p]``
+     - RW
+     - ``NUM_CELLS``
+   * - 0x0408 + 32p
+     - ``XOFF[p]``
+     - RW
+     - ``NUM_CELLS``
+   * - 0x040C + 32p
+     - ``XON[p]``
+     - RW
+     - ``NUM_CELLS``
+   * - 0x0410 + 32p
+     - ``HEADROOM[p]``
+     - RW
+     - 0
+   * - 0x0500 + 4k
+     - ``POOL_SIZE[k]``, k = 0 to 3
+     - RW
+     - ``NUM_CELLS`` for pool 0, else 0
+   * - 0x0580 + 4r
+     - ``PROFILE_ALPHA[r]``, r = 0 to 7
+     - RW
+     - 9
+
+The words 0x0414 to 0x041C in each priority's block of 32 bytes are unmapped.
+
+.. list-table:: Fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``VERSION``
+     - 31:16, 15:0
+     - ``MAJOR``, ``MINOR``
+     - Register map version 1.0
+   * - ``BUILD_SIZES``
+     - 15:0, 31:16
+     - ``QUEUES``, ``CELLS``
+     - ``NUM_QUEUES`` and ``NUM_CELLS`` of the build
+   * - ``BUILD_FEATURES``
+     - 0, 1, 2
+     - ``PFC``, ``WRED``, ``MCAST``
+     - ``PFC_EN``, ``WRED_EN`` and ``MCAST_EN`` of the build
+   * - ``BUILD_FEATURES``
+     - 15:8, 23:16
+     - ``PORTS``, ``CLASSES``
+     - 16 and 8
+   * - ``STATUS``
+     - 0
+     - ``INIT_DONE``
+     - The initialization walk has ended
+   * - ``STATUS``
+     - 30:16
+     - ``FREE_CELLS``
+     - Cells on the free lists
+   * - ``CTRL``
+     - 0
+     - ``ENABLE``
+     - Global enable. While 0 the ingress holds ``o_s_tready`` low
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - 0
+     - ``CMD_DONE``
+     - A command completed
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - 1
+     - ``CMD_ERROR``
+     - A command completed with a status other than ``OK``
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - 2
+     - ``LEN_ERROR``
+     - A malformed packet was dropped
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - 3
+     - ``HEADROOM_FAULT``
+     - A lossless packet overflowed its headroom (``ADM_DROP_HEADROOM``)
+   * - ``CMD_ARG0``
+     - 15:0, 23:16, 31:24
+     - ``QID``, ``PORT``, ``CLASS``
+     - Queue, port and class of the next command
+   * - ``CMD_ARG1``
+     - 15:0, 23:16
+     - ``QUANTUM``, ``PROFILE``
+     - Quantum in bytes and threshold profile of the next command
+   * - ``CMD``
+     - 3:0, 15:8
+     - ``OPCODE``, ``TAG``
+     - Writing pushes a command (see Commands)
+   * - ``CMD_STATUS``
+     - 4:0
+     - ``PENDING``
+     - Commands pushed and not yet completed, 0 to 16
+   * - ``CMD_STATUS``
+     - 12:8
+     - ``CPL``
+     - Entries in the completion FIFO, 0 to 16
+   * - ``CMD_STATUS``
+     - 16
+     - ``FULL``
+     - ``PENDING`` is 16, so a push is refused
+   * - ``CMD_CPL``
+     - 3:0, 11:8, 23:16, 31
+     - ``STATUS``, ``OPCODE``, ``TAG``, ``VALID``
+     - Oldest completion (see Commands)
+   * - ``PORT_CFG``
+     - 0
+     - ``ENABLE``
+     - The scheduler serves the port
+   * - ``PORT_CFG``
+     - 15:8
+     - ``OVERHEAD``
+     - Signed bytes added to each packet length when shapers are charged,
+       20 after reset (preamble and gap)
+   * - ``NODE_CFG``
+     - 15:0
+     - ``QUANTUM``
+     - Class quantum in bytes for class-level deficit round robin, 9,216
+       after reset
+   * - ``NODE_CFG``
+     - 16
+     - ``STRICT``
+     - The class is strict priority (0: weighted)
+   * - ``PRIO_MAP``
+     - 1:0, 8
+     - ``POOL``, ``LOSSLESS``
+     - Pool and lossless flag of the priority
+   * - ``PG_LIMIT``, ``XOFF``, ``XON``, ``HEADROOM``, ``POOL_SIZE``
+     - 14:0
+     - value
+     - Cells
+   * - ``PROFILE_ALPHA``
+     - 3:0
+     - ``CODE``
+     - Alpha code 0 to 9, alpha = 2^(code - 6)
+
+Cell fields keep all 15 bits as written, also values above ``NUM_CELLS``.
+``CMD_ARG0`` and ``CMD_ARG1`` keep their fields as written, also values out
+of range, and the command checks them.
+
+After reset the block needs little programming for a plain lossy test. Every
+priority is lossy in pool 0, pool 0 holds the whole buffer, every
+(ingress port, priority) limit is the whole buffer, every profile has alpha 8,
+and every class is weighted with a quantum of one MTU. XOFF and XON are the
+whole buffer, so no XOFF is requested. Ports and the global enable are off.
+So a test sets ``CTRL.ENABLE``, sets ``ENABLE`` in the ``PORT_CFG`` of the
+ports it uses, and creates its queues.
+
+Interrupts and counters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_irq`` is high in every cycle in which ``IRQ_STATUS & IRQ_ENABLE`` is not
+zero. A status bit is set by its event and stays set until software writes 1
+to it. If an event arrives in the cycle of the clearing write, the bit stays
+set.
+
+The three counters count malformed packets (``LEN_ERROR_COUNT``), headroom
+overflows (``HEADROOM_FAULT_COUNT``) and admission verdicts that drop a
+packet or a copy (``DROP_COUNT``). They saturate at 0xFFFFFFFF. Reading has
+no side effect. Any write sets the counter to zero, and an event that arrives
+in the cycle of the clearing write is counted after the clear, so no event is
+lost. Counters and status bits take an event a few cycles after it is seen
+at the ports, so a testbench compares them when traffic has stopped.
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+Every setting can be written at any time. The new value is used from the
+cycle after the access phase by the register block, and each unit applies it
+to the packets and decisions it handles from then on. Admission states its
+own latency. For a packet already past the point that reads a setting, the
+old value holds. A priority's ``POOL`` and ``LOSSLESS`` must only be changed
+while it holds no cells (see Admission).
+
+Commands
+--------
+
+Queues are created and changed by commands. Software writes the arguments to
+``CMD_ARG0`` and ``CMD_ARG1`` and then writes the opcode and a tag of its
+choice to ``CMD``. That write copies both argument registers, the opcode and
+the tag into the tail of a queue of 16 commands. The argument registers keep
+their values, so a run of similar commands only rewrites what changes.
+
+Commands run one at a time, in the order they were pushed. A command starts
+when it is the oldest pending command, the initialization walk has ended and
+the completion FIFO has fewer than 16 entries. It ends by pushing one entry
+(status, opcode and tag) into the completion FIFO and setting
+``IRQ_STATUS.CMD_DONE``, and also ``IRQ_STATUS.CMD_ERROR`` if the status is
+not ``OK``. In that same cycle ``CMD_STATUS.PENDING`` drops by one and
+``CMD_STATUS.CPL`` rises by one.
+
+A read of ``CMD_CPL`` returns the oldest completion with ``VALID`` set and
+removes it from the FIFO. A read of an empty FIFO returns zero and removes
+nothing. The FIFO holds 16 entries, and because a command waits for room
+before it starts, no completion is ever lost. If software reads no
+completions, 16 commands complete, the next 16 stay pending, and the push
+after that is refused with ``o_pslverr``. A refused push changes nothing.
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Arguments
+     - Effect
+   * - 0
+     - ``NOP``
+     - none
+     - Completes with ``OK``. Its completion shows that every earlier
+       command has completed.
+   * - 1
+     - ``CREATE``
+     - ``QID``, ``PORT``, ``CLASS``, ``QUANTUM``, ``PROFILE``
+     - Creates the queue on node (``PORT``, ``CLASS``) and makes it live
+   * - 2
+     - ``MODIFY``
+     - ``QID``, ``QUANTUM``, ``PROFILE``
+     - Changes the quantum and profile of a live queue
+   * - 3
+     - ``DELETE``
+     - reserved
+     - Completes with ``UNSUPPORTED`` and changes nothing
+   * - 4
+     - ``FLUSH``
+     - reserved
+     - Completes with ``UNSUPPORTED`` and changes nothing
+   * - 5
+     - ``MOVE``
+     - reserved
+     - Completes with ``UNSUPPORTED`` and changes nothing
+   * - 6
+     - ``SET_SHAPER``
+     - reserved
+     - Completes with ``UNSUPPORTED`` and changes nothing
+   * - 7 to 15
+     - none
+     - none
+     - Completes with ``BAD_OPCODE`` and changes nothing
+
+A ``CREATE`` takes these steps in order:
+
+#. The scheduler takes the queue's port, class and quantum.
+#. Admission makes the queue live with its threshold profile.
+#. The command completes with ``OK``.
+
+A ``MODIFY`` takes the same steps with the queue's own port and class, which
+it keeps. The ``PORT`` and ``CLASS`` fields of ``CMD_ARG0`` are ignored and
+not checked. The scheduler uses the new quantum for every quantum that it
+adds to the queue after step 1, and admission uses the new profile for every
+decision after step 2.
+
+Checks
+~~~~~~
+
+A command is checked before it takes any step. The first check that fails
+gives the completion status, and the command then changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Status
+     - Code
+     - Fails when
+   * - 1
+     - ``BAD_OPCODE``
+     - 1
+     - The opcode is 7 or above
+   * - 2
+     - ``UNSUPPORTED``
+     - 2
+     - The opcode is ``DELETE``, ``FLUSH``, ``MOVE`` or ``SET_SHAPER``
+   * - 3
+     - ``BAD_QUEUE``
+     - 3
+     - ``QID`` is ``NUM_QUEUES`` or above (``CREATE``, ``MODIFY``)
+   * - 4
+     - ``BAD_PORT``
+     - 4
+     - ``PORT`` is 16 or above (``CREATE``)
+   * - 5
+     - ``BAD_CLASS``
+     - 5
+     - ``CLASS`` is 8 or above (``CREATE``)
+   * - 6
+     - ``BAD_QUANTUM``
+     - 6
+     - ``QUANTUM`` is zero (``CREATE``, ``MODIFY``)
+   * - 7
+     - ``BAD_PROFILE``
+     - 7
+     - ``PROFILE`` is 8 or above (``CREATE``, ``MODIFY``)
+   * - 8
+     - ``QUEUE_LIVE``
+     - 8
+     - ``CREATE`` of a live queue
+   * - 9
+     - ``QUEUE_NOT_LIVE``
+     - 9
+     - ``MODIFY`` of a queue that is not live
+   * - none
+     - ``OK``
+     - 0
+     - Every check passed
+
+Every queue is not live after reset, and only ``CREATE`` makes a queue live.
+No command makes a queue not live yet.
+
+Commands meeting other traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Packet for a queue that is being created
+     - A packet whose admission request is decided before step 2 is
+       dropped as an arrival to a disabled queue. A packet sent after
+       software has read the ``OK`` completion is admitted by the normal
+       rules. Between the two the outcome is free.
+   * - Packet for a queue that is being modified
+     - The packet is decided with the old or the new profile. Packets
+       decided after the completion use the new one.
+   * - Write to ``CMD_ARG0`` or ``CMD_ARG1`` while commands are pending
+     - No effect on pending commands, which hold their own copy.
+   * - Push during the initialization walk
+     - Accepted. The command waits in the queue and runs when the walk ends.
+   * - Two commands for one queue
+     - They run in push order, so a ``MODIFY`` pushed after a ``CREATE``
+       of the same queue always finds it live if the create succeeded.
+   * - Reset
+     - Pending commands and completions are discarded, and every queue is
+       not live.

@@ -1,0 +1,165 @@
+/* Gunma-TM register map, byte addresses on the 16-bit APB address */
+#ifndef GTM_REGS_H
+#define GTM_REGS_H
+
+#include <stdint.h>
+
+/* Identification */
+#define GTM_ID                       0x0000u
+#define GTM_ID_VALUE                 0x47544D31u
+#define GTM_VERSION                  0x0004u
+#define GTM_VERSION_VALUE            0x00010000u
+#define GTM_VERSION_MINOR_SHIFT      0u
+#define GTM_VERSION_MINOR_MASK       0x0000FFFFu
+#define GTM_VERSION_MAJOR_SHIFT      16u
+#define GTM_VERSION_MAJOR_MASK       0xFFFF0000u
+
+#define GTM_BUILD_SIZES              0x0008u
+#define GTM_BUILD_QUEUES_SHIFT       0u
+#define GTM_BUILD_QUEUES_MASK        0x0000FFFFu
+#define GTM_BUILD_CELLS_SHIFT        16u
+#define GTM_BUILD_CELLS_MASK         0xFFFF0000u
+
+#define GTM_BUILD_FEATURES           0x000Cu
+#define GTM_BUILD_PFC                0x00000001u
+#define GTM_BUILD_WRED               0x00000002u
+#define GTM_BUILD_MCAST              0x00000004u
+#define GTM_BUILD_PORTS_SHIFT        8u
+#define GTM_BUILD_PORTS_MASK         0x0000FF00u
+#define GTM_BUILD_CLASSES_SHIFT      16u
+#define GTM_BUILD_CLASSES_MASK       0x00FF0000u
+
+/* Status and global control */
+#define GTM_STATUS                   0x0010u
+#define GTM_STATUS_INIT_DONE         0x00000001u
+#define GTM_STATUS_FREE_CELLS_SHIFT  16u
+#define GTM_STATUS_FREE_CELLS_MASK   0x7FFF0000u
+
+#define GTM_CTRL                     0x0014u
+#define GTM_CTRL_ENABLE              0x00000001u
+
+/* Interrupts */
+#define GTM_IRQ_STATUS               0x0020u
+#define GTM_IRQ_ENABLE               0x0024u
+#define GTM_IRQ_CMD_DONE             0x00000001u
+#define GTM_IRQ_CMD_ERROR            0x00000002u
+#define GTM_IRQ_LEN_ERROR            0x00000004u
+#define GTM_IRQ_HEADROOM_FAULT       0x00000008u
+#define GTM_IRQ_ALL                  0x0000000Fu
+
+/* Error counters, saturating, cleared by any write */
+#define GTM_LEN_ERROR_COUNT          0x0040u
+#define GTM_HEADROOM_FAULT_COUNT     0x0044u
+#define GTM_DROP_COUNT               0x0048u
+
+/* Command queue */
+#define GTM_CMD_ARG0                 0x0080u
+#define GTM_CMD_ARG0_QID_SHIFT       0u
+#define GTM_CMD_ARG0_QID_MASK        0x0000FFFFu
+#define GTM_CMD_ARG0_PORT_SHIFT      16u
+#define GTM_CMD_ARG0_PORT_MASK       0x00FF0000u
+#define GTM_CMD_ARG0_CLASS_SHIFT     24u
+#define GTM_CMD_ARG0_CLASS_MASK      0xFF000000u
+
+#define GTM_CMD_ARG1                 0x0084u
+#define GTM_CMD_ARG1_QUANTUM_SHIFT   0u
+#define GTM_CMD_ARG1_QUANTUM_MASK    0x0000FFFFu
+#define GTM_CMD_ARG1_PROFILE_SHIFT   16u
+#define GTM_CMD_ARG1_PROFILE_MASK    0x00FF0000u
+
+#define GTM_CMD                      0x0090u
+#define GTM_CMD_OPCODE_SHIFT         0u
+#define GTM_CMD_OPCODE_MASK          0x0000000Fu
+#define GTM_CMD_TAG_SHIFT            8u
+#define GTM_CMD_TAG_MASK             0x0000FF00u
+
+#define GTM_CMD_STATUS               0x0094u
+#define GTM_CMD_STATUS_PENDING_SHIFT 0u
+#define GTM_CMD_STATUS_PENDING_MASK  0x0000001Fu
+#define GTM_CMD_STATUS_CPL_SHIFT     8u
+#define GTM_CMD_STATUS_CPL_MASK      0x00001F00u
+#define GTM_CMD_STATUS_FULL          0x00010000u
+
+#define GTM_CMD_CPL                  0x0098u
+#define GTM_CMD_CPL_STATUS_SHIFT     0u
+#define GTM_CMD_CPL_STATUS_MASK      0x0000000Fu
+#define GTM_CMD_CPL_OPCODE_SHIFT     8u
+#define GTM_CMD_CPL_OPCODE_MASK      0x00000F00u
+#define GTM_CMD_CPL_TAG_SHIFT        16u
+#define GTM_CMD_CPL_TAG_MASK         0x00FF0000u
+#define GTM_CMD_CPL_VALID            0x80000000u
+
+#define GTM_CMD_DEPTH                16u
+#define GTM_CPL_DEPTH                16u
+
+/* Command codes */
+#define GTM_OP_NOP                   0x0u
+#define GTM_OP_CREATE                0x1u
+#define GTM_OP_MODIFY                0x2u
+#define GTM_OP_DELETE                0x3u
+#define GTM_OP_FLUSH                 0x4u
+#define GTM_OP_MOVE                  0x5u
+#define GTM_OP_SET_SHAPER            0x6u
+
+/* Completion status codes */
+#define GTM_CPL_OK                   0x0u
+#define GTM_CPL_BAD_OPCODE           0x1u
+#define GTM_CPL_UNSUPPORTED          0x2u
+#define GTM_CPL_BAD_QUEUE            0x3u
+#define GTM_CPL_BAD_PORT             0x4u
+#define GTM_CPL_BAD_CLASS            0x5u
+#define GTM_CPL_BAD_QUANTUM          0x6u
+#define GTM_CPL_BAD_PROFILE          0x7u
+#define GTM_CPL_QUEUE_LIVE           0x8u
+#define GTM_CPL_QUEUE_NOT_LIVE       0x9u
+
+/* Ports, p = 0..15 */
+#define GTM_PORT_CFG(p)              (0x0100u + 4u * (uint32_t)(p))
+#define GTM_PORT_CFG_ENABLE          0x00000001u
+#define GTM_PORT_CFG_OVERHEAD_SHIFT  8u
+#define GTM_PORT_CFG_OVERHEAD_MASK   0x0000FF00u
+#define GTM_PORT_CFG_RESET           0x00001400u
+
+/* Class nodes, p = 0..15, c = 0..7 */
+#define GTM_NODE_CFG(p, c)           (0x0200u + 32u * (uint32_t)(p) + 4u * (uint32_t)(c))
+#define GTM_NODE_CFG_QUANTUM_SHIFT   0u
+#define GTM_NODE_CFG_QUANTUM_MASK    0x0000FFFFu
+#define GTM_NODE_CFG_STRICT          0x00010000u
+#define GTM_NODE_CFG_RESET           0x00002400u
+
+/* Priorities, p = 0..7 */
+#define GTM_PRIO_MAP(p)              (0x0400u + 32u * (uint32_t)(p))
+#define GTM_PRIO_MAP_POOL_SHIFT      0u
+#define GTM_PRIO_MAP_POOL_MASK       0x00000003u
+#define GTM_PRIO_MAP_LOSSLESS        0x00000100u
+#define GTM_PRIO_PG_LIMIT(p)         (0x0404u + 32u * (uint32_t)(p))
+#define GTM_PRIO_XOFF(p)             (0x0408u + 32u * (uint32_t)(p))
+#define GTM_PRIO_XON(p)              (0x040Cu + 32u * (uint32_t)(p))
+#define GTM_PRIO_HEADROOM(p)         (0x0410u + 32u * (uint32_t)(p))
+#define GTM_CELLS_MASK               0x00007FFFu
+
+/* Pools, k = 0..3 */
+#define GTM_POOL_SIZE(k)             (0x0500u + 4u * (uint32_t)(k))
+
+/* Threshold profiles, r = 0..7, alpha = 2^(code - 6) */
+#define GTM_PROFILE_ALPHA(r)         (0x0580u + 4u * (uint32_t)(r))
+#define GTM_PROFILE_ALPHA_MASK       0x0000000Fu
+#define GTM_ALPHA_CODE_MAX           9u
+
+/* Reserved ranges, read as zero, writes ignored */
+#define GTM_RSVD_CMD_ARGS_BASE       0x0088u
+#define GTM_RSVD_CMD_ARGS_END        0x008Fu
+#define GTM_RSVD_PORT_SPEED_BASE     0x0140u
+#define GTM_RSVD_PORT_SPEED_END      0x017Fu
+#define GTM_RSVD_WRED_BASE           0x0600u
+#define GTM_RSVD_WRED_END            0x06FFu
+#define GTM_RSVD_MCAST_QUEUE_BASE    0x0800u
+#define GTM_RSVD_MCAST_QUEUE_END     0x09FFu
+#define GTM_RSVD_GROUP_WINDOW_BASE   0x0A00u
+#define GTM_RSVD_GROUP_WINDOW_END    0x0A3Fu
+#define GTM_RSVD_STATS_WINDOW_BASE   0x0C00u
+#define GTM_RSVD_STATS_WINDOW_END    0x0C3Fu
+#define GTM_RSVD_SHAPER_BASE         0x1000u
+#define GTM_RSVD_SHAPER_END          0x1FFFu
+
+#endif
