@@ -1,0 +1,73 @@
+/* Transaction-level reference model of the traffic manager, called over DPI-C */
+#ifndef GTM_MODEL_H
+#define GTM_MODEL_H
+
+/*
+ * Every call that takes a cycle gets the testbench's cycle counter at the
+ * clock edge that samples the transfer: the edge where o_occ_*_valid is high
+ * for events, the edge that ends the APB access phase for register writes,
+ * the edge of the first ingress beat for sent packets and of the tlast beat
+ * for received ones. All calls use the same counter.
+ *
+ * Errors are printed as one line with the cycle and counted. Functions that
+ * check something return the number of errors they found (0 is good), or 1
+ * for a match where noted.
+ */
+
+/* Start and reset */
+void gm_init(int num_queues, int num_cells);
+void gm_reset(long long cycle);
+
+/* APB writes and command completions. gm_apb_write is called for every
+ * completed write, with the o_pslverr seen, and returns 1 when pslverr is the
+ * expected one. gm_cmd_cpl is called for every read of CMD_CPL that returns
+ * VALID, with the raw read data. */
+int gm_apb_write(long long cycle, int addr, int data, int strb, int slverr);
+int gm_cmd_cpl(long long cycle, int cpl);
+
+/* Occupancy events, raw records from o_occ_adm (35 bits) and o_occ_rel.
+ * In each cycle the decision is reported before the release. gm_adm returns
+ * 1 when the DUT verdict (code and headroom bit) matches the model. */
+int gm_adm(long long cycle, long long adm);
+int gm_rel(long long cycle, int rel);
+int gm_expected_verdict(void);
+
+/* Packets. gm_pkt_sent takes the raw 43-bit tuser of the first beat and
+ * whether the testbench breaks the framing (tlast or tkeep) later on.
+ * gm_pkt_recv takes what the egress check decoded from the payload and
+ * whether the bytes and tkeep were right. */
+void gm_pkt_sent(long long cycle, int seq, long long tuser, int framing_error);
+void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int data_ok);
+
+/* End of test. gm_outstanding counts sent packets still waiting for their
+ * request, their egress or their release, so a test drains until it is 0.
+ * gm_check_idle checks every count at zero and the FREE_CELLS read from
+ * STATUS, and gm_final checks the fate of every sent packet. */
+int gm_outstanding(void);
+int gm_expected_free_cells(void);
+int gm_check_idle(long long cycle, int free_cells);
+int gm_final(long long cycle);
+void gm_report(void);
+int gm_errors(void);
+
+/* Counters for comparison with the block's own registers. gm_dropped takes
+ * an adm_code_e value, or -1 for every drop. */
+int gm_sent(void);
+int gm_admitted(void);
+int gm_dropped(int code);
+int gm_malformed(void);
+int gm_received(void);
+int gm_queue_cells(int qid);
+
+/* Fairness of one class's queues over a window of egress records. Start the
+ * window with gm_fair_begin, name the queues with gm_fair_add (all on one
+ * port and class, and backlogged through the window), and close it with
+ * gm_fair_check. For every pair i, j it checks
+ *   |B_i/Q_i - B_j/Q_j| <= 3 + M_i/Q_i + M_j/Q_j
+ * where B is the bytes received in the window, Q the queue quantum and M the
+ * longest packet sent to the queue. */
+void gm_fair_begin(long long cycle);
+void gm_fair_add(int qid);
+int gm_fair_check(long long cycle);
+
+#endif
