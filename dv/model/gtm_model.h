@@ -2,6 +2,10 @@
 #ifndef GTM_MODEL_H
 #define GTM_MODEL_H
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /*
  * Every call that takes a cycle gets the testbench's cycle counter at the
  * clock edge that samples the transfer: the edge where o_occ_*_valid is high
@@ -33,7 +37,8 @@ int gm_rel(long long cycle, int rel);
 int gm_expected_verdict(void);
 
 /* Packets. gm_pkt_sent takes the raw 43-bit tuser of the first beat and
- * whether the testbench breaks the framing (tlast or tkeep) later on.
+ * whether the testbench breaks the framing (tlast or tkeep) later on. It is
+ * called before the decision for that packet, also when both fall in one cycle.
  * gm_pkt_recv takes what the egress check decoded from the payload and
  * whether the bytes and tkeep were right. */
 void gm_pkt_sent(long long cycle, int seq, long long tuser, int framing_error);
@@ -69,5 +74,9 @@ int gm_queue_cells(int qid);
 void gm_fair_begin(long long cycle);
 void gm_fair_add(int qid);
 int gm_fair_check(long long cycle);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif

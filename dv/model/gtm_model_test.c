@@ -1,0 +1,193 @@
+/* Unit check of the reference model's admission arithmetic and scoreboard */
+#include <stdio.h>
+
+#include "gtm_model.h"
+
+enum { CELLS = 2048, QUEUES = 512 };
+
+static int passed;
+static int failed;
+static long long now = 10;
+static int next_seq;
+
+static void expect(int condition, const char *what)
+{
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL: %s\n", what);
+  }
+}
+
+static long long adm_record(int qid, int iport, int prio, int cells, int code, int headroom)
+{
+  return ((long long)qid << 23) | ((long long)iport << 19) | ((long long)prio << 16) |
+         ((long long)cells << 9) | (1LL << 6) | (1LL << 5) | ((long long)code << 1) | headroom;
+}
+
+static int rel_record(int qid, int iport, int prio, int cells, int headroom)
+{
+  return (qid << 17) | (iport << 13) | (prio << 10) | (cells << 3) | (headroom << 2) | 3;
+}
+
+static long long tuser(int qid, int iport, int prio, int length)
+{
+  return ((long long)length << 20) | ((long long)prio << 17) | ((long long)iport << 13) |
+         ((long long)qid << 1);
+}
+
+static int write_reg(int addr, int data)
+{
+  now += 2;
+  return gm_apb_write(now, addr, data, 0xF, 0);
+}
+
+static int create(int qid, int port, int cls, int quantum, int profile, int tag)
+{
+  write_reg(0x80, qid | port << 16 | cls << 24);
+  write_reg(0x84, quantum | profile << 16);
+  write_reg(0x90, 1 | tag << 8);
+  now += 5;
+  return gm_cmd_cpl(now, (int)(0x80000000u | (unsigned)(tag << 16) | 1u << 8));
+}
+
+/* Sends one packet and reports the given verdict, returns whether it matched */
+static int packet(int qid, int iport, int prio, int length, int code, int headroom)
+{
+  int cells = (length + 127) / 128;
+
+  gm_pkt_sent(now++, next_seq++, tuser(qid, iport, prio, length), 0);
+  return gm_adm(now++, adm_record(qid, iport, prio, cells, code, headroom));
+}
+
+int main(void)
+{
+  int errors, i, seq0;
+
+  gm_init(QUEUES, CELLS);
+
+  /* Queue life */
+  expect(packet(5, 0, 0, 100, 2, 0), "disabled before create");
+  write_reg(0x80, 5 | 2 << 16 | 3 << 24);
+  write_reg(0x84, 1000);
+  write_reg(0x90, 1 | 7 << 8);
+  expect(packet(5, 0, 0, 100, 2, 0), "disabled allowed while create runs");
+  seq0 = next_seq;
+  expect(packet(5, 0, 0, 100, 0, 0), "admit allowed while create runs");
+  expect(!packet(5, 0, 0, 100, 2, 0), "disabled refused once seen live");
+  gm_rel(now++, rel_record(5, 0, 0, 1, 0));
+  errors = gm_errors();
+  expect(gm_cmd_cpl(now++, (int)(0x80000000u | 7u << 16 | 1u << 8)) == 0, "create completes OK");
+  expect(create(5, 2, 3, 1000, 0, 8) != 0 && gm_errors() > errors, "second create must be QUEUE_LIVE");
+  errors = gm_errors();
+  expect(create(600, 0, 0, 1000, 0, 9) != 0 && gm_errors() > errors, "queue 600 must be BAD_QUEUE");
+
+  /* Buffer, alpha and the setting delay */
+  gm_init(QUEUES, CELLS);
+  create(1, 0, 0, 1000, 1, 1);
+  create(2, 0, 0, 1000, 0, 2);
+  now += 10;
+  expect(packet(1, 0, 0, 9216, 0, 0), "72 cells under alpha 8");
+  now += 2;
+  gm_apb_write(now, 0x584, 0, 0xF, 0);
+  gm_pkt_sent(now, next_seq++, tuser(1, 0, 0, 4096), 0);
+  expect(gm_adm(now + 2, adm_record(1, 0, 0, 32, 0, 0)), "old alpha two cycles after the write");
+  gm_pkt_sent(now + 2, next_seq++, tuser(1, 0, 0, 128), 0);
+  expect(gm_adm(now + 3, adm_record(1, 0, 0, 1, 5, 0)), "alpha 1/64 from the third cycle");
+  now += 4;
+  expect(gm_queue_cells(1) == 104, "Q[1] holds 104 cells");
+  expect(packet(2, 0, 0, 4096, 0, 0), "queue 2 under (2048-104)/64");
+  expect(!gm_apb_write(now, 0x584, 10, 0xF, 0), "alpha 10 must be refused");
+  expect(gm_apb_write(now + 2, 0x584, 10, 0xF, 1), "alpha 10 refused with pslverr");
+  expect(gm_apb_write(now + 4, 0x0C00, 1, 0xF, 0), "reserved range takes writes");
+  expect(gm_apb_write(now + 6, 0x0414, 1, 0xF, 1), "unmapped word refuses writes");
+  now += 8;
+
+  /* Lossless priority 3 in pool 1 */
+  write_reg(0x460, 1 | 0x100);
+  write_reg(0x504, 100);
+  write_reg(0x468, 50);
+  write_reg(0x470, 80);
+  now += 4;
+  expect(packet(2, 4, 3, 40 * 128, 0, 0), "lossless into the shared pool");
+  expect(packet(2, 4, 3, 40 * 128, 0, 1), "lossless into headroom");
+  expect(packet(2, 4, 3, 40 * 128, 0, 1), "headroom full to the cell");
+  expect(packet(2, 4, 3, 40 * 128, 8, 0), "headroom overflow");
+  expect(packet(2, 5, 3, 40 * 128, 0, 0), "another port into the shared pool");
+
+  /* LLR = (100 - 80) + 16 * 132 - 80 = 2052 >= 2048 - 7 */
+  write_reg(0x470, 132);
+  now += 4;
+  expect(packet(2, 0, 0, 128, 7, 0), "lossy held off the lossless reserve");
+  write_reg(0x470, 80);
+  now += 4;
+  expect(packet(2, 0, 0, 128, 0, 0), "lossy admitted again");
+  expect(!packet(2, 0, 0, 128, 4, 0), "wrong verdict is reported");
+
+  /* Releases */
+  errors = gm_errors();
+  gm_rel(now++, rel_record(2, 4, 3, 40, 1));
+  gm_rel(now++, rel_record(2, 4, 3, 40, 1));
+  gm_rel(now++, rel_record(2, 4, 3, 40, 0));
+  gm_rel(now++, rel_record(2, 5, 3, 40, 0));
+  expect(gm_errors() == errors, "releases of admitted packets");
+  gm_rel(now++, rel_record(2, 5, 3, 40, 0));
+  expect(gm_errors() > errors, "release of nothing is an error");
+
+  /* Order at egress */
+  gm_init(QUEUES, CELLS);
+  create(3, 4, 0, 1500, 0, 1);
+  create(4, 4, 0, 1500, 0, 2);
+  seq0 = next_seq;
+  for (i = 0; i < 4; i++)
+    packet(3 + (i & 1), 1, 0, 200 + i, 0, 0);
+  errors = gm_errors();
+  gm_pkt_recv(now++, 4, seq0, 3, 200, 1);
+  gm_pkt_recv(now++, 4, seq0 + 1, 4, 201, 1);
+  expect(gm_errors() == errors, "first packets of each queue");
+  gm_pkt_recv(now++, 4, seq0 + 1, 4, 201, 1);
+  expect(gm_errors() == errors + 1, "a packet leaving twice");
+  expect(gm_outstanding() == 4, "four packets not released");
+  for (i = 0; i < 4; i++)
+    gm_rel(now++, rel_record(3 + (i & 1), 1, 0, 2, 0));
+  gm_pkt_recv(now++, 3, seq0 + 3, 4, 203, 1);
+  expect(gm_errors() == errors + 2, "a packet on the wrong port");
+  errors = gm_errors();
+  expect(gm_final(now) == 1, "seq0 + 2 never left");
+  gm_pkt_recv(now++, 4, seq0 + 2, 3, 202, 1);
+  expect(gm_final(now) == 0 && gm_check_idle(now, CELLS) == 0, "idle and every packet accounted");
+  expect(gm_check_idle(now, CELLS - 1) == 1, "a lost cell is reported");
+
+  /* Fairness */
+  gm_init(QUEUES, CELLS);
+  create(10, 1, 2, 1000, 0, 1);
+  create(11, 1, 2, 2000, 0, 2);
+  seq0 = next_seq;
+  for (i = 0; i < 300; i++)
+    packet(10 + (i % 3 != 0), 0, 0, 500, 0, 0);
+  gm_fair_begin(now);
+  gm_fair_add(10);
+  gm_fair_add(11);
+  for (i = 0; i < 240; i++)
+    gm_pkt_recv(now++, 1, seq0 + i, 10 + (i % 3 != 0), 500, 1);
+  expect(gm_fair_check(now) == 0, "two to one service at quanta 1000 and 2000");
+  gm_init(QUEUES, CELLS);
+  create(10, 1, 2, 1000, 0, 1);
+  create(12, 1, 2, 1000, 0, 2);
+  seq0 = next_seq;
+  for (i = 0; i < 200; i++)
+    packet(i < 100 ? 10 : 12, 0, 0, 500, 0, 0);
+  gm_fair_begin(now);
+  gm_fair_add(10);
+  gm_fair_add(12);
+  for (i = 0; i < 60; i++)
+    gm_pkt_recv(now++, 1, seq0 + i, 10, 500, 1);
+  for (i = 0; i < 20; i++)
+    gm_pkt_recv(now++, 1, seq0 + 100 + i, 12, 500, 1);
+  expect(gm_fair_check(now) == 1, "three to one service at equal quanta");
+
+  gm_report();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
