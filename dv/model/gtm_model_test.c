@@ -3,6 +3,12 @@
 
 #include "gtm_model.h"
 
+#ifdef __cplusplus
+extern "C" int gm_selftest(void);
+#else
+int gm_selftest(void);
+#endif
+
 enum { CELLS = 2048, QUEUES = 512 };
 
 static int passed;
@@ -61,10 +67,11 @@ static int packet(int qid, int iport, int prio, int length, int code, int headro
   return gm_adm(now++, adm_record(qid, iport, prio, cells, code, headroom));
 }
 
-int main(void)
+int gm_selftest(void)
 {
   int errors, i, seq0;
 
+  printf("gm self-test: the model errors printed below are provoked on purpose\n");
   gm_init(QUEUES, CELLS);
 
   /* Queue life */
@@ -188,6 +195,6 @@ int main(void)
   expect(gm_fair_check(now) == 1, "three to one service at equal quanta");
 
   gm_report();
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed != 0;
+  printf("gm self-test: %d passed, %d failed\n", passed, failed);
+  return failed;
 }

@@ -1,24 +1,54 @@
 // Imports of the C reference model, see dv/model/gtm_model.h for the calls
 
-import "DPI-C" function void gm_init(input int num_queues, input int num_cells);
+import "DPI-C" function void gm_init(
+  input int num_queues,
+  input int num_cells
+);
 import "DPI-C" function void gm_reset(input longint cycle);
 
-import "DPI-C" function int gm_apb_write(input longint cycle, input int addr, input int data,
-                                         input int strb, input int slverr);
-import "DPI-C" function int gm_cmd_cpl(input longint cycle, input int cpl);
+import "DPI-C" function int gm_apb_write(
+  input longint cycle,
+  input int addr,
+  input int data,
+  input int strb,
+  input int slverr
+);
+import "DPI-C" function int gm_cmd_cpl(
+  input longint cycle,
+  input int cpl
+);
 
-import "DPI-C" function int gm_adm(input longint cycle, input longint adm);
-import "DPI-C" function int gm_rel(input longint cycle, input int rel);
+import "DPI-C" function int gm_adm(
+  input longint cycle,
+  input longint adm
+);
+import "DPI-C" function int gm_rel(
+  input longint cycle,
+  input int rel
+);
 import "DPI-C" function int gm_expected_verdict();
 
-import "DPI-C" function void gm_pkt_sent(input longint cycle, input int seq, input longint tuser,
-                                         input int framing_error);
-import "DPI-C" function void gm_pkt_recv(input longint cycle, input int port, input int seq,
-                                         input int qid, input int length, input int data_ok);
+import "DPI-C" function void gm_pkt_sent(
+  input longint cycle,
+  input int seq,
+  input longint tuser,
+  input int framing_error
+);
+import "DPI-C" function void gm_pkt_recv(
+  input longint cycle,
+  input int port,
+  input int seq,
+  input int qid,
+  input int length,
+  input int data_ok
+);
 
 import "DPI-C" function int gm_outstanding();
 import "DPI-C" function int gm_expected_free_cells();
-import "DPI-C" function int gm_check_idle(input longint cycle, input int free_cells);
+import "DPI-C" function int gm_check_idle(
+  input longint cycle,
+  input int free_cells
+);
 import "DPI-C" function int gm_final(input longint cycle);
 import "DPI-C" function void gm_report();
 import "DPI-C" function int gm_errors();
