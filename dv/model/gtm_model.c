@@ -220,10 +220,10 @@ static int is_setting(int addr)
   return (addr >= 0x500 && addr < 0x510) || (addr >= 0x580 && addr < 0x5A0);
 }
 
-static void apply_setting(int addr, int data)
+static void apply_setting(long long cycle, int addr, int data)
 {
   int cells = data & 0x7FFF;
-  int index;
+  int index, port;
 
   if (addr >= 0x580) {
     gm.cfg.alpha[(addr - 0x580) / 4] = data & 0xF;
@@ -236,6 +236,12 @@ static void apply_setting(int addr, int data)
   index = (addr - 0x400) / 32;
   switch (addr & 0x1F) {
     case 0x00:
+      if ((data & 3) != gm.cfg.pool[index] || ((data >> 8) & 1) != gm.cfg.lossless[index])
+        for (port = 0; port < NUM_PORTS; port++)
+          if (gm.shared[port][index] != 0 || gm.headroom[port][index] != 0) {
+            error(cycle, "pool or lossless flag of priority %d changed while it holds cells", index);
+            break;
+          }
       gm.cfg.pool[index] = data & 3;
       gm.cfg.lossless[index] = (data >> 8) & 1;
       break;
@@ -249,7 +255,8 @@ static void apply_setting(int addr, int data)
 static void apply_due_settings(long long cycle)
 {
   while (gm.write_count > 0 && gm.writes[gm.write_head].cycle <= cycle) {
-    apply_setting(gm.writes[gm.write_head].addr, gm.writes[gm.write_head].data);
+    apply_setting(gm.writes[gm.write_head].cycle, gm.writes[gm.write_head].addr,
+                  gm.writes[gm.write_head].data);
     gm.write_head = (gm.write_head + 1) % WRITE_RING;
     gm.write_count--;
   }
@@ -512,9 +519,19 @@ static struct packet *match_request(long long cycle, int qid, int iport, int pri
       break;
   }
   if (index == gm.packet_count) {
-    error(cycle, "admission request (queue %d, port %d, priority %d, %d cells) matches no sent packet",
-          qid, iport, prio, cells);
-    return NULL;
+    for (index = gm.next_request; index < gm.packet_count; index++)
+      if (gm.packets[index].state == PKT_WAIT_REQUEST)
+        break;
+    if (index == gm.packet_count) {
+      error(cycle, "admission request (queue %d, port %d, priority %d, %d cells) matches no sent "
+            "packet", qid, iport, prio, cells);
+      return NULL;
+    }
+    error(cycle, "admission request (queue %d, port %d, priority %d, %d cells, ecn %d) differs "
+          "from the next sent packet seq %d (queue %d, port %d, priority %d, %d cells, ecn %d)",
+          qid, iport, prio, cells, ecn, gm.packets[index].seq, gm.packets[index].qid,
+          gm.packets[index].iport, gm.packets[index].prio, gm.packets[index].cells,
+          gm.packets[index].ecn);
   }
 
   /* Requests come in arrival order, so any packet passed over got none */

@@ -123,6 +123,13 @@ int gm_selftest(void)
   expect(packet(2, 4, 3, 40 * 128, 8, 0), "headroom overflow");
   expect(packet(2, 5, 3, 40 * 128, 0, 0), "another port into the shared pool");
 
+  errors = gm_errors();
+  write_reg(0x460, 2 | 0x100);
+  write_reg(0x460, 1 | 0x100);
+  now += 4;
+  gm_check_idle(now, 0);
+  expect(gm_errors() >= errors + 2, "pool of a priority changed while it holds cells");
+
   /* LLR = (100 - 80) + 16 * 132 - 80 = 2052 >= 2048 - 7 */
   write_reg(0x470, 132);
   now += 4;
@@ -131,6 +138,10 @@ int gm_selftest(void)
   now += 4;
   expect(packet(2, 0, 0, 128, 0, 0), "lossy admitted again");
   expect(!packet(2, 0, 0, 128, 4, 0), "wrong verdict is reported");
+  errors = gm_errors();
+  gm_pkt_sent(now++, next_seq++, tuser(2, 0, 0, 128), 0);
+  gm_adm(now++, adm_record(2, 0, 0, 2, 0, 0));
+  expect(gm_errors() == errors + 1 && gm_outstanding() > 0, "request differs from the sent packet");
 
   /* Releases */
   errors = gm_errors();
