@@ -1,0 +1,579 @@
+// Queue stage of the decision pipeline. Each (port, class) node keeps an
+// active list of queues, head and tail in flip-flops and links in a RAM, and
+// the head queue is served by deficit round robin in its surplus form. The
+// head picked in cycle t reads its deficit, quantum and link, and the update in
+// t+1 serves it, keeps it at the head, rotates it to the tail or drops it from
+// the list. Activations from the queue manager are appended at the tail.
+module gtm_queue_sched
+  import gtm_pkg::*;
+#(
+    parameter int NUM_QUEUES = 4096,
+    parameter int ACT_FIFO_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Activations from the queue manager
+    input  logic i_act_valid,
+    input  act_t i_act,
+    output logic o_act_ready,
+
+    // Per-queue settings
+    input  logic  i_qcfg_valid,
+    input  qcfg_t i_qcfg,
+    output logic  o_qcfg_ready,
+
+    // Pick from the class stage, cycle t
+    input  logic                               i_pick_valid,
+    input  port_t                              i_pick_port,
+    input  logic  [NUM_PORTS-1:0][CLASS_W-1:0] i_port_cls,
+    output logic  [NUM_NODES-1:0]              o_backlog,
+
+    // Update of that pick, cycle t+1
+    output logic o_upd_served,
+    output len_t o_upd_len,
+    output logic o_upd_empties,
+
+    // Queue manager peek and pop
+    output logic  o_peek_valid,
+    output qid_t  o_peek_qid,
+    input  len_t  i_peek_len,
+    input  logic  i_peek_more,
+    output logic  o_pop_valid,
+    output qid_t  o_pop_qid,
+    input  logic  i_pop_desc_valid,
+    input  desc_t i_pop_desc,
+
+    // Dequeued copies
+    output logic o_deq_valid,
+    output deq_t o_deq,
+
+    output logic o_init_done
+);
+
+  localparam int QADDR_W = $clog2(NUM_QUEUES);
+  localparam int COUNT_W = $clog2(NUM_QUEUES + 1);
+
+  typedef logic [QADDR_W-1:0] qaddr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  // Deficit entry, written by the update only. The generation bit tells a
+  // deficit left from before the latest create, which then reads as one
+  // quantum, so the create needs no write of its own into this RAM.
+  typedef struct packed {
+    logic     gen;
+    deficit_t deficit;
+  } deficit_entry_t;
+
+  // Queue settings entry, written by commands only
+  typedef struct packed {
+    port_t                port;
+    class_t               cls;
+    logic [QUANTUM_W-1:0] quantum;
+  } setting_entry_t;
+
+  typedef struct packed {
+    logic   valid;
+    qaddr_t addr;
+    qid_t   data;
+  } link_write_t;
+
+  typedef struct packed {
+    logic           valid;
+    qaddr_t         addr;
+    deficit_entry_t data;
+  } deficit_write_t;
+
+  // Initialization
+  logic                              init_busy_r;
+  qaddr_t                            init_idx_r;
+
+  // Queue settings and creation
+  logic                              qcfg_take;
+  qaddr_t                            qcfg_addr;
+  logic           [  NUM_QUEUES-1:0] live_r;
+  logic           [  NUM_QUEUES-1:0] created_gen_r;
+  logic                              setting_we;
+  qaddr_t                            setting_waddr;
+  setting_entry_t                    setting_wdata;
+  setting_entry_t                    setting_rdata;
+
+  // Lists
+  qid_t                              head_r            [NUM_NODES];
+  qid_t                              head_nxt          [NUM_NODES];
+  qid_t                              tail_r            [NUM_NODES];
+  qid_t                              tail_nxt          [NUM_NODES];
+  count_t                            count_r           [NUM_NODES];
+  count_t                            count_nxt         [NUM_NODES];
+
+  // Membership, one toggle per writer
+  logic           [  NUM_QUEUES-1:0] append_tog_r;
+  logic           [  NUM_QUEUES-1:0] leave_tog_r;
+
+  // Pick stage
+  qid_t                              port_head         [NUM_PORTS];
+  qid_t                              pick_qid;
+  qaddr_t                            pick_addr;
+  node_t                             pick_node;
+
+  // Update stage
+  logic                              upd_valid_r;
+  qid_t                              upd_qid_r;
+  node_t                             upd_node_r;
+  qaddr_t                            upd_addr;
+  deficit_entry_t                    deficit_rdata;
+  deficit_entry_t                    upd_entry;
+  logic                              upd_fresh;
+  logic           [   QUANTUM_W-1:0] upd_quantum;
+  deficit_t                          upd_deficit;
+  logic                              upd_served;
+  deficit_t                          upd_after_send;
+  deficit_t                          upd_after_rotate;
+  logic                              upd_leave;
+  logic                              upd_stay;
+  logic                              upd_rotate;
+  deficit_t                          upd_store;
+  logic                              upd_single;
+  qid_t                              link_rdata;
+  qid_t                              upd_next;
+
+  // Deficit RAM writes
+  deficit_write_t                    deficit_wr_r;
+  deficit_write_t                    deficit_wr_prev_r;
+  logic                              deficit_we;
+  qaddr_t                            deficit_waddr;
+  deficit_entry_t                    deficit_wdata;
+
+  // Link RAM writes
+  link_write_t                       rotate_wr_r;
+  link_write_t                       rotate_wr_nxt;
+  link_write_t                       link_wr;
+  link_write_t                       link_wr_prev_r;
+
+  // Activations
+  logic                              act_fifo_full;
+  logic                              act_fifo_empty;
+  logic           [$bits(act_t)-1:0] act_fifo_data;
+  act_t                              act_head;
+  qaddr_t                            act_addr;
+  node_t                             act_node;
+  logic                              act_member;
+  logic                              act_needs_link;
+  logic                              act_blocked;
+  logic                              act_pop;
+  logic                              act_append;
+
+  // Dequeue stage
+  logic                              deq_valid_r;
+  qid_t                              deq_qid_r;
+  node_t                             deq_node_r;
+  len_t                              deq_len_r;
+
+  // Initialization walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_idx_r  <= '0;
+    end else if (init_busy_r) begin
+      init_idx_r <= init_idx_r + 1'b1;
+      if (init_idx_r == qaddr_t'(NUM_QUEUES - 1)) begin
+        init_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_init_done = !init_busy_r;
+
+  // Queue settings
+  assign o_qcfg_ready = !init_busy_r;
+  assign qcfg_take = i_qcfg_valid && o_qcfg_ready;
+  assign qcfg_addr = qaddr_t'(i_qcfg.qid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r        <= '0;
+      created_gen_r <= '0;
+    end else if (qcfg_take) begin
+      live_r[qcfg_addr] <= i_qcfg.enable;
+      if (i_qcfg.enable && !live_r[qcfg_addr]) begin
+        created_gen_r[qcfg_addr] <= !created_gen_r[qcfg_addr];
+      end
+    end
+  end
+
+  assign setting_we = init_busy_r || qcfg_take;
+  assign setting_waddr = init_busy_r ? init_idx_r : qcfg_addr;
+  assign setting_wdata = init_busy_r ? '0 : '{
+          port: i_qcfg.port,
+          cls: i_qcfg.cls,
+          quantum: i_qcfg.quantum
+      };
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH($bits(setting_entry_t))
+  ) u_setting_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_pick_valid),
+      .i_raddr(pick_addr),
+      .o_rdata(setting_rdata),
+      .i_we   (setting_we),
+      .i_waddr(setting_waddr),
+      .i_wdata(setting_wdata)
+  );
+
+  // Pick stage. The head is muxed per port first, in parallel with the port
+  // arbitration, to keep the pick path short.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_head
+    assign port_head[port] = head_r[node_of(port_t'(port), i_port_cls[port])];
+  end
+
+  assign pick_qid = port_head[i_pick_port];
+  assign pick_addr = qaddr_t'(pick_qid);
+  assign pick_node = node_of(i_pick_port, i_port_cls[i_pick_port]);
+
+  assign o_peek_valid = i_pick_valid;
+  assign o_peek_qid = pick_qid;
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH($bits(deficit_entry_t))
+  ) u_deficit_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_pick_valid),
+      .i_raddr(pick_addr),
+      .o_rdata(deficit_rdata),
+      .i_we   (deficit_we),
+      .i_waddr(deficit_waddr),
+      .i_wdata(deficit_wdata)
+  );
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(QID_W)
+  ) u_link_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_pick_valid),
+      .i_raddr(pick_addr),
+      .o_rdata(link_rdata),
+      .i_we   (link_wr.valid),
+      .i_waddr(link_wr.addr),
+      .i_wdata(link_wr.data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+      upd_qid_r   <= '0;
+      upd_node_r  <= '0;
+    end else begin
+      upd_valid_r <= i_pick_valid;
+      upd_qid_r   <= pick_qid;
+      upd_node_r  <= pick_node;
+    end
+  end
+
+  // Update stage. The RAM read missed the deficit written in the pick cycle,
+  // which can belong to this queue two cycles back, so it is forwarded.
+  assign upd_addr = qaddr_t'(upd_qid_r);
+  assign upd_entry = deficit_wr_prev_r.valid && deficit_wr_prev_r.addr == upd_addr
+      ? deficit_wr_prev_r.data : deficit_rdata;
+  assign upd_fresh = upd_entry.gen != created_gen_r[upd_addr];
+  assign upd_quantum = setting_rdata.quantum;
+  assign upd_deficit = upd_fresh ? deficit_t'(upd_quantum) : upd_entry.deficit;
+
+  // Head loop: subtract and choice
+  assign upd_served = upd_valid_r && upd_deficit > 0;
+  assign upd_after_send = upd_deficit - (upd_served ? deficit_t'(i_peek_len) : '0);
+  // This sum can wrap only when the queue stays, where it is not used
+  assign upd_after_rotate = upd_after_send + deficit_t'(upd_quantum);
+  assign upd_leave = upd_served && !i_peek_more;
+  assign upd_stay = upd_served && i_peek_more && upd_after_send > 0;
+  assign upd_rotate = upd_valid_r && !upd_leave && !upd_stay;
+
+  // A queue leaving its list keeps a debt and drops a positive remainder, and
+  // the quantum of its next visit is added now, so an activation never writes
+  // the deficit.
+  always_comb begin
+    if (upd_stay) begin
+      upd_store = upd_after_send;
+    end else if (upd_leave && upd_after_send > 0) begin
+      upd_store = deficit_t'(upd_quantum);
+    end else begin
+      upd_store = upd_after_rotate;
+    end
+  end
+
+  assign o_pop_valid = upd_served;
+  assign o_pop_qid = upd_qid_r;
+  assign o_upd_served = upd_served;
+  assign o_upd_len = i_peek_len;
+  assign o_upd_empties = upd_leave && upd_single;
+
+  // Link of the head, with the write of the pick cycle forwarded
+  assign upd_single = count_r[upd_node_r] == count_t'(1);
+  assign upd_next = link_wr_prev_r.valid && link_wr_prev_r.addr == upd_addr
+      ? link_wr_prev_r.data : link_rdata;
+
+  // Deficit write-back, one cycle after the update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deficit_wr_r      <= '0;
+      deficit_wr_prev_r <= '0;
+    end else begin
+      deficit_wr_r <= '{
+          valid: upd_valid_r,
+          addr: upd_addr,
+          data: '{gen: created_gen_r[upd_addr], deficit: upd_store}
+      };
+      deficit_wr_prev_r <= deficit_wr_r;
+    end
+  end
+
+  assign deficit_we = init_busy_r || deficit_wr_r.valid;
+  assign deficit_waddr = init_busy_r ? init_idx_r : deficit_wr_r.addr;
+  assign deficit_wdata = init_busy_r ? '0 : deficit_wr_r.data;
+
+  // Activations
+  gtm_fifo #(
+      .DEPTH(ACT_FIFO_DEPTH),
+      .WIDTH($bits(act_t))
+  ) u_act_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_act_valid && o_act_ready),
+      .i_data (i_act),
+      .o_full (act_fifo_full),
+      .i_pop  (act_pop),
+      .o_data (act_fifo_data),
+      .o_empty(act_fifo_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The activation count is not needed, only full and empty
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_act_ready = !act_fifo_full && !init_busy_r;
+  assign act_head = act_t'(act_fifo_data);
+  assign act_addr = qaddr_t'(act_head.qid);
+  assign act_node = node_of(act_head.port, act_head.cls);
+  assign act_member = append_tog_r[act_addr] ^ leave_tog_r[act_addr];
+  assign act_needs_link = count_r[act_node] != '0;
+
+  // An append waits while its node is being updated, so the update never
+  // meets an append to its own list, and while a rotation holds the link
+  // write port. An append to an empty list writes no link.
+  assign act_blocked = (upd_valid_r && upd_node_r == act_node)
+      || (act_needs_link && rotate_wr_r.valid);
+  assign act_pop = !act_fifo_empty && !act_blocked;
+  assign act_append = act_pop && !act_member && act_head.op == ACT_QUEUE;
+
+  // List heads, tails and member counts
+  always_comb begin
+    head_nxt      = head_r;
+    tail_nxt      = tail_r;
+    count_nxt     = count_r;
+    rotate_wr_nxt = '0;
+
+    if (upd_rotate && !upd_single) begin
+      head_nxt[upd_node_r] = upd_next;
+      tail_nxt[upd_node_r] = upd_qid_r;
+      rotate_wr_nxt = '{valid: 1'b1, addr: qaddr_t'(tail_r[upd_node_r]), data: upd_qid_r};
+    end
+    if (upd_leave) begin
+      if (!upd_single) begin
+        head_nxt[upd_node_r] = upd_next;
+      end
+      count_nxt[upd_node_r] = count_r[upd_node_r] - 1'b1;
+    end
+
+    if (act_append) begin
+      if (!act_needs_link) begin
+        head_nxt[act_node] = act_head.qid;
+      end
+      tail_nxt[act_node]  = act_head.qid;
+      count_nxt[act_node] = count_r[act_node] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int node = 0; node < NUM_NODES; node++) begin
+        head_r[node]  <= '0;
+        tail_r[node]  <= '0;
+        count_r[node] <= '0;
+      end
+      rotate_wr_r <= '0;
+    end else begin
+      head_r      <= head_nxt;
+      tail_r      <= tail_nxt;
+      count_r     <= count_nxt;
+      rotate_wr_r <= rotate_wr_nxt;
+    end
+  end
+
+  for (genvar node = 0; node < NUM_NODES; node++) begin : g_backlog
+    assign o_backlog[node] = count_r[node] != '0;
+  end
+
+  // Membership
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      append_tog_r <= '0;
+      leave_tog_r  <= '0;
+    end else begin
+      if (act_append) begin
+        append_tog_r[act_addr] <= !append_tog_r[act_addr];
+      end
+      if (upd_leave) begin
+        leave_tog_r[upd_addr] <= !leave_tog_r[upd_addr];
+      end
+    end
+  end
+
+  // Link write port. A rotation was registered in the cycle before, so it
+  // goes ahead of the activation decided now.
+  always_comb begin
+    link_wr = '0;
+    if (init_busy_r) begin
+      link_wr = '{valid: 1'b1, addr: init_idx_r, data: '0};
+    end else if (rotate_wr_r.valid) begin
+      link_wr = rotate_wr_r;
+    end else if (act_append && act_needs_link) begin
+      link_wr = '{valid: 1'b1, addr: qaddr_t'(tail_r[act_node]), data: act_head.qid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_wr_prev_r <= '0;
+    end else begin
+      link_wr_prev_r <= link_wr;
+    end
+  end
+
+  // Dequeue stage, where the bucket charges will also be made
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deq_valid_r <= 1'b0;
+      deq_qid_r   <= '0;
+      deq_node_r  <= '0;
+      deq_len_r   <= '0;
+    end else begin
+      deq_valid_r <= upd_served;
+      deq_qid_r   <= upd_qid_r;
+      deq_node_r  <= upd_node_r;
+      deq_len_r   <= i_peek_len;
+    end
+  end
+
+  assign o_deq_valid = i_pop_desc_valid;
+  assign o_deq = '{
+          qid: deq_qid_r,
+          port: deq_node_r[NODE_W-1-:PORT_W],
+          cls: deq_node_r[CLASS_W-1:0],
+          desc: i_pop_desc
+      };
+
+`ifndef SYNTHESIS
+  // Checks
+  logic [NUM_QUEUES-1:0] member_set;
+  int                    member_total;
+
+  assign member_set = append_tog_r ^ leave_tog_r;
+
+  always_comb begin
+    member_total = 0;
+    for (int node = 0; node < NUM_NODES; node++) begin
+      member_total += int'(count_r[node]);
+    end
+  end
+
+  a_members_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_total == $countones(member_set));
+
+  for (genvar node = 0; node < NUM_NODES; node++) begin : g_list_checks
+    a_single_head_is_tail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        count_r[node] == count_t'(1) |-> head_r[node] == tail_r[node]);
+
+    a_long_head_not_tail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        count_r[node] > count_t'(1) |-> head_r[node] != tail_r[node]);
+
+    a_ends_are_members :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        count_r[node] != '0 |-> member_set[qaddr_t'(head_r[node])]
+        && member_set[qaddr_t'(tail_r[node])]);
+  end
+
+  a_act_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_act_valid && !o_act_ready |=> i_act_valid && $stable(
+      i_act
+  ));
+
+  a_qcfg_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qcfg_valid && !o_qcfg_ready |=> i_qcfg_valid && $stable(
+      i_qcfg
+  ));
+
+  a_no_move_yet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act_valid |-> i_act.op == ACT_QUEUE);
+
+  a_act_queue_not_member :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_pop |-> !act_member);
+
+  a_qid_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_act_valid |-> int'(i_act.qid) < NUM_QUEUES)
+      and (i_qcfg_valid |-> int'(i_qcfg.qid) < NUM_QUEUES));
+
+  a_one_link_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(rotate_wr_r.valid && act_append && act_needs_link));
+
+  a_no_link_write_to_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_valid_r && link_wr.valid |-> link_wr.addr != upd_addr);
+
+  a_no_deficit_write_to_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_valid_r && deficit_wr_r.valid |-> deficit_wr_r.addr != upd_addr);
+
+  a_picked_head_backlogged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick_valid |-> count_r[pick_node] != '0 && !init_busy_r);
+
+  a_served_queue_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_valid_r |-> live_r[upd_addr] && upd_quantum != '0);
+
+  a_served_queue_in_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_valid_r |-> node_of(
+      setting_rdata.port, setting_rdata.cls
+  ) == upd_node_r);
+
+  a_length_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_served |-> i_peek_len != '0 && i_peek_len <= len_t'(MTU_BYTES));
+
+  a_pop_after_peek :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_valid |-> $past(
+      o_peek_valid
+  ) && o_pop_qid == $past(
+      o_peek_qid
+  ));
+
+  a_desc_follows_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_desc_valid == deq_valid_r);
+
+  a_desc_length_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop_desc_valid |-> i_pop_desc.length == deq_len_r);
+
+`endif
+
+endmodule
