@@ -1,0 +1,8 @@
+rtl/gtm_pkg.sv
+rtl/lib/gtm_fifo.sv
+rtl/lib/gtm_rr_arb.sv
+rtl/lib/gtm_ram_1r1w.sv
+rtl/gtm_class_port_sched.sv
+rtl/gtm_queue_sched.sv
+rtl/gtm_sched.sv
+dv/unit/sched/tb_sched.sv

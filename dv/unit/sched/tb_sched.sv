@@ -1,0 +1,994 @@
+// Unit testbench of the decision pipeline
+module tb_sched;
+  import gtm_pkg::*;
+
+  localparam int NUM_QUEUES = 4096;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int DRAIN_CYCLES = 60000;
+  localparam real CLOCK_MHZ = 425.0;
+
+  // Generator modes
+  localparam int GEN_IDLE = 0;
+  localparam int GEN_RANDOM = 1;
+  localparam int GEN_DEEP = 2;
+
+  // Length profiles
+  localparam int LEN_MIXED = 0;
+  localparam int LEN_SHORT = 1;
+  localparam int LEN_MEDIUM = 2;
+  localparam int LEN_JUMBO = 3;
+
+  typedef struct packed {
+    int unsigned seq;
+    int          len;
+  } pkt_t;
+
+  typedef struct packed {
+    longint cycle;
+    int     qid;
+    int     len;
+  } sched_enq_t;
+
+  typedef struct packed {
+    node_t  node;
+    longint due;
+  } free_t;
+
+  // Clock, reset and DUT ports
+  logic                                   clk;
+  logic                                   rst_n;
+  cfg_t                                   cfg;
+  logic                                   act_valid;
+  act_t                                   act;
+  logic                                   act_ready;
+  logic                                   qcfg_valid;
+  qcfg_t                                  qcfg;
+  logic                                   qcfg_ready;
+  logic                                   peek_valid;
+  qid_t                                   peek_qid;
+  len_t                                   peek_len;
+  logic                                   peek_more;
+  logic                                   pop_valid;
+  qid_t                                   pop_qid;
+  logic                                   pop_desc_valid;
+  desc_t                                  pop_desc;
+  logic  [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause;
+  logic  [NUM_NODES-1:0]                  cir_ok;
+  logic  [NUM_NODES-1:0]                  eir_ok;
+  logic  [NUM_PORTS-1:0]                  port_ok;
+  logic                                   deq_valid;
+  deq_t                                   deq;
+  logic                                   pend_free_valid;
+  node_t                                  pend_free_node;
+  logic                                   init_done;
+
+  gtm_sched #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_act_valid      (act_valid),
+      .i_act            (act),
+      .o_act_ready      (act_ready),
+      .i_qcfg_valid     (qcfg_valid),
+      .i_qcfg           (qcfg),
+      .o_qcfg_ready     (qcfg_ready),
+      .o_peek_valid     (peek_valid),
+      .o_peek_qid       (peek_qid),
+      .i_peek_len       (peek_len),
+      .i_peek_more      (peek_more),
+      .o_pop_valid      (pop_valid),
+      .o_pop_qid        (pop_qid),
+      .i_pop_desc_valid (pop_desc_valid),
+      .i_pop_desc       (pop_desc),
+      .i_pause          (pause),
+      .i_cir_ok         (cir_ok),
+      .i_eir_ok         (eir_ok),
+      .i_port_ok        (port_ok),
+      .o_deq_valid      (deq_valid),
+      .o_deq            (deq),
+      .i_pend_free_valid(pend_free_valid),
+      .i_pend_free_node (pend_free_node),
+      .o_init_done      (init_done)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Queue settings as the testbench created them
+  bit                          q_live                [NUM_QUEUES];
+  port_t                       q_port                [NUM_QUEUES];
+  class_t                      q_cls                 [NUM_QUEUES];
+  int                          q_quantum             [NUM_QUEUES];
+  int                          q_len_profile         [NUM_QUEUES];
+
+  // Queue manager model and reference contents
+  pkt_t                        qm_q                  [NUM_QUEUES] [$];
+  pkt_t                        ref_q                 [NUM_QUEUES] [$];
+  act_t                        act_pend              [         $];
+  int unsigned                 next_seq;
+  bit                          peek_prev;
+  qid_t                        peek_prev_qid;
+  node_t                       peek_prev_node;
+  bit                          desc_next;
+  pkt_t                        desc_pkt;
+  sched_enq_t                  sched_enq             [         $];
+
+  // Egress model
+  free_t                       free_list             [         $];
+  int                          free_min;
+  int                          free_max;
+  int                          resv                  [ NUM_NODES];
+  int                          egress_pend           [ NUM_NODES];
+
+  // Eligibility wanted by the scenario, driven by the model. History index 0
+  // is what is driven for the coming cycle, 1 the cycle just ended.
+  logic        [NUM_NODES-1:0] pause_want;
+  logic        [NUM_NODES-1:0] eir_want;
+  logic        [NUM_PORTS-1:0] port_ok_want;
+  logic        [NUM_NODES-1:0] pause_hist            [         3];
+  logic        [NUM_NODES-1:0] eir_hist              [         3];
+  logic        [NUM_PORTS-1:0] port_ok_hist          [         3];
+  bit                          last_pick;
+  node_t                       last_pick_node;
+
+  // Generator
+  int                          gen_mode;
+  int                          gen_queues            [         $];
+  int                          gen_depth;
+  int                          gen_rate;
+  int                          gen_rr;
+  bit                          gen_eligibility_noise;
+
+  // Counters
+  longint                      cyc;
+  int                          errors;
+  longint                      pops_total;
+  longint                      enqs_total;
+  longint                      deqs_total;
+  longint                      acts_total;
+  longint                      class_bytes           [ NUM_NODES];
+  longint                      class_pops            [ NUM_NODES];
+  longint                      queue_bytes           [NUM_QUEUES];
+  bit                          strict_check;
+  longint                      strict_checked;
+
+  // Fairness rounds
+  bit                          fair_on;
+  int                          fair_first;
+  int                          fair_queues           [         $];
+  int                          fair_last_qid;
+  int                          fair_rounds;
+  real                         fair_worst;
+
+  // Coverage of the directed cases
+  int                          act_blocked_by_rotate;
+  int                          act_blocked_by_update;
+  int                          link_forwarded;
+  int                          deficit_forwarded;
+  int                          empty_meets_append;
+  int                          dr1_hits              [      -3:3];
+  int                          dr2_hits              [      -3:3];
+  int                          watch_qid;
+  longint                      watch_pick;
+  longint                      enq_cycle             [NUM_QUEUES];
+  bit                          act_waiting           [NUM_QUEUES];
+  longint                      act_taken             [NUM_QUEUES];
+
+  function automatic node_t qnode(int qid);
+    return node_of(q_port[qid], q_cls[qid]);
+  endfunction
+
+  function automatic int pick_len(int profile);
+    int roll;
+    case (profile)
+      LEN_SHORT:  return 64;
+      LEN_MEDIUM: return $urandom_range(1500, 64);
+      LEN_JUMBO:  return MTU_BYTES;
+      default: begin
+        roll = $urandom_range(99);
+        if (roll < 50) return $urandom_range(200, 64);
+        if (roll < 80) return $urandom_range(1500, 201);
+        return $urandom_range(MTU_BYTES, 1501);
+      end
+    endcase
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, msg);
+  endtask
+
+  // Enqueue into the queue manager model in the coming cycle. An enqueue
+  // that finds the queue empty activates it. No pop can be outstanding then,
+  // because only a queue with packets is peeked.
+  task automatic enqueue(int qid, int len);
+    pkt_t pkt;
+    pkt.seq = next_seq++;
+    pkt.len = len;
+    if (qm_q[qid].size() == 0) begin
+      act_t rec;
+      rec.op   = ACT_QUEUE;
+      rec.qid  = qid_t'(qid);
+      rec.port = q_port[qid];
+      rec.cls  = q_cls[qid];
+      act_pend.push_back(rec);
+      act_waiting[qid] = 1'b1;
+      acts_total++;
+    end
+    qm_q[qid].push_back(pkt);
+    ref_q[qid].push_back(pkt);
+    enq_cycle[qid] = cyc + 1;
+    enqs_total++;
+  endtask
+
+  // Strict priority: no strict class above the picked one, on its port, was
+  // eligible in the DUT's view
+  task automatic check_strict(node_t node);
+    int port = int'(node) / NUM_CLASSES;
+    int cls = int'(node) % NUM_CLASSES;
+    for (int other = 0; other < NUM_CLASSES; other++) begin
+      int other_node = port * NUM_CLASSES + other;
+      bit higher;
+      bit deep;
+      higher = cfg.node[other_node].strict && (!cfg.node[node].strict || other > cls);
+      if (!higher) continue;
+      deep = 1'b0;
+      foreach (gen_queues[i]) begin
+        int qid = gen_queues[i];
+        if (int'(qnode(
+                qid
+            )) == other_node && qm_q[qid].size() >= 2 && !act_waiting[qid] &&
+                cyc - act_taken[qid] > 16) begin
+          deep = 1'b1;
+        end
+      end
+      if (deep && resv[other_node] < PEND_PER_CLASS && !pause_hist[1][other_node]
+          && eir_hist[1][other_node] && !(last_pick && int'(last_pick_node) == other_node)) begin
+        fail($sformatf(
+             "class %0d picked on port %0d while strict class %0d was eligible", cls, port, other));
+      end
+    end
+    strict_checked++;
+  endtask
+
+  // Fairness bound at the start of every visit of the first queue
+  task automatic check_fair_round();
+    fair_rounds++;
+    foreach (fair_queues[i]) begin
+      int  qid = fair_queues[i];
+      real share = real'(fair_rounds - 1) * real'(q_quantum[qid]);
+      real diff = real'(queue_bytes[qid]) - share;
+      real bound = real'(q_quantum[qid] + MTU_BYTES);
+      if (diff < 0) diff = -diff;
+      if (diff / bound > fair_worst) fair_worst = diff / bound;
+      if (diff > bound) begin
+        fail($sformatf(
+             "queue %0d served %0d bytes after %0d rounds of quantum %0d",
+             qid,
+             queue_bytes[qid],
+             fair_rounds - 1,
+             q_quantum[qid]
+             ));
+      end
+    end
+  endtask
+
+  // Cycle model of the queue manager and the egress
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peek_prev = 1'b0;
+      desc_next = 1'b0;
+      act_valid       <= 1'b0;
+      pop_desc_valid  <= 1'b0;
+      pend_free_valid <= 1'b0;
+    end else begin
+      cyc++;
+      model_cycle();
+    end
+  end
+
+  task automatic model_cycle();
+    node_t pick_node;
+    bit    free_now;
+    node_t free_node;
+
+    // Pick in the cycle just ended
+    if (peek_valid) begin
+      int qid = int'(peek_qid);
+      pick_node = qnode(qid);
+      if (!q_live[qid]) fail($sformatf("peek of queue %0d that was never created", qid));
+      if (qm_q[qid].size() == 0) fail($sformatf("peek of empty queue %0d", qid));
+      if (pause_hist[1][pick_node]) fail($sformatf("pick of paused node %0d", pick_node));
+      if (!eir_hist[1][pick_node]) fail($sformatf("pick of node %0d out of EIR", pick_node));
+      if (!port_ok_hist[1][q_port[qid]]) fail($sformatf("pick on port %0d not ok", q_port[qid]));
+      if (qid == watch_qid && watch_pick < 0) watch_pick = cyc;
+      if (resv[pick_node] >= PEND_PER_CLASS)
+        fail($sformatf("node %0d over its pending limit", pick_node));
+      begin
+        int sum = 0;
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          int node = int'(q_port[qid]) * NUM_CLASSES + cls;
+          if (!pause_hist[2][node]) sum += resv[node];
+        end
+        if (sum >= PEND_PER_PORT) fail($sformatf("port %0d over its pending limit", q_port[qid]));
+      end
+      if (last_pick && last_pick_node == pick_node) begin
+        fail($sformatf("node %0d picked in two consecutive cycles", pick_node));
+      end
+      if (strict_check) check_strict(pick_node);
+    end
+
+    // Pop of the pick before, the packet length goes out two cycles later
+    if (pop_valid) begin
+      int   qid = int'(pop_qid);
+      pkt_t pkt;
+      if (!peek_prev || peek_prev_qid != pop_qid) fail("pop without a peek of that queue");
+      if (qm_q[qid].size() == 0) begin
+        fail($sformatf("pop of empty queue %0d", qid));
+      end else begin
+        pkt = qm_q[qid].pop_front();
+        desc_pkt = pkt;
+        pops_total++;
+        class_bytes[qnode(qid)] += pkt.len;
+        class_pops[qnode(qid)]++;
+        if (fair_on && int'(qnode(qid)) == fair_first) begin
+          if (qid == fair_queues[0] && fair_last_qid != qid) check_fair_round();
+          fair_last_qid = qid;
+        end
+        queue_bytes[qid] += pkt.len;
+      end
+    end
+    desc_next = pop_valid;
+
+    // Reservations and releases, as the DUT counts them
+    if (peek_prev && !pop_valid) resv[peek_prev_node]--;
+    if (peek_valid) resv[pick_node]++;
+    if (pend_free_valid) begin
+      resv[pend_free_node]--;
+      egress_pend[pend_free_node]--;
+      if (resv[pend_free_node] < 0) fail("pending count below zero");
+    end
+
+    // Dequeued copy
+    if (deq_valid) begin
+      int   qid = int'(deq.qid);
+      pkt_t expect_pkt;
+      deqs_total++;
+      if (ref_q[qid].size() == 0) begin
+        fail($sformatf("dequeue from queue %0d that holds nothing", qid));
+      end else begin
+        expect_pkt = ref_q[qid].pop_front();
+        if (deq.desc.first_cell != cell_t'(expect_pkt.seq)
+            || int'(deq.desc.length) != expect_pkt.len) begin
+          fail($sformatf(
+               "queue %0d out of order: got cell %0d, expected %0d",
+               qid,
+               deq.desc.first_cell,
+               cell_t'(expect_pkt.seq)
+               ));
+        end
+      end
+      if (deq.port != q_port[qid] || deq.cls != q_cls[qid]) fail("dequeue with the wrong node");
+      egress_pend[qnode(qid)]++;
+      if (egress_pend[qnode(qid)] > PEND_PER_CLASS) fail("egress given more than 8 of a node");
+      free_list.push_back('{node: qnode(qid), due: cyc + $urandom_range(free_max, free_min)});
+    end
+
+    // Activation handshake
+    if (act_valid && act_ready) begin
+      act_t taken = act_pend.pop_front();
+      act_waiting[taken.qid] = 1'b0;
+      act_taken[taken.qid]   = cyc;
+    end
+
+    // Coverage of link port meetings
+    if (!dut.u_queue_sched.act_fifo_empty && dut.u_queue_sched.act_blocked) begin
+      if (dut.u_queue_sched.rotate_wr_r.valid && dut.u_queue_sched.act_needs_link) begin
+        act_blocked_by_rotate++;
+      end else begin
+        act_blocked_by_update++;
+      end
+    end
+
+    // Coverage of the forwarding paths
+    if (dut.u_queue_sched.upd_valid_r) begin
+      if (dut.u_queue_sched.link_wr_prev_r.valid
+          && dut.u_queue_sched.link_wr_prev_r.addr == dut.u_queue_sched.upd_addr) begin
+        link_forwarded++;
+      end
+      if (dut.u_queue_sched.deficit_wr_prev_r.valid
+          && dut.u_queue_sched.deficit_wr_prev_r.addr == dut.u_queue_sched.upd_addr) begin
+        deficit_forwarded++;
+      end
+      if (dut.u_queue_sched.o_upd_empties && !dut.u_queue_sched.act_fifo_empty
+          && dut.u_queue_sched.act_node == dut.u_queue_sched.upd_node_r) begin
+        empty_meets_append++;
+      end
+    end
+
+    // Enqueues of the coming cycle
+    if (sched_enq.size() != 0 && sched_enq[0].cycle <= cyc + 1) begin
+      sched_enq_t item = sched_enq.pop_front();
+      enqueue(item.qid, item.len);
+    end else if (act_pend.size() < 2) begin
+      generate_enqueue();
+    end
+
+    // Peek answer for the pick just ended
+    peek_prev      = peek_valid;
+    peek_prev_qid  = peek_qid;
+    peek_prev_node = pick_node;
+    last_pick      = peek_valid;
+    last_pick_node = pick_node;
+    if (peek_valid) begin
+      int qid = int'(peek_qid);
+      peek_len  <= len_t'(qm_q[qid].size() != 0 ? qm_q[qid][0].len : 0);
+      peek_more <= qm_q[qid].size() > 1;
+    end else begin
+      peek_len  <= 'x;
+      peek_more <= 1'bx;
+    end
+
+    // Descriptor of the pop
+    pop_desc_valid <= desc_next;
+    if (desc_next) begin
+      desc_t desc;
+      desc            = '0;
+      desc.first_cell = cell_t'(desc_pkt.seq);
+      desc.length     = len_t'(desc_pkt.len);
+      pop_desc <= desc;
+    end
+
+    // Activation to present
+    act_valid <= act_pend.size() != 0;
+    if (act_pend.size() != 0) act <= act_pend[0];
+
+    // One egress free per cycle
+    free_now = 1'b0;
+    foreach (free_list[i]) begin
+      if (free_list[i].due <= cyc + 1) begin
+        free_now  = 1'b1;
+        free_node = free_list[i].node;
+        free_list.delete(i);
+        break;
+      end
+    end
+    pend_free_valid <= free_now;
+    pend_free_node  <= free_now ? free_node : '0;
+
+    // Eligibility for the coming cycle
+    if (gen_eligibility_noise) begin
+      if ($urandom_range(19) == 0) pause_want[$urandom_range(NUM_NODES-1)] ^= 1'b1;
+      if ($urandom_range(29) == 0) eir_want[$urandom_range(NUM_NODES-1)] ^= 1'b1;
+      if ($urandom_range(49) == 0) port_ok_want[$urandom_range(NUM_PORTS-1)] ^= 1'b1;
+    end
+    pause   <= pause_want;
+    eir_ok  <= eir_want;
+    port_ok <= port_ok_want;
+    for (int idx = 2; idx > 0; idx--) begin
+      pause_hist[idx]   = pause_hist[idx-1];
+      eir_hist[idx]     = eir_hist[idx-1];
+      port_ok_hist[idx] = port_ok_hist[idx-1];
+    end
+    pause_hist[0]   = pause_want;
+    eir_hist[0]     = eir_want;
+    port_ok_hist[0] = port_ok_want;
+  endtask
+
+  task automatic generate_enqueue();
+    int qid;
+    case (gen_mode)
+      GEN_RANDOM: begin
+        if ($urandom_range(99) < gen_rate) begin
+          qid = gen_queues[$urandom_range(gen_queues.size()-1)];
+          if (qm_q[qid].size() < gen_depth) enqueue(qid, pick_len(q_len_profile[qid]));
+        end
+      end
+      GEN_DEEP: begin
+        for (int step = 0; step < gen_queues.size(); step++) begin
+          gen_rr = (gen_rr + 1) % gen_queues.size();
+          qid = gen_queues[gen_rr];
+          if (qm_q[qid].size() < gen_depth) begin
+            enqueue(qid, pick_len(q_len_profile[qid]));
+            break;
+          end
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cyc > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog: %0d cycles without finishing", cyc);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic bit model_idle();
+    if (act_pend.size() != 0 || free_list.size() != 0 || sched_enq.size() != 0) return 1'b0;
+    for (int qid = 0; qid < NUM_QUEUES; qid++) begin
+      if (qm_q[qid].size() != 0 || ref_q[qid].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Stop generating and wait until every packet has left and been freed
+  task automatic drain(string phase);
+    longint start = cyc;
+    gen_mode              = GEN_IDLE;
+    gen_eligibility_noise = 1'b0;
+    pause_want            = '0;
+    eir_want              = '1;
+    port_ok_want          = '1;
+    @(posedge clk);
+    while (!model_idle() || pend_free_valid) begin
+      @(posedge clk);
+      if (cyc - start > DRAIN_CYCLES) begin
+        int left = 0;
+        for (int qid = 0; qid < NUM_QUEUES; qid++) left += ref_q[qid].size();
+        fail($sformatf("%s: %0d packets never left", phase, left));
+        return;
+      end
+    end
+    wait_cycles(4);
+    for (int node = 0; node < NUM_NODES; node++) begin
+      if (resv[node] != 0)
+        fail($sformatf("%s: node %0d keeps %0d pending", phase, node, resv[node]));
+    end
+  endtask
+
+  // Create a queue through the settings port
+  task automatic create(int qid, int port, int cls, int quantum, int profile);
+    @(posedge clk);
+    qcfg_valid <= 1'b1;
+    qcfg.qid <= qid_t'(qid);
+    qcfg.enable <= 1'b1;
+    qcfg.port <= port_t'(port);
+    qcfg.cls <= class_t'(cls);
+    qcfg.quantum <= 16'(quantum);
+    qcfg.profile <= '0;
+    do @(posedge clk); while (!qcfg_ready);
+    qcfg_valid <= 1'b0;
+    q_live[qid] = 1'b1;
+    q_port[qid] = port_t'(port);
+    q_cls[qid] = class_t'(cls);
+    q_quantum[qid] = quantum;
+    q_len_profile[qid] = profile;
+  endtask
+
+  task automatic clear_stats();
+    for (int node = 0; node < NUM_NODES; node++) begin
+      class_bytes[node] = 0;
+      class_pops[node]  = 0;
+    end
+    for (int qid = 0; qid < NUM_QUEUES; qid++) queue_bytes[qid] = 0;
+  endtask
+
+  task automatic reset_models();
+    for (int qid = 0; qid < NUM_QUEUES; qid++) begin
+      qm_q[qid].delete();
+      ref_q[qid].delete();
+      q_live[qid] = 1'b0;
+    end
+    act_pend.delete();
+    free_list.delete();
+    sched_enq.delete();
+    for (int node = 0; node < NUM_NODES; node++) begin
+      resv[node] = 0;
+      egress_pend[node] = 0;
+    end
+    for (int qid = 0; qid < NUM_QUEUES; qid++) act_waiting[qid] = 1'b0;
+    last_pick = 1'b0;
+    peek_prev = 1'b0;
+    desc_next = 1'b0;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n <= 1'b0;
+    qcfg_valid <= 1'b0;
+    wait_cycles(cycles);
+    reset_models();
+    rst_n <= 1'b1;
+  endtask
+
+  // Measure decisions per cycle over a window
+  task automatic measure(string name, int window, real target);
+    longint pops_start;
+    real    rate;
+    wait_cycles(2000);
+    pops_start = pops_total;
+    wait_cycles(window);
+    rate = real'(pops_total - pops_start) / real'(window);
+    $display("MEASURED %s: %0.3f decisions per cycle, %0.1f M decisions/s at %0.0f MHz", name,
+             rate, rate * CLOCK_MHZ, CLOCK_MHZ);
+    if (rate < target) fail($sformatf("%s below its target of %0.3f per cycle", name, target));
+  endtask
+
+  // Pick of a watched queue, and the cycle of its last enqueue before
+  task automatic watch_pick_of(int qid, output longint pick, output longint first_enq);
+    watch_qid  = qid;
+    watch_pick = -1;
+    while (watch_pick < 0) @(posedge clk);
+    pick = watch_pick;
+    first_enq = enq_cycle[qid];
+    watch_qid = -1;
+  endtask
+
+  // A one-packet queue gets a second packet at an offset from its pick
+  task automatic dr1_trial(int qid, int delay, int offset);
+    longint start = cyc + 4;
+    longint pick;
+    longint first_enq;
+    sched_enq.push_back('{cycle: start, qid: qid, len: 300});
+    if (start + delay + offset > start) begin
+      sched_enq.push_back('{cycle: start + delay + offset, qid: qid, len: 400});
+    end
+    watch_pick_of(qid, pick, first_enq);
+    wait_cycles(6);
+    if (int'(enq_cycle[qid] - pick) >= -3 && int'(enq_cycle[qid] - pick) <= 3) begin
+      dr1_hits[int'(enq_cycle[qid]-pick)]++;
+    end
+    drain("DR-1 trial");
+  endtask
+
+  // A one-queue class gets a second queue at an offset from the update of
+  // its last pick
+  task automatic dr2_trial(int first_qid, int second_qid, int delay, int offset);
+    longint start = cyc + 4;
+    longint pick;
+    longint first_enq;
+    int     append_offset;
+    sched_enq.push_back('{cycle: start, qid: first_qid, len: 300});
+    sched_enq.push_back('{cycle: start + delay + 1 + offset, qid: second_qid, len: 500});
+    watch_pick_of(first_qid, pick, first_enq);
+    wait_cycles(6);
+    append_offset = int'(enq_cycle[second_qid] - (pick + 1));
+    if (append_offset >= -3 && append_offset <= 3) dr2_hits[append_offset]++;
+    drain("DR-2 trial");
+  endtask
+
+  // Cycles from the enqueue of a lone packet to its pick
+  task automatic lone_peek_delay(int qid, output int delay);
+    longint pick;
+    longint first_enq;
+    sched_enq.push_back('{cycle: cyc + 4, qid: qid, len: 200});
+    watch_pick_of(qid, pick, first_enq);
+    delay = int'(pick - first_enq);
+    drain("calibration");
+  endtask
+
+  task automatic set_default_cfg();
+    cfg = '0;
+    cfg.enable = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) cfg.port[port].enable = 1'b1;
+    for (int node = 0; node < NUM_NODES; node++) begin
+      cfg.node[node].strict  = 1'b0;
+      cfg.node[node].quantum = 16'd4000;
+    end
+  endtask
+
+  // Scenario
+  initial begin
+    int delay;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cyc = 0;
+    next_seq = 0;
+    gen_mode = GEN_IDLE;
+    gen_eligibility_noise = 1'b0;
+    strict_check = 1'b0;
+    fair_on = 1'b0;
+    free_min = 1;
+    free_max = 4;
+    act_blocked_by_rotate = 0;
+    act_blocked_by_update = 0;
+    link_forwarded = 0;
+    deficit_forwarded = 0;
+    empty_meets_append = 0;
+    watch_qid = -1;
+    watch_pick = 0;
+    pause_want = '0;
+    eir_want = '1;
+    port_ok_want = '1;
+    for (int qid = 0; qid < NUM_QUEUES; qid++) begin
+      act_waiting[qid] = 1'b0;
+      act_taken[qid]   = 0;
+      enq_cycle[qid]   = 0;
+    end
+    for (int offset = -3; offset <= 3; offset++) begin
+      dr1_hits[offset] = 0;
+      dr2_hits[offset] = 0;
+    end
+    for (int idx = 0; idx < 3; idx++) begin
+      pause_hist[idx]   = '0;
+      eir_hist[idx]     = '1;
+      port_ok_hist[idx] = '1;
+    end
+    set_default_cfg();
+    act_valid = 1'b0;
+    act = '0;
+    qcfg_valid = 1'b0;
+    qcfg = '0;
+    peek_len = '0;
+    peek_more = 1'b0;
+    pop_desc_valid = 1'b0;
+    pop_desc = '0;
+    pause = '0;
+    cir_ok = '0;
+    eir_ok = '1;
+    port_ok = '1;
+    pend_free_valid = 1'b0;
+    pend_free_node = '0;
+    rst_n = 1'b0;
+    reset_models();
+    wait_cycles(5);
+    rst_n <= 1'b1;
+
+    // Settings wait for the initialization walk
+    @(posedge clk);
+    if (init_done || qcfg_ready || act_ready) fail("ready during initialization");
+    while (!init_done) @(posedge clk);
+    $display("initialization took %0d cycles", cyc);
+
+    // Random traffic over 1,024 queues on every port, strict and weighted
+    // classes, pauses, EIR and port readiness toggling. Settings change at the
+    // falling edge, away from the sampling of the checks.
+    @(negedge clk);
+    for (int node = 0; node < NUM_NODES; node++) begin
+      cfg.node[node].strict  = (node % NUM_CLASSES) >= 6;
+      cfg.node[node].quantum = 16'($urandom_range(12000, 1000));
+    end
+    for (int qid = 0; qid < 1024; qid++) begin
+      create(qid, $urandom_range(NUM_PORTS - 1), $urandom_range(NUM_CLASSES - 1),
+             qid % 7 == 0 ? 1500 : $urandom_range(20000, 9216), LEN_MIXED);
+      gen_queues.push_back(qid);
+    end
+    free_min = 1;
+    free_max = 40;
+    gen_mode = GEN_RANDOM;
+    gen_rate = 90;
+    gen_depth = 6;
+    gen_eligibility_noise = 1'b1;
+    wait_cycles(60000);
+    drain("random traffic");
+    $display("random traffic: %0d packets, %0d activations, %0d cycles", pops_total, acts_total,
+             cyc);
+
+    // Short packets on few queues, so that rotations and activations meet
+    gen_queues.delete();
+    for (int qid = 1024; qid < 1088; qid++) begin
+      create(qid, qid % 4, qid % 3, 64, LEN_SHORT);
+      gen_queues.push_back(qid);
+    end
+    @(negedge clk);
+    for (int node = 0; node < 4 * NUM_CLASSES; node++) cfg.node[node].strict = 1'b1;
+    free_min  = 1;
+    free_max  = 3;
+    gen_mode  = GEN_RANDOM;
+    gen_rate  = 100;
+    gen_depth = 2;
+    wait_cycles(20000);
+    drain("short packets");
+    $display("short packets: activations blocked by a rotation %0d, by an update %0d",
+             act_blocked_by_rotate, act_blocked_by_update);
+    if (act_blocked_by_rotate == 0) fail("no activation met a rotation on the link port");
+    if (act_blocked_by_update == 0) fail("no activation met an update of its own class");
+
+    // Decisions per cycle over four classes on two ports
+    gen_queues.delete();
+    for (int qid = 1100; qid < 1116; qid++) begin
+      create(qid, 3 + (qid % 2), 4 + ((qid / 2) % 2), 1500, LEN_SHORT);
+      gen_queues.push_back(qid);
+    end
+    free_min  = 1;
+    free_max  = 2;
+    gen_mode  = GEN_DEEP;
+    gen_depth = 8;
+    measure("four classes on two ports", 5000, 1.0);
+    drain("four classes");
+
+    // Decisions per cycle of one weighted class
+    gen_queues.delete();
+    for (int qid = 1200; qid < 1204; qid++) begin
+      create(qid, 5, 2, 1500, LEN_SHORT);
+      gen_queues.push_back(qid);
+    end
+    @(negedge clk);
+    cfg.node[5*NUM_CLASSES+2].strict = 1'b0;
+    cfg.node[5*NUM_CLASSES+2].quantum = 16'd300;
+    gen_mode = GEN_DEEP;
+    gen_depth = 8;
+    measure("one class", 5000, 0.5);
+    drain("one class");
+
+    // Strict priority over weighted classes on one port
+    @(negedge clk);
+    set_default_cfg();
+    gen_queues.delete();
+    for (int qid = 1300; qid < 1308; qid++) begin
+      create(qid, 2, (qid % 4 == 0) ? 7 : (qid % 4 == 1) ? 4 : (qid % 4 == 2) ? 2 : 1, 3000,
+             LEN_MEDIUM);
+      gen_queues.push_back(qid);
+    end
+    @(negedge clk);
+    cfg.node[2*NUM_CLASSES+7].strict = 1'b1;
+    cfg.node[2*NUM_CLASSES+4].strict = 1'b1;
+    free_min = 1;
+    free_max = 30;
+    gen_mode = GEN_DEEP;
+    gen_depth = 8;
+    clear_stats();
+    wait_cycles(200);
+    strict_check = 1'b1;
+    wait_cycles(20000);
+    strict_check = 1'b0;
+    $display(
+        "strict priority: %0d picks checked, class 7 %0d, class 4 %0d, class 2 %0d, class 1 %0d",
+        strict_checked, class_pops[2*NUM_CLASSES+7], class_pops[2*NUM_CLASSES+4],
+        class_pops[2*NUM_CLASSES+2], class_pops[2*NUM_CLASSES+1]);
+    if (strict_checked == 0) fail("no strict priority check ran");
+    drain("strict priority");
+
+    // Weighted share between three weighted classes on one port
+    gen_queues.delete();
+    for (int qid = 1400; qid < 1409; qid++) begin
+      create(qid, 1, 1 + (qid % 3), 9216, LEN_MIXED);
+      gen_queues.push_back(qid);
+    end
+    @(negedge clk);
+    cfg.node[1*NUM_CLASSES+1].quantum = 16'd2000;
+    cfg.node[1*NUM_CLASSES+2].quantum = 16'd4000;
+    cfg.node[1*NUM_CLASSES+3].quantum = 16'd8000;
+    free_min = 1;
+    free_max = 3;
+    gen_mode = GEN_DEEP;
+    gen_depth = 8;
+    wait_cycles(2000);
+    clear_stats();
+    wait_cycles(40000);
+    begin
+      longint total;
+      real    quantum_sum;
+      int     quantum;
+      real    share;
+      real    bound;
+      real    diff;
+      total = 0;
+      quantum_sum = 14000.0;
+      for (int cls = 1; cls <= 3; cls++) total += class_bytes[1*NUM_CLASSES+cls];
+      for (int cls = 1; cls <= 3; cls++) begin
+        quantum = int'(cfg.node[1*NUM_CLASSES+cls].quantum);
+        share = real'(total) * real'(quantum) / quantum_sum;
+        bound = 2.0 * real'(quantum + MTU_BYTES) + real'(quantum) / quantum_sum
+            * (quantum_sum + 3.0 * real'(MTU_BYTES));
+        diff = real'(class_bytes[1*NUM_CLASSES+cls]) - share;
+        $display("MEASURED weighted class %0d: quantum %0d, %0d bytes, share %0.4f (ideal %0.4f)",
+                 cls, quantum, class_bytes[1*NUM_CLASSES+cls],
+                 real'(class_bytes[1*NUM_CLASSES+cls]) / real'(total),
+                 real'(quantum) / quantum_sum);
+        if (diff < 0.0) diff = -diff;
+        if (diff > bound) begin
+          fail($sformatf("weighted class %0d off its share", cls));
+        end
+      end
+    end
+    drain("weighted share");
+
+    // Fairness bound between queues of one class, with a jumbo queue far
+    // above its quantum. The port is held off while the list forms.
+    gen_queues.delete();
+    @(negedge clk);
+    cfg.port[7].enable = 1'b0;
+    create(1500, 7, 3, 3000, LEN_MEDIUM);
+    create(1501, 7, 3, 1500, LEN_JUMBO);
+    create(1502, 7, 3, 9216, LEN_MIXED);
+    create(1503, 7, 3, 20000, LEN_MIXED);
+    create(1504, 7, 3, 4500, LEN_MEDIUM);
+    for (int qid = 1500; qid < 1505; qid++) begin
+      gen_queues.push_back(qid);
+      fair_queues.push_back(qid);
+    end
+    clear_stats();
+    for (int qid = 1500; qid < 1505; qid++) begin
+      sched_enq.push_back('{cycle: cyc + 4 + (qid - 1500), qid: qid,
+                          len: pick_len(q_len_profile[qid])});
+    end
+    wait_cycles(12);
+    gen_mode = GEN_DEEP;
+    gen_depth = 8;
+    fair_on = 1'b1;
+    fair_first = 7 * NUM_CLASSES + 3;
+    fair_last_qid = -1;
+    fair_rounds = 0;
+    fair_worst = 0.0;
+    wait_cycles(20);
+    @(negedge clk);
+    cfg.port[7].enable = 1'b1;
+    wait_cycles(60000);
+    fair_on = 1'b0;
+    $display("MEASURED fairness: %0d rounds, worst deviation %0.3f of quantum plus MTU",
+             fair_rounds, fair_worst);
+    if (fair_rounds < 10) fail("too few fairness rounds");
+    drain("fairness");
+
+    // DR-1: a one-packet queue gets a packet around its last pop
+    create(1600, 6, 0, 9216, LEN_MEDIUM);
+    lone_peek_delay(1600, delay);
+    $display("lone packet picked %0d cycles after its enqueue", delay);
+    for (int offset = -2; offset <= 3; offset++) begin
+      repeat (3) dr1_trial(1600, delay, offset);
+    end
+
+    // DR-2: a second queue joins a one-queue class around its last pop
+    create(1601, 6, 0, 9216, LEN_MEDIUM);
+    for (int offset = -2; offset <= 3; offset++) begin
+      repeat (3) dr2_trial(1600, 1601, delay, offset);
+    end
+    $display("forwarded links %0d, forwarded deficits %0d, appends meeting an emptying class %0d",
+             link_forwarded, deficit_forwarded, empty_meets_append);
+    if (link_forwarded == 0 || deficit_forwarded == 0 || empty_meets_append == 0) begin
+      fail("a forwarding path was never used");
+    end
+    for (int offset = -2; offset <= 3; offset++) begin
+      $display("offset %0d: DR-1 trials %0d, DR-2 trials %0d", offset, dr1_hits[offset],
+               dr2_hits[offset]);
+      if (dr1_hits[offset] == 0 || dr2_hits[offset] == 0) begin
+        fail($sformatf("offset %0d never reached", offset));
+      end
+    end
+
+    // Reset in mid-traffic, and settings offered in the first cycle after it
+    gen_queues.delete();
+    for (int qid = 0; qid < 64; qid++) gen_queues.push_back(qid);
+    gen_mode  = GEN_RANDOM;
+    gen_rate  = 80;
+    gen_depth = 4;
+    wait_cycles(3000);
+    gen_mode = GEN_IDLE;
+    apply_reset(3);
+    qcfg_valid <= 1'b1;
+    qcfg.qid <= qid_t'(5);
+    qcfg.enable <= 1'b1;
+    qcfg.port <= port_t'(9);
+    qcfg.cls <= class_t'(5);
+    qcfg.quantum <= 16'd9216;
+    @(posedge clk);
+    if (qcfg_ready || act_ready || peek_valid) fail("ready in the first cycle after reset");
+    while (!qcfg_ready) @(posedge clk);
+    qcfg_valid <= 1'b0;
+    q_live[5] = 1'b1;
+    q_port[5] = port_t'(9);
+    q_cls[5] = class_t'(5);
+    q_quantum[5] = 9216;
+    q_len_profile[5] = LEN_MIXED;
+    for (int qid = 0; qid < 64; qid++) begin
+      if (qid != 5) create(qid, qid % NUM_PORTS, (qid / 3) % NUM_CLASSES, 9216, LEN_MIXED);
+    end
+    gen_mode = GEN_RANDOM;
+    gen_rate = 80;
+    wait_cycles(5000);
+    drain("after reset");
+
+    $display("%0d enqueues, %0d dequeues (the rest cleared by the reset), %0d cycles", enqs_total,
+             deqs_total, cyc);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
