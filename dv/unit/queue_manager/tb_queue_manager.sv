@@ -1,0 +1,485 @@
+// Unit testbench of the queue manager, against a model of per-queue FIFOs
+module tb_queue_manager;
+  import gtm_pkg::*;
+
+  localparam int NUM_QUEUES = 4096;
+  localparam int NUM_DESCS = 16384;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int DRAIN_CYCLES = 200_000;
+  localparam int RATE_QUEUES = 1024;
+  localparam int RATE_WARMUP = 4_000;
+  localparam int RATE_WINDOW = 40_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // Device under test
+  logic  enq_valid;
+  enq_t  enq;
+  logic  enq_ready;
+  logic  act_valid;
+  act_t  act;
+  logic  act_ready;
+  logic  peek_valid;
+  qid_t  peek_qid;
+  len_t  peek_len;
+  logic  peek_more;
+  logic  pop_valid;
+  qid_t  pop_qid;
+  logic  pop_desc_valid;
+  desc_t pop_desc;
+  logic  init_done;
+
+  gtm_queue_manager #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .NUM_DESCS (NUM_DESCS)
+  ) dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_enq_valid     (enq_valid),
+      .i_enq           (enq),
+      .o_enq_ready     (enq_ready),
+      .o_act_valid     (act_valid),
+      .o_act           (act),
+      .i_act_ready     (act_ready),
+      .i_peek_valid    (peek_valid),
+      .i_peek_qid      (peek_qid),
+      .o_peek_len      (peek_len),
+      .o_peek_more     (peek_more),
+      .i_pop_valid     (pop_valid),
+      .i_pop_qid       (pop_qid),
+      .o_pop_desc_valid(pop_desc_valid),
+      .o_pop_desc      (pop_desc),
+      .o_init_done     (init_done)
+  );
+
+  // Model: queued descriptors, scheduler membership, expected activations
+  desc_t model_queue[NUM_QUEUES][$];
+  bit in_sched[NUM_QUEUES];
+  act_t expected_act[$];
+  int model_total;
+
+  // Scheduler driver: list of queues it holds, peeks in flight
+  typedef struct {
+    bit   valid;
+    qid_t qid;
+    bit   pop;
+  } peek_rec_t;
+
+  qid_t active[$];
+  peek_rec_t peek_now;
+  peek_rec_t peek_resolve;
+  bit desc_due;
+  desc_t desc_expected;
+
+  // Enqueue driver
+  typedef struct {
+    longint cycle;
+    enq_t   item;
+  } enq_rec_t;
+
+  enq_rec_t enq_pending[$];
+  int unsigned serial;
+
+  // Knobs of the running phase
+  int enq_percent;
+  int peek_percent;
+  int pop_percent;
+  int act_ready_percent;
+  int num_queues_used;
+  int move_percent;
+  bit random_enq;
+  bit random_peek;
+  longint script_peek_cycle;
+  qid_t script_peek_qid;
+  bit script_pop;
+
+  // Counters
+  longint cycle;
+  int errors;
+  longint enq_count;
+  longint pop_count;
+  longint act_count;
+  longint late_enq_cycle;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic enq_t make_packet(qid_t qid);
+    enq_t item;
+    item = enq_t'({$urandom, $urandom, $urandom});
+    item.op = ENQ_PACKET;
+    item.qid = qid;
+    // Unique tag in first cell and header offset, so that every copy is told apart
+    item.desc.first_cell = cell_t'(serial);
+    item.desc.hdr_offset = HDR_OFFSET_W'(serial >> CELL_W);
+    item.desc.length = len_t'($urandom_range(1, MTU_BYTES));
+    serial++;
+    return item;
+  endfunction
+
+  function automatic enq_t make_move(qid_t qid);
+    enq_t item;
+    item = enq_t'({$urandom, $urandom, $urandom});
+    item.op = ENQ_MOVE;
+    item.qid = qid;
+    return item;
+  endfunction
+
+  function automatic void remove_active(qid_t qid);
+    for (int index = 0; index < active.size(); index++) begin
+      if (active[index] == qid) begin
+        active.delete(index);
+        return;
+      end
+    end
+  endfunction
+
+  // Model update and checks for the cycle that ends at this edge. An enqueue
+  // is applied before a pop of the same cycle.
+  task automatic end_of_cycle();
+    qid_t qid;
+    peek_rec_t resolved;
+
+    // Enqueue accepted
+    if (enq_valid && enq_ready) begin
+      qid = enq.qid;
+      if (enq.op == ENQ_PACKET) begin
+        if (model_queue[qid].size() == 0) begin
+          act_t activation;
+          if (in_sched[qid]) begin
+            fail($sformatf("queue %0d is empty but still scheduled", qid));
+          end
+          activation = '{op: ACT_QUEUE, qid: qid, port: enq.port, cls: enq.cls};
+          expected_act.push_back(activation);
+          in_sched[qid] = 1'b1;
+        end
+        model_queue[qid].push_back(enq.desc);
+        model_total++;
+      end else begin
+        expected_act.push_back('{op: ACT_MOVE, qid: qid, port: enq.port, cls: enq.cls});
+      end
+      enq_count++;
+      late_enq_cycle = cycle;
+      void'(enq_pending.pop_front());
+    end
+
+    // Descriptor of the pop one cycle back
+    if (pop_desc_valid !== desc_due) begin
+      fail($sformatf("descriptor valid %b, expected %b", pop_desc_valid, desc_due));
+    end else if (desc_due && pop_desc !== desc_expected) begin
+      fail($sformatf("descriptor %h, expected %h", pop_desc, desc_expected));
+    end
+    desc_due = 1'b0;
+
+    // Entry of the peek one cycle back, and its pop in this cycle
+    resolved = peek_resolve;
+    if (resolved.valid) begin
+      qid = resolved.qid;
+      if (model_queue[qid].size() == 0) begin
+        fail($sformatf("peek of empty queue %0d", qid));
+      end else begin
+        if (peek_len !== model_queue[qid][0].length) begin
+          fail($sformatf(
+               "queue %0d peek length %0d, expected %0d", qid, peek_len, model_queue[qid][0].length
+               ));
+        end
+        if (peek_more !== (model_queue[qid].size() >= 2)) begin
+          fail($sformatf(
+               "queue %0d peek more %b with %0d queued", qid, peek_more, model_queue[qid].size()));
+        end
+        if (resolved.pop) begin
+          desc_expected = model_queue[qid].pop_front();
+          desc_due = 1'b1;
+          model_total--;
+          pop_count++;
+        end
+      end
+
+      // The driver follows the device, as the scheduler does
+      if (resolved.pop && !peek_more) begin
+        in_sched[qid] = 1'b0;
+      end else if ($urandom_range(0, 1) == 0) begin
+        active.push_front(qid);
+      end else begin
+        active.push_back(qid);
+      end
+    end
+
+    // Activation handshake
+    if (act_valid && act_ready) begin
+      act_count++;
+      if (expected_act.size() == 0) begin
+        fail($sformatf("unexpected activation of queue %0d", act.qid));
+      end else begin
+        act_t want;
+        want = expected_act.pop_front();
+        if (act !== want) begin
+          fail($sformatf("activation %p, expected %p", act, want));
+        end
+      end
+      if (act.op == ACT_QUEUE) begin
+        active.push_back(act.qid);
+      end
+    end
+  endtask
+
+  // Inputs of the next cycle
+  task automatic drive_next();
+    peek_rec_t next_peek;
+
+    // Enqueue stream
+    if (random_enq && enq_pending.size() == 0 && $urandom_range(0, 99) < enq_percent) begin
+      qid_t qid;
+      qid = qid_t'($urandom_range(0, num_queues_used - 1));
+      if ($urandom_range(0, 99) < move_percent) begin
+        enq_pending.push_back('{cycle: cycle + 1, item: make_move(qid)});
+      end else begin
+        enq_pending.push_back('{cycle: cycle + 1, item: make_packet(qid)});
+      end
+    end
+    if (enq_pending.size() != 0 && enq_pending[0].cycle <= cycle + 1) begin
+      enq_valid <= 1'b1;
+      enq <= enq_pending[0].item;
+    end else begin
+      enq_valid <= 1'b0;
+      enq <= enq_t'({$urandom, $urandom, $urandom});
+    end
+
+    // Pop of the peek made in the cycle that just ended
+    peek_resolve = peek_now;
+    pop_valid <= peek_resolve.valid && peek_resolve.pop;
+    pop_qid   <= peek_resolve.valid && peek_resolve.pop ? peek_resolve.qid : qid_t'($urandom);
+
+    // Next peek
+    next_peek = '{valid: 1'b0, qid: '0, pop: 1'b0};
+    if (script_peek_cycle == cycle + 1) begin
+      remove_active(script_peek_qid);
+      next_peek = '{valid: 1'b1, qid: script_peek_qid, pop: script_pop};
+    end else if (random_peek && active.size() != 0 && $urandom_range(0, 99) < peek_percent) begin
+      next_peek.valid = 1'b1;
+      next_peek.qid   = active.pop_front();
+      next_peek.pop   = $urandom_range(0, 99) < pop_percent;
+    end
+    peek_now = next_peek;
+    peek_valid <= next_peek.valid;
+    peek_qid   <= next_peek.valid ? next_peek.qid : qid_t'($urandom);
+
+    act_ready  <= $urandom_range(0, 99) < act_ready_percent;
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      end_of_cycle();
+      drive_next();
+    end
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic bit idle();
+    return model_total == 0 && expected_act.size() == 0 && enq_pending.size() == 0 &&
+        !peek_now.valid && !peek_resolve.valid && !desc_due && !enq_valid;
+  endfunction
+
+  // Stop new traffic and let the scheduler empty every queue
+  task automatic drain(string phase);
+    longint start;
+    random_enq = 1'b0;
+    random_peek = 1'b1;
+    peek_percent = 100;
+    pop_percent = 100;
+    act_ready_percent = 100;
+    start = cycle;
+    while (!idle() && cycle - start < DRAIN_CYCLES) begin
+      @(posedge clk);
+    end
+    wait_cycles(4);
+    if (!idle()) begin
+      fail($sformatf(
+           "%s: %0d packets and %0d activations left after drain",
+           phase,
+           model_total,
+           expected_act.size()
+           ));
+      for (int queue = 0, shown = 0; queue < NUM_QUEUES && shown < 4; queue++) begin
+        if (model_queue[queue].size() != 0) begin
+          $display("  queue %0d holds %0d, scheduled %b", queue, model_queue[queue].size(),
+                   in_sched[queue]);
+          shown++;
+        end
+      end
+    end
+    if (active.size() != 0) begin
+      fail($sformatf("%s: %0d queues still listed when empty", phase, active.size()));
+      active.delete();
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (in_sched[queue]) begin
+        fail($sformatf("%s: queue %0d still scheduled when empty", phase, queue));
+        in_sched[queue] = 1'b0;
+      end
+    end
+    $display("%s: done at cycle %0d, %0d enqueues, %0d pops so far", phase, cycle, enq_count,
+             pop_count);
+  endtask
+
+  task automatic random_phase(string phase, int queues, int cycles, int enq_pct, int peek_pct,
+                              int pop_pct, int act_pct, int move_pct);
+    num_queues_used = queues;
+    enq_percent = enq_pct;
+    peek_percent = peek_pct;
+    pop_percent = pop_pct;
+    act_ready_percent = act_pct;
+    move_percent = move_pct;
+    random_enq = 1'b1;
+    random_peek = 1'b1;
+    wait_cycles(cycles);
+    drain(phase);
+  endtask
+
+  // A queue holds one packet and gets a second enqueue at a chosen offset
+  // from its last peek (cycle t) and pop (t+1); both packets must leave.
+  task automatic directed_last_pop(qid_t qid, int offset, bit pop);
+    longint peek_cycle;
+    random_enq = 1'b0;
+    random_peek = 1'b0;
+    act_ready_percent = 100;
+    enq_pending.push_back('{cycle: cycle + 1, item: make_packet(qid)});
+    while (!(active.size() == 1 && active[0] == qid)) begin
+      @(posedge clk);
+    end
+    peek_cycle = cycle + 4;
+    script_peek_qid = qid;
+    script_pop = pop;
+    script_peek_cycle = peek_cycle;
+    enq_pending.push_back('{cycle: peek_cycle + offset, item: make_packet(qid)});
+    while (cycle <= peek_cycle + 3) begin
+      @(posedge clk);
+    end
+    if (late_enq_cycle != peek_cycle + offset) begin
+      fail($sformatf(
+           "directed enqueue landed at offset %0d, wanted %0d", late_enq_cycle - peek_cycle, offset
+           ));
+    end
+    script_peek_cycle = -1;
+    drain($sformatf("last pop, queue %0d, offset %0d, pop %0d", qid, offset, pop));
+  endtask
+
+  // Back-to-back traffic: an enqueue and a pop offered in every cycle
+  task automatic rate_phase();
+    longint start_enq;
+    longint start_pop;
+    longint start_cycle;
+    real enq_rate;
+    real pop_rate;
+
+    num_queues_used = RATE_QUEUES;
+    move_percent = 0;
+    act_ready_percent = 100;
+    enq_percent = 100;
+    random_enq = 1'b1;
+    random_peek = 1'b0;
+    wait_cycles(RATE_WARMUP);
+    peek_percent = 100;
+    pop_percent  = 100;
+    random_peek  = 1'b1;
+    wait_cycles(RATE_WARMUP);
+
+    start_enq   = enq_count;
+    start_pop   = pop_count;
+    start_cycle = cycle;
+    wait_cycles(RATE_WINDOW);
+    enq_rate = real'(enq_count - start_enq) / real'(cycle - start_cycle);
+    pop_rate = real'(pop_count - start_pop) / real'(cycle - start_cycle);
+    $display("MEASURED enqueue rate %0.4f per cycle over %0d cycles, %0d queues", enq_rate,
+             cycle - start_cycle, RATE_QUEUES);
+    $display("MEASURED dequeue rate %0.4f per cycle over %0d cycles, %0d queues", pop_rate,
+             cycle - start_cycle, RATE_QUEUES);
+    if (enq_count - start_enq != cycle - start_cycle) begin
+      fail("enqueues did not sustain one per cycle");
+    end
+    if (pop_count - start_pop != cycle - start_cycle) begin
+      fail("pops did not sustain one per cycle");
+    end
+    drain("back-to-back");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    process::self().srandom(seed);
+    $display("seed %0d", seed);
+
+    cycle = 0;
+    errors = 0;
+    serial = 0;
+    script_peek_cycle = -1;
+    random_enq = 1'b0;
+    random_peek = 1'b0;
+    peek_now = '{valid: 1'b0, qid: '0, pop: 1'b0};
+    peek_resolve = peek_now;
+    desc_due = 1'b0;
+    model_total = 0;
+    enq_valid = 1'b0;
+    peek_valid = 1'b0;
+    pop_valid = 1'b0;
+    act_ready = 1'b0;
+    enq = '0;
+    peek_qid = '0;
+    pop_qid = '0;
+
+    wait_cycles(5);
+    rst_n = 1'b1;
+    while (!init_done) begin
+      @(posedge clk);
+    end
+    $display("initialized after %0d cycles", cycle);
+
+    // Enqueue around the last pop of a one-packet queue
+    for (int pop = 1; pop >= 0; pop--) begin
+      for (int offset = -1; offset <= 2; offset++) begin
+        directed_last_pop(qid_t'(100 + offset), offset, pop[0]);
+      end
+    end
+
+    // Few queues: same-queue hazards in every relative cycle
+    random_phase("one queue", 1, 20_000, 50, 90, 80, 70, 0);
+    random_phase("four queues", 4, 30_000, 60, 80, 75, 60, 2);
+    random_phase("four queues, fast", 4, 30_000, 95, 95, 95, 90, 1);
+    random_phase("sixteen queues, slow scheduler", 16, 30_000, 70, 30, 60, 40, 2);
+
+    // Many queues
+    random_phase("all queues", NUM_QUEUES, 60_000, 80, 70, 70, 50, 1);
+    random_phase("all queues, pool full", NUM_QUEUES, 60_000, 100, 30, 90, 80, 0);
+
+    rate_phase();
+
+    $display("MEASURED %0d enqueues, %0d pops, %0d activations", enq_count, pop_count, act_count);
+    if (enq_count - act_count + pop_count == 0) begin
+      fail("no traffic");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,628 @@
+// Descriptor pool and per-queue descriptor lists. Each queue is two sub-lists
+// used alternately, so enqueue k and dequeue k both go to sub-list k mod 2 and
+// a popped sub-list has four cycles to refill its head from the link RAM. The
+// enqueue side and the dequeue side each own their RAMs and read the other's
+// counter through a copy, and a queue's occupancy is the difference of the two
+// counters. Within one cycle an enqueue is ordered before a pop.
+module gtm_queue_manager
+  import gtm_pkg::*;
+#(
+    parameter int NUM_QUEUES = 4096,
+    parameter int NUM_DESCS  = 16384
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Ordered enqueue stream
+    input  logic i_enq_valid,
+    input  enq_t i_enq,
+    output logic o_enq_ready,
+
+    // Activations and moves to the queue scheduler
+    output logic o_act_valid,
+    output act_t o_act,
+    input  logic i_act_ready,
+
+    // Peek in cycle t, entry and pop in t+1, descriptor in t+2
+    input  logic  i_peek_valid,
+    input  qid_t  i_peek_qid,
+    output len_t  o_peek_len,
+    output logic  o_peek_more,
+    input  logic  i_pop_valid,
+    input  qid_t  i_pop_qid,
+    output logic  o_pop_desc_valid,
+    output desc_t o_pop_desc,
+
+    output logic o_init_done
+);
+
+  localparam int QUEUE_ADDR_W = $clog2(NUM_QUEUES);
+  localparam int DESC_ADDR_W = $clog2(NUM_DESCS);
+  localparam int ACT_FIFO_DEPTH = 4;
+  localparam int ACT_CNT_W = $clog2(ACT_FIFO_DEPTH + 1);
+  localparam int DESC_FREE_W = $clog2(NUM_DESCS + 1);
+
+  typedef logic [DESC_CNT_W-1:0] desc_cnt_t;
+  typedef logic [QUEUE_ADDR_W-1:0] queue_addr_t;
+  typedef logic [DESC_ADDR_W-1:0] desc_addr_t;
+
+  // Link entry: next descriptor of the sub-list and its packet length
+  typedef struct packed {
+    desc_idx_t desc;
+    len_t      length;
+  } link_t;
+
+  // Enqueue-side state of a queue
+  typedef struct packed {
+    desc_cnt_t       count;
+    desc_idx_t [1:0] tail;
+  } enq_state_t;
+
+  // Dequeue-side head of one sub-list, valid when refilled by the last pop
+  typedef struct packed {
+    logic  refilled;
+    link_t head;
+  } head_t;
+
+  if (NUM_QUEUES > MAX_QUEUES || NUM_DESCS > MAX_DESCS ||
+      NUM_QUEUES != 2 ** QUEUE_ADDR_W || NUM_DESCS != 2 ** DESC_ADDR_W) begin : g_bad_size
+    $error("gtm_queue_manager needs power-of-two sizes within the package limits");
+  end
+
+  // Initialization walk
+  logic                          init_r;
+  queue_addr_t                   init_addr_r;
+  logic                          init_done_r;
+
+  // Enqueue accept stage
+  logic                          enq_fire;
+  logic                          enq_packet;
+  logic                          enq_move;
+  logic                          desc_head_valid;
+  desc_idx_t                     desc_head;
+  logic        [DESC_FREE_W-1:0] desc_free_count;
+  logic                          desc_init_done;
+  logic        [  ACT_CNT_W-1:0] act_count;
+
+  // Enqueue update stage, one cycle after accept
+  logic                          upd_valid_r;
+  logic                          upd_move_r;
+  qid_t                          upd_qid_r;
+  link_t                         upd_new_r;
+  port_t                         upd_port_r;
+  class_t                        upd_cls_r;
+
+  enq_state_t                    enq_state_rdata;
+  desc_cnt_t                     deq_count_enq_rdata;
+  enq_state_t                    upd_state;
+  enq_state_t                    upd_state_new;
+  desc_cnt_t                     upd_occupancy;
+  logic                          upd_sub;
+  logic                          upd_link_we;
+  desc_idx_t                     upd_link_addr;
+  logic        [            1:0] upd_first_we;
+  logic                          upd_activate;
+
+  // Last update, for back-to-back enqueues to one queue
+  logic                          last_valid_r;
+  qid_t                          last_qid_r;
+  link_t                         last_new_r;
+  enq_state_t                    last_state_r;
+
+  // Last link write, for the refill read that missed it
+  logic                          link_we_r;
+  desc_idx_t                     link_waddr_r;
+  link_t                         link_wdata_r;
+
+  // Activation FIFO
+  logic                          act_push;
+  act_t                          act_push_data;
+  logic                          act_full;
+  logic                          act_empty;
+
+  // Peek stage
+  logic                          peek_valid_r;
+  qid_t                          peek_qid_r;
+  desc_cnt_t                     enq_count_peek_rdata;
+  desc_cnt_t                     deq_count_peek_rdata;
+  head_t                         head_rdata           [2];
+  link_t                         first_rdata          [2];
+  logic                          peek_sub;
+  desc_cnt_t                     peek_stored;
+  logic                          peek_in_ram;
+  logic                          hit_last;
+  logic                          hit_upd;
+  logic                          hit_now;
+  logic        [            1:0] peek_hits;
+  logic                          peek_present;
+  logic                          peek_more;
+  logic                          peek_refill;
+  link_t                         peek_head;
+
+  // Pop stage
+  logic                          pop_fire;
+  logic                          out_valid_r;
+  qid_t                          out_qid_r;
+  logic                          out_sub_r;
+  logic                          out_refill_r;
+  desc_idx_t                     out_desc_r;
+  link_t                         link_rdata;
+  link_t                         refill_next;
+  desc_t                         desc_rdata;
+
+  // Refill write stage
+  logic                          refill_valid_r;
+  qid_t                          refill_qid_r;
+  logic                          refill_sub_r;
+  head_t                         refill_head_r;
+
+  // A reduced build uses only the low bits of queue and descriptor numbers,
+  // whose upper bits are zero there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic queue_addr_t queue_addr(qid_t qid);
+    return queue_addr_t'(qid);
+  endfunction
+
+  function automatic desc_addr_t desc_addr(desc_idx_t desc);
+    return desc_addr_t'(desc);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Initialization
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r      <= 1'b1;
+      init_addr_r <= '0;
+      init_done_r <= 1'b0;
+    end else begin
+      if (init_r) begin
+        init_addr_r <= init_addr_r + 1'b1;
+        if (init_addr_r == queue_addr_t'(NUM_QUEUES - 1)) begin
+          init_r <= 1'b0;
+        end
+      end
+      init_done_r <= !init_r && desc_init_done;
+    end
+  end
+
+  // Enqueue accept
+  assign o_enq_ready = init_done_r && desc_head_valid &&
+      32'(act_count) + 32'(upd_valid_r || upd_move_r) < ACT_FIFO_DEPTH;
+  assign enq_fire = i_enq_valid && o_enq_ready;
+  assign enq_packet = enq_fire && i_enq.op == ENQ_PACKET;
+  assign enq_move = enq_fire && i_enq.op == ENQ_MOVE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+      upd_move_r  <= 1'b0;
+    end else begin
+      upd_valid_r <= enq_packet;
+      upd_move_r  <= enq_move;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enq_fire) begin
+      upd_qid_r        <= i_enq.qid;
+      upd_new_r.desc   <= desc_head;
+      upd_new_r.length <= i_enq.desc.length;
+      upd_port_r       <= i_enq.port;
+      upd_cls_r        <= i_enq.cls;
+    end
+  end
+
+  // Descriptor pool
+  gtm_cell_free_fifo #(
+      .DEPTH    (NUM_DESCS),
+      .WIDTH    (DESC_W),
+      .LAZY_FILL(1'b1)
+  ) u_desc_free (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (out_valid_r),
+      .i_push_data (out_desc_r),
+      .i_pop       (enq_packet),
+      .o_head      (desc_head),
+      .o_head_valid(desc_head_valid),
+      .o_count     (desc_free_count),
+      .o_init_done (desc_init_done)
+  );
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_DESCS),
+      .WIDTH($bits(desc_t))
+  ) u_desc (
+      .i_clk  (i_clk),
+      .i_re   (pop_fire),
+      .i_raddr(desc_addr(peek_head.desc)),
+      .o_rdata(desc_rdata),
+      .i_we   (enq_packet),
+      .i_waddr(desc_addr(desc_head)),
+      .i_wdata(i_enq.desc)
+  );
+
+  // Enqueue side RAMs, read at accept
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH($bits(enq_state_t))
+  ) u_enq_state (
+      .i_clk  (i_clk),
+      .i_re   (enq_packet),
+      .i_raddr(queue_addr(i_enq.qid)),
+      .o_rdata(enq_state_rdata),
+      .i_we   (init_r || upd_valid_r),
+      .i_waddr(init_r ? init_addr_r : queue_addr(upd_qid_r)),
+      .i_wdata(init_r ? '0 : upd_state_new)
+  );
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(DESC_CNT_W)
+  ) u_deq_count_enq (
+      .i_clk  (i_clk),
+      .i_re   (enq_packet),
+      .i_raddr(queue_addr(i_enq.qid)),
+      .o_rdata(deq_count_enq_rdata),
+      .i_we   (init_r || pop_fire),
+      .i_waddr(init_r ? init_addr_r : queue_addr(peek_qid_r)),
+      .i_wdata(init_r ? '0 : deq_count_peek_rdata + 1'b1)
+  );
+
+  // Enqueue update. Sub-list s still holds the predecessor of this packet
+  // when the queue holds two or more, so the packet is linked behind that
+  // tail; otherwise it becomes the sub-list's first entry.
+  assign upd_state = last_valid_r && last_qid_r == upd_qid_r ? last_state_r : enq_state_rdata;
+  assign upd_occupancy = upd_state.count - deq_count_enq_rdata;
+  assign upd_sub = upd_state.count[0];
+  assign upd_link_we = upd_valid_r && upd_occupancy >= desc_cnt_t'(2);
+  assign upd_link_addr = upd_state.tail[upd_sub];
+  assign upd_activate = upd_valid_r && upd_occupancy == '0;
+
+  always_comb begin
+    upd_state_new = upd_state;
+    upd_state_new.count = upd_state.count + 1'b1;
+    upd_state_new.tail[upd_sub] = upd_new_r.desc;
+    for (int sub = 0; sub < 2; sub++) begin
+      upd_first_we[sub] = upd_valid_r && !upd_link_we && upd_sub == sub[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+      link_we_r    <= 1'b0;
+    end else begin
+      last_valid_r <= upd_valid_r;
+      link_we_r    <= upd_link_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (upd_valid_r) begin
+      last_qid_r   <= upd_qid_r;
+      last_new_r   <= upd_new_r;
+      last_state_r <= upd_state_new;
+    end
+    if (upd_link_we) begin
+      link_waddr_r <= upd_link_addr;
+      link_wdata_r <= upd_new_r;
+    end
+  end
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_DESCS),
+      .WIDTH($bits(link_t))
+  ) u_link (
+      .i_clk  (i_clk),
+      .i_re   (pop_fire),
+      .i_raddr(desc_addr(peek_head.desc)),
+      .o_rdata(link_rdata),
+      .i_we   (upd_link_we),
+      .i_waddr(desc_addr(upd_link_addr)),
+      .i_wdata(upd_new_r)
+  );
+
+  // Enqueue side RAMs, read at peek
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(DESC_CNT_W)
+  ) u_enq_count_peek (
+      .i_clk  (i_clk),
+      .i_re   (i_peek_valid),
+      .i_raddr(queue_addr(i_peek_qid)),
+      .o_rdata(enq_count_peek_rdata),
+      .i_we   (init_r || upd_valid_r),
+      .i_waddr(init_r ? init_addr_r : queue_addr(upd_qid_r)),
+      .i_wdata(init_r ? '0 : upd_state_new.count)
+  );
+
+  for (genvar sub = 0; sub < 2; sub++) begin : g_sub
+    gtm_ram_1r1w #(
+        .DEPTH(NUM_QUEUES),
+        .WIDTH($bits(link_t))
+    ) u_first (
+        .i_clk  (i_clk),
+        .i_re   (i_peek_valid),
+        .i_raddr(queue_addr(i_peek_qid)),
+        .o_rdata(first_rdata[sub]),
+        .i_we   (upd_first_we[sub]),
+        .i_waddr(queue_addr(upd_qid_r)),
+        .i_wdata(upd_new_r)
+    );
+
+    // Dequeue side heads
+    gtm_ram_1r1w #(
+        .DEPTH(NUM_QUEUES),
+        .WIDTH($bits(head_t))
+    ) u_head (
+        .i_clk  (i_clk),
+        .i_re   (i_peek_valid),
+        .i_raddr(queue_addr(i_peek_qid)),
+        .o_rdata(head_rdata[sub]),
+        .i_we   (init_r || (refill_valid_r && refill_sub_r == sub[0])),
+        .i_waddr(init_r ? init_addr_r : queue_addr(refill_qid_r)),
+        .i_wdata(init_r ? '0 : refill_head_r)
+    );
+  end
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(DESC_CNT_W)
+  ) u_deq_count_peek (
+      .i_clk  (i_clk),
+      .i_re   (i_peek_valid),
+      .i_raddr(queue_addr(i_peek_qid)),
+      .o_rdata(deq_count_peek_rdata),
+      .i_we   (init_r || pop_fire),
+      .i_waddr(init_r ? init_addr_r : queue_addr(peek_qid_r)),
+      .i_wdata(init_r ? '0 : deq_count_peek_rdata + 1'b1)
+  );
+
+  // Activations and moves, in stream order
+  always_comb begin
+    act_push_data.op   = upd_move_r ? ACT_MOVE : ACT_QUEUE;
+    act_push_data.qid  = upd_qid_r;
+    act_push_data.port = upd_port_r;
+    act_push_data.cls  = upd_cls_r;
+  end
+
+  assign act_push = upd_activate || upd_move_r;
+
+  gtm_fifo #(
+      .DEPTH(ACT_FIFO_DEPTH),
+      .WIDTH($bits(act_t))
+  ) u_act_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (act_push),
+      .i_data (act_push_data),
+      .o_full (act_full),
+      .i_pop  (o_act_valid && i_act_ready),
+      .o_data (o_act),
+      .o_empty(act_empty),
+      .o_count(act_count)
+  );
+
+  assign o_act_valid = !act_empty;
+
+  // Peek. The RAMs hold every enqueue accepted up to two cycles before the
+  // peek; the last two and the one in this cycle are counted from the
+  // pipeline. A packet not yet in the RAMs is taken from the pipeline too.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peek_valid_r <= 1'b0;
+    end else begin
+      peek_valid_r <= i_peek_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_peek_valid) begin
+      peek_qid_r <= i_peek_qid;
+    end
+  end
+
+  assign peek_sub = deq_count_peek_rdata[0];
+  assign peek_stored = enq_count_peek_rdata - deq_count_peek_rdata;
+  assign peek_in_ram = peek_stored != '0;
+  assign hit_last = last_valid_r && last_qid_r == peek_qid_r;
+  assign hit_upd = upd_valid_r && upd_qid_r == peek_qid_r;
+  assign hit_now = enq_packet && i_enq.qid == peek_qid_r;
+  assign peek_hits = 2'(hit_last) + 2'(hit_upd) + 2'(hit_now);
+
+  always_comb begin
+    if (peek_in_ram) begin
+      peek_head = head_rdata[peek_sub].refilled ? head_rdata[peek_sub].head : first_rdata[peek_sub];
+    end else begin
+      peek_head = hit_last ? last_new_r : upd_new_r;
+    end
+  end
+
+  // Occupancy before the pop, against one, two and three
+  always_comb begin
+    peek_present = 1'b1;
+    peek_more = 1'b1;
+    peek_refill = 1'b1;
+    case (peek_stored)
+      desc_cnt_t'(0): begin
+        peek_present = peek_hits >= 2'd1;
+        peek_more = peek_hits >= 2'd2;
+        peek_refill = peek_hits >= 2'd3;
+      end
+      desc_cnt_t'(1): begin
+        peek_more   = peek_hits >= 2'd1;
+        peek_refill = peek_hits >= 2'd2;
+      end
+      desc_cnt_t'(2): begin
+        peek_refill = peek_hits >= 2'd1;
+      end
+      default: ;
+    endcase
+  end
+
+  assign o_peek_len = peek_head.length;
+  assign o_peek_more = peek_more;
+
+  // Pop commit
+  assign pop_fire = i_pop_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= pop_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop_fire) begin
+      out_qid_r    <= peek_qid_r;
+      out_sub_r    <= peek_sub;
+      out_refill_r <= peek_refill;
+      out_desc_r   <= peek_head.desc;
+    end
+  end
+
+  assign o_pop_desc_valid = out_valid_r;
+  assign o_pop_desc = desc_rdata;
+
+  // Refill. The link of the popped packet may have been written in the pop
+  // cycle or the one after, too late for the RAM read.
+  always_comb begin
+    refill_next = link_rdata;
+    if (link_we_r && link_waddr_r == out_desc_r) begin
+      refill_next = link_wdata_r;
+    end
+    if (upd_link_we && upd_link_addr == out_desc_r) begin
+      refill_next = upd_new_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refill_valid_r <= 1'b0;
+    end else begin
+      refill_valid_r <= out_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_valid_r) begin
+      refill_qid_r           <= out_qid_r;
+      refill_sub_r           <= out_sub_r;
+      refill_head_r.refilled <= out_refill_r;
+      refill_head_r.head     <= refill_next;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // Used only by the checks below
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_enq.tag, i_pop_qid, desc_free_count, act_full, peek_valid_r, peek_present};
+
+`ifndef SYNTHESIS
+  // Stream and scheduler rules
+  a_no_flush_or_delete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enq_valid |-> i_enq.op == ENQ_PACKET || i_enq.op == ENQ_MOVE);
+
+  a_enq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enq_valid && !o_enq_ready |=> i_enq_valid && $stable(
+      i_enq
+  ));
+
+  a_act_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_act_valid && !i_act_ready |=> o_act_valid && $stable(
+      o_act
+  ));
+
+  a_act_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_push |-> !act_full);
+
+  a_no_peek_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_peek_valid);
+
+  a_peek_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_peek_valid && peek_valid_r |-> i_peek_qid != peek_qid_r);
+
+  a_pop_after_peek :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop_valid |-> peek_valid_r && i_pop_qid == peek_qid_r);
+
+  a_pop_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> peek_present);
+
+  a_peek_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      peek_valid_r |-> 32'(peek_stored) + 32'(hit_last) + 32'(hit_upd) >= 1);
+
+  a_qids_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_enq_valid |-> 32'(i_enq.qid) < NUM_QUEUES) and
+      (i_peek_valid |-> 32'(i_peek_qid) < NUM_QUEUES));
+
+  // RAM write ports: the initialization walk has each one to itself
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_r |-> !upd_valid_r && !pop_fire && !refill_valid_r && !upd_move_r);
+
+  // Descriptor pool conservation
+  int held_descs;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_descs <= 0;
+    end else begin
+      held_descs <= held_descs + int'(enq_packet) - int'(out_valid_r);
+    end
+  end
+
+  a_pool_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(desc_free_count) + held_descs == NUM_DESCS);
+
+  // Shadow occupancy per queue, counted at accept and at pop commit
+  int shadow_count[NUM_QUEUES];
+  int shadow_at_accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        shadow_count[queue] <= 0;
+      end
+    end else if (enq_packet && pop_fire && i_enq.qid == peek_qid_r) begin
+      shadow_count[queue_addr(peek_qid_r)] <= shadow_count[queue_addr(peek_qid_r)];
+    end else begin
+      if (enq_packet) begin
+        shadow_count[queue_addr(i_enq.qid)] <= shadow_count[queue_addr(i_enq.qid)] + 1;
+      end
+      if (pop_fire) begin
+        shadow_count[queue_addr(peek_qid_r)] <= shadow_count[queue_addr(peek_qid_r)] - 1;
+      end
+    end
+  end
+
+  // An enqueue is ordered before a pop of the same cycle
+  always_ff @(posedge i_clk) begin
+    if (enq_packet) begin
+      shadow_at_accept <= shadow_count[queue_addr(i_enq.qid)];
+    end
+  end
+
+  a_activate_only_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_valid_r |-> upd_activate == (shadow_at_accept == 0));
+
+  a_shadow_not_negative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_fire |-> shadow_count[queue_addr(
+      peek_qid_r
+  )] >= 1);
+`endif
+
+endmodule
