@@ -1,0 +1,23 @@
+// Simulation model of the fakeram7_256x32 macro
+module fakeram7_256x32 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+
+  gtm_macro_sp_model #(
+      .DEPTH(256),
+      .WIDTH(32)
+  ) u_model (
+      .i_clk(clk),
+      .i_ce(ce_in),
+      .i_we(we_in),
+      .i_addr(addr_in),
+      .i_wdata(wd_in),
+      .o_rdata(rd_out)
+  );
+
+endmodule

@@ -1,0 +1,259 @@
+// Random traffic on RAM wrappers of many shapes, checked against a model. Run it
+// with and without GTM_MACROS to compare the tiled and the behavioural builds.
+module tb_ram;
+
+  localparam int CYCLES = 30000;
+  localparam int MIN_CHECKS = 1000;
+  localparam int MIN_COLLISIONS = 100;
+
+  // Single-port shapes and the macro each should be tiled onto (-1: flip-flops)
+  localparam int NUM_SP = 10;
+  localparam int SP_DEPTH[NUM_SP] = '{512, 4096, 128, 1000, 200, 300, 192, 192, 64, 64};
+  localparam int SP_WIDTH[NUM_SP] = '{256, 12, 256, 70, 34, 21, 25, 28, 512, 48};
+  localparam int SP_MACRO[NUM_SP] = '{0, 1, 2, 3, 4, 5, 6, 7, 7, -1};
+
+  // One-read one-write shapes, likewise
+  localparam int NUM_RF = 5;
+  localparam int RF_DEPTH[NUM_RF] = '{4096, 200, 64, 32, 100};
+  localparam int RF_WIDTH[NUM_RF] = '{12, 100, 128, 200, 30};
+  localparam int RF_MACRO[NUM_RF] = '{0, 0, 1, 2, -1};
+
+  logic clk;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == CYCLES + 1) begin
+      $display("tb_ram: %0d cycles on %0d shapes done", CYCLES, NUM_SP + NUM_RF);
+      $finish;
+    end
+  end
+
+  initial cycle = 0;
+
+  // Single-port RAMs
+  for (genvar shape = 0; shape < NUM_SP; shape++) begin : g_sp
+    localparam int DEPTH = SP_DEPTH[shape];
+    localparam int WIDTH = SP_WIDTH[shape];
+    localparam int ADDR_W = $clog2(DEPTH);
+    localparam int WORDS = (WIDTH + 31) / 32;
+
+    logic              en;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+    logic [ WIDTH-1:0] wdata;
+    logic [ WIDTH-1:0] rdata;
+    logic [ WIDTH-1:0] model        [DEPTH];
+    logic              check_r;
+    logic [ WIDTH-1:0] expect_r;
+    int                checks;
+    int                same_address;
+
+    function automatic logic [WIDTH-1:0] random_data();
+      logic [WIDTH-1:0] data = '0;
+      for (int word = 0; word < WORDS; word++) begin
+        data = (data << 32) | WIDTH'($urandom);
+      end
+      return data;
+    endfunction
+
+    gtm_ram_sp #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .i_clk  (clk),
+        .i_en   (en),
+        .i_we   (we),
+        .i_addr (addr),
+        .i_wdata(wdata),
+        .o_rdata(rdata)
+    );
+
+    initial begin
+      en = 1'b0;
+      we = 1'b0;
+      addr = '0;
+      wdata = '0;
+      check_r = 1'b0;
+      checks = 0;
+      same_address = 0;
+    end
+
+    always @(posedge clk) begin
+      // Read of the previous cycle
+      if (check_r) begin
+        checks <= checks + 1;
+        assert (rdata === expect_r)
+        else $error("sp %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rdata, expect_r);
+      end
+
+      check_r  <= en && !we && cycle > DEPTH;
+      expect_r <= model[addr];
+      if (en && we) begin
+        model[addr] <= wdata;
+      end
+
+      // Fill every word first, then random traffic with some locality
+      if (cycle < DEPTH) begin
+        en   <= 1'b1;
+        we   <= 1'b1;
+        addr <= ADDR_W'(cycle);
+      end else begin
+        logic enable;
+        enable = $urandom_range(0, 9) < 8;
+        en <= enable;
+        we <= enable && $urandom_range(0, 9) < 4;
+        if ($urandom_range(0, 9) < 3) begin
+          same_address <= same_address + 1;
+        end else begin
+          addr <= ADDR_W'($urandom_range(0, DEPTH - 1));
+        end
+      end
+      wdata <= random_data();
+
+      if (cycle == CYCLES) begin
+        $display("sp %0dx%0d (macro %0d): %0d reads checked, %0d repeated addresses", DEPTH, WIDTH,
+                 SP_MACRO[shape], checks, same_address);
+        assert (checks >= MIN_CHECKS)
+        else $error("sp %0dx%0d: only %0d reads checked", DEPTH, WIDTH, checks);
+      end
+    end
+
+`ifdef GTM_MACROS
+    if (SP_MACRO[shape] >= 0) begin : g_expect_macro
+      initial begin
+        assert (u_dut.g_macro.MACRO == SP_MACRO[shape])
+        else
+          $error(
+              "sp %0dx%0d: macro %0d, expected %0d",
+              DEPTH,
+              WIDTH,
+              u_dut.g_macro.MACRO,
+              SP_MACRO[shape]
+          );
+      end
+    end
+`endif
+  end
+
+  // One-read one-write RAMs
+  for (genvar shape = 0; shape < NUM_RF; shape++) begin : g_rf
+    localparam int DEPTH = RF_DEPTH[shape];
+    localparam int WIDTH = RF_WIDTH[shape];
+    localparam int ADDR_W = $clog2(DEPTH);
+    localparam int WORDS = (WIDTH + 31) / 32;
+
+    logic              re;
+    logic [ADDR_W-1:0] raddr;
+    logic [ WIDTH-1:0] rdata;
+    logic              we;
+    logic [ADDR_W-1:0] waddr;
+    logic [ WIDTH-1:0] wdata;
+    logic [ WIDTH-1:0] model      [DEPTH];
+    logic              check_r;
+    logic [ WIDTH-1:0] expect_r;
+    int                checks;
+    int                collisions;
+
+    function automatic logic [WIDTH-1:0] random_data();
+      logic [WIDTH-1:0] data = '0;
+      for (int word = 0; word < WORDS; word++) begin
+        data = (data << 32) | WIDTH'($urandom);
+      end
+      return data;
+    endfunction
+
+    gtm_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .i_clk  (clk),
+        .i_re   (re),
+        .i_raddr(raddr),
+        .o_rdata(rdata),
+        .i_we   (we),
+        .i_waddr(waddr),
+        .i_wdata(wdata)
+    );
+
+    initial begin
+      re = 1'b0;
+      raddr = '0;
+      we = 1'b0;
+      waddr = '0;
+      wdata = '0;
+      check_r = 1'b0;
+      checks = 0;
+      collisions = 0;
+    end
+
+    always @(posedge clk) begin
+      // Read of the previous cycle, old data on a collision
+      if (check_r) begin
+        checks <= checks + 1;
+        assert (rdata === expect_r)
+        else $error("1r1w %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rdata, expect_r);
+      end
+
+      check_r  <= re && cycle > DEPTH;
+      expect_r <= model[raddr];
+      if (we) begin
+        model[waddr] <= wdata;
+      end
+      if (re && we && raddr == waddr && cycle > DEPTH) begin
+        collisions <= collisions + 1;
+      end
+
+      // Fill every word first, then random traffic with frequent collisions
+      if (cycle < DEPTH) begin
+        re <= 1'b0;
+        we <= 1'b1;
+        waddr <= ADDR_W'(cycle);
+      end else begin
+        logic [ADDR_W-1:0] address;
+        address = ADDR_W'($urandom_range(0, DEPTH - 1));
+        re <= $urandom_range(0, 9) < 7;
+        we <= $urandom_range(0, 9) < 6;
+        waddr <= address;
+        raddr <= $urandom_range(0, 9) < 3 ? address : ADDR_W'($urandom_range(0, DEPTH - 1));
+      end
+      wdata <= random_data();
+
+      if (cycle == CYCLES) begin
+        $display("1r1w %0dx%0d (macro %0d): %0d reads checked, %0d collisions", DEPTH, WIDTH,
+                 RF_MACRO[shape], checks, collisions);
+        assert (checks >= MIN_CHECKS && collisions >= MIN_COLLISIONS)
+        else
+          $error(
+              "1r1w %0dx%0d: only %0d reads and %0d collisions checked",
+              DEPTH,
+              WIDTH,
+              checks,
+              collisions
+          );
+      end
+    end
+
+`ifdef GTM_MACROS
+    if (RF_MACRO[shape] >= 0) begin : g_expect_macro
+      initial begin
+        assert (u_dut.g_macro.MACRO == RF_MACRO[shape])
+        else
+          $error(
+              "1r1w %0dx%0d: macro %0d, expected %0d",
+              DEPTH,
+              WIDTH,
+              u_dut.g_macro.MACRO,
+              RF_MACRO[shape]
+          );
+      end
+    end
+`endif
+  end
+
+endmodule
