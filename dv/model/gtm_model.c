@@ -150,6 +150,7 @@ struct model {
   int *seq_index;
   int seq_capacity;
   int next_request;
+  int open_packets;
   int expected;
 
   int sent;
@@ -504,6 +505,13 @@ static void fix_tail(struct queue *queue)
   }
 }
 
+static int is_open(const struct packet *packet)
+{
+  return packet->state == PKT_WAIT_REQUEST ||
+         (packet->state == PKT_ADMITTED &&
+          (!packet->released || (!packet->received && !packet->framing_error)));
+}
+
 static struct packet *match_request(long long cycle, int qid, int iport, int prio, int cells,
                                     int ecn)
 {
@@ -541,6 +549,7 @@ static struct packet *match_request(long long cycle, int qid, int iport, int pri
     if (packet->state == PKT_WAIT_REQUEST) {
       error(cycle, "packet seq %d (queue %d) got no admission request before seq %d", packet->seq,
             packet->qid, gm.packets[index].seq);
+      gm.open_packets--;
       packet->state = PKT_MISSED;
     }
   }
@@ -585,6 +594,7 @@ void gm_reset(long long cycle)
     packet->released = 1;
   }
   gm.next_request = gm.packet_count;
+  gm.open_packets = 0;
 
   reset_config();
   gm.write_head = 0;
@@ -771,15 +781,19 @@ int gm_adm(long long cycle, long long adm)
   code = verdict >> 1;
   if (code != ADM_ADMIT && code != ADM_MARK) {
     gm.dropped[code]++;
-    if (packet != NULL)
+    if (packet != NULL) {
+      gm.open_packets -= is_open(packet);
       packet->state = PKT_DROPPED;
+    }
     return verdict == gm.expected;
   }
   gm.admitted++;
   if (packet == NULL)
     return verdict == gm.expected;
   index = (int)(packet - gm.packets);
+  gm.open_packets -= is_open(packet);
   packet->state = PKT_ADMITTED;
+  gm.open_packets += is_open(packet);
   packet->headroom = verdict & 1;
   packet->next_unreleased = queue->unreleased;
   queue->unreleased = index;
@@ -824,7 +838,9 @@ int gm_rel(long long cycle, int rel)
     error(cycle, "release (queue %d, port %d, priority %d, %d cells, headroom %d) matches no "
           "admitted packet", qid, iport, prio, cells, headroom);
   } else {
+    gm.open_packets -= is_open(&gm.packets[found]);
     gm.packets[found].released = 1;
+    gm.open_packets += is_open(&gm.packets[found]);
     unlink_packet(&queue->unreleased, found, 0);
   }
 
@@ -884,6 +900,7 @@ void gm_pkt_sent(long long cycle, int seq, long long tuser, int framing_error)
     return;
   }
   packet->state = PKT_WAIT_REQUEST;
+  gm.open_packets++;
   if (packet->framing_error)
     gm.malformed++;
   else if (packet->length > gm.queues[packet->qid].max_length)
@@ -907,7 +924,9 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
     error(cycle, "seq %d left the egress twice", seq);
     return;
   }
+  gm.open_packets -= is_open(packet);
   packet->received = 1;
+  gm.open_packets += is_open(packet);
   if (packet->state != PKT_ADMITTED || packet->framing_error) {
     error(cycle, "seq %d (queue %d) left the egress but was %s", seq, packet->qid,
           packet->framing_error ? "malformed" : "never admitted");
@@ -934,17 +953,7 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
 
 int gm_outstanding(void)
 {
-  int count = 0, i;
-
-  for (i = 0; i < gm.packet_count; i++) {
-    const struct packet *packet = &gm.packets[i];
-
-    if (packet->state == PKT_WAIT_REQUEST ||
-        (packet->state == PKT_ADMITTED &&
-         (!packet->released || (!packet->received && !packet->framing_error))))
-      count++;
-  }
-  return count;
+  return gm.open_packets;
 }
 
 int gm_expected_free_cells(void)

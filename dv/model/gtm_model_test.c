@@ -175,6 +175,7 @@ int gm_selftest(void)
   expect(gm_final(now) == 1, "seq0 + 2 never left");
   gm_pkt_recv(now++, 4, seq0 + 2, 3, 202, 1);
   expect(gm_final(now) == 0 && gm_check_idle(now, CELLS) == 0, "idle and every packet accounted");
+  expect(gm_outstanding() == 0, "nothing outstanding at the end");
   expect(gm_check_idle(now, CELLS - 1) == 1, "a lost cell is reported");
 
   /* Fairness */
