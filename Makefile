@@ -1,0 +1,126 @@
+# Gunma-TM lint, tests, elaboration check and mutants
+
+SHELL := bash
+BUILD ?= build
+RESULTS := $(BUILD)/results
+JOBS ?= 2
+TOP := gtm_top
+BUILDS := full reduced lite
+TEST_TIMEOUT ?= 600
+
+include tools/tools.mk
+include dv/tests.mk
+
+.PHONY: all ci lint elab test mutants check-tools clean FORCE
+.SECONDEXPANSION:
+
+all: lint test elab
+
+# Lint
+LINT_CHECKS := $(foreach build,$(BUILDS),lint.verilator.$(build) lint.slang.$(build))
+
+$(RESULTS)/lint.verilator.%: FORCE
+	@dv/check.sh $@ -- verilator --lint-only -Wall --top-module $(TOP) \
+	  rtl/lint_waivers.vlt -f rtl/gtm_$*.f
+
+$(RESULTS)/lint.slang.%: FORCE
+	@dv/check.sh $@ -- slang --quiet --top $(TOP) -Wextra -Werror \
+	  -f rtl/lint_waivers_slang.f -f rtl/gtm_$*.f
+
+lint: $(LINT_CHECKS:%=$(RESULTS)/%)
+	@dv/summary.sh $^
+
+# Elaboration check
+ELAB_CHECKS := $(BUILDS:%=elab.%)
+
+$(RESULTS)/elab.%: FORCE
+	@dv/check.sh $@ -- $(call ELAB_CHECK,rtl/gtm_$*.f)
+
+elab: $(ELAB_CHECKS:%=$(RESULTS)/%)
+	@dv/summary.sh $^
+
+# Tests
+test_sims = $(or $($(1)_SIMS),verilator)
+test_seed = $(or $($(1)_SEED),1)
+test_flags = -s $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) $(if $($(1)_KNOWN),-k '$($(1)_KNOWN)')
+
+TEST_CHECKS := $(foreach test,$(TESTS),$(addprefix test.$(test).,$(call test_sims,$(test))))
+
+$(foreach test,$(TESTS),$(if $(filter 0,$($(test)_SEED)),\
+  $(error $(test): seed 0 draws a new seed in every run)))
+
+# Tests with the same top, file list and C files share one Verilator model
+empty :=
+bench = $(subst $(empty) $(empty),-,$(strip $($(1)_TOP) $(notdir $(basename $($(1)_FILES) $($(1)_C)))))
+$(foreach test,$(TESTS),$(eval BENCH_$(test) := $(call bench,$(test)))\
+  $(eval BENCH_TEST_$(BENCH_$(test)) ?= $(test)))
+
+# Lint warnings are left to make lint, which covers the RTL. Registers start
+# from random values drawn from the test's seed.
+VERILATOR_DIR := $(BUILD)/verilator
+VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique
+DPI_CFLAGS := -std=gnu11 -O2 -Idv/model \
+  -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+
+# The model's C files are compiled as C, outside Verilator's own build, which
+# compiles them as C++ and does not relink when only they change. A changed
+# object removes the binary so that Verilator links again.
+bench_objects = $(foreach source,$($(BENCH_TEST_$(1))_C),$(abspath $(VERILATOR_DIR)/$(1)/dpi/$(notdir $(source:.c=.o))))
+
+$(VERILATOR_DIR)/%/status: FORCE
+	@mkdir -p $(@D)/dpi
+	@echo "building $* under Verilator"
+	@( for source in $($(BENCH_TEST_$*)_C); do \
+	    object=$(@D)/dpi/$$(basename $$source .c).o; \
+	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
+	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
+	  done; \
+	  verilator $(VERILATOR_SIM_FLAGS) --top-module $($(BENCH_TEST_$*)_TOP) \
+	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
+	) >$(@D)/build.log 2>&1; echo $$? >$@
+
+$(RESULTS)/test.%.verilator: $$(VERILATOR_DIR)/$$(BENCH_$$*)/status
+	@dv/check.sh $@ -t '%Error|%Fatal' -b $< $(call test_flags,$*) -- \
+	  $(VERILATOR_DIR)/$(BENCH_$*)/sim +verilator+seed+$(call test_seed,$*) \
+	  +verilator+rand+reset+2 +seed=$(call test_seed,$*) $($*_ARGS)
+
+$(RESULTS)/test.%.sim: FORCE
+	@dv/check.sh $@ -t '$(SIM_ERROR_RE)' $(call test_flags,$*) -- \
+	  $(call SIM_RUN,$($*_TOP),$($*_FILES),$($*_C),$(call test_seed,$*),+seed=$(call test_seed,$*) $($*_ARGS))
+
+test: $(TEST_CHECKS:%=$(RESULTS)/%)
+	@$(if $(TESTS),,echo "no tests are registered")
+	@dv/summary.sh $^
+
+# Mutants: each enabled row depends on its own test passing on the design
+MUTANT_ROWS := $(shell dv/mutants/run.sh --list)
+MUTANT_CHECKS := $(foreach row,$(MUTANT_ROWS),mutant.$(firstword $(subst :, ,$(row))))
+$(foreach row,$(MUTANT_ROWS),$(eval \
+  $(RESULTS)/mutant.$(firstword $(subst :, ,$(row))): $(RESULTS)/test.$(lastword $(subst :, ,$(row))).verilator))
+
+$(RESULTS)/mutant.%: FORCE
+	@JOBS=$(JOBS) dv/mutants/run.sh $* $@ $(filter $(RESULTS)/test.%,$^)
+
+mutants: $(MUTANT_CHECKS:%=$(RESULTS)/%)
+	@dv/mutants/run.sh --status
+	@dv/summary.sh $^
+
+# Everything that CI runs, with one closing count
+CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(MUTANT_CHECKS)
+
+ci: check-tools
+	@$(MAKE) --no-print-directory $(CI_CHECKS:%=$(RESULTS)/%)
+	@dv/mutants/run.sh --status
+	@dv/summary.sh $(CI_CHECKS:%=$(RESULTS)/%)
+
+check-tools:
+	@missing=0; \
+	for command in verilator slang $(CC) c++ perl timeout $(TOOL_COMMANDS); do \
+	  command -v $$command >/dev/null || { echo "required tool not found: $$command"; missing=1; }; \
+	done; exit $$missing
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# Run one check and write its verdict line beside its log
+#
+# usage: check.sh RESULT [-t ERROR_RE] [-b BUILD_STATUS] [-s SECONDS] [-k REASON] -- COMMAND...
+#
+# The verdict is one line in RESULT: "passed NAME", or "failed NAME (CAUSE) DETAIL" and
+# "known NAME (CAUSE) DETAIL" for a known failure. The causes are build, timeout, exit,
+# and for tests (-t) also failed, error and nopass. The mutant runner reads the cause.
+set -uo pipefail
+
+result=$1
+shift
+error_re=""
+build_status=""
+seconds=0
+known=""
+while [[ $# -gt 1 && $1 != -- ]]; do
+  case $1 in
+    -t) error_re=$2 ;;
+    -b) build_status=$2 ;;
+    -s) seconds=$2 ;;
+    -k) known=$2 ;;
+    *) break ;;
+  esac
+  shift 2
+done
+if [[ ${1-} != -- || $# -lt 2 ]]; then
+  echo "check.sh: bad arguments: $*" >&2
+  exit 2
+fi
+shift
+
+name=$(basename "$result")
+log=$result.log
+mkdir -p "$(dirname "$result")"
+rm -f "$result"
+
+# Run
+cause=""
+if [[ -n $build_status && $(cat "$build_status" 2>/dev/null) != 0 ]]; then
+  cause="(build) see $(dirname "$build_status")/build.log"
+  : >"$log"
+else
+  if ((seconds > 0)); then
+    timeout -k 10 "$seconds" "$@" >"$log" 2>&1 </dev/null
+  else
+    "$@" >"$log" 2>&1 </dev/null
+  fi
+  rc=$?
+  if ((seconds > 0 && (rc == 124 || rc == 137))); then
+    cause="(timeout) no end within $seconds s, not counted as a test failure"
+  elif [[ -n $error_re ]] && grep -q 'TEST FAILED' "$log"; then
+    cause="(failed) $(grep -m1 'TEST FAILED' "$log")"
+  elif [[ -n $error_re ]] && grep -Eq "$error_re" "$log"; then
+    cause="(error) $(grep -Em1 "$error_re" "$log")"
+  elif ((rc != 0)); then
+    cause="(exit) code $rc"
+  elif [[ -n $error_re ]] && ! grep -Eq '^TEST PASSED[[:space:]]*$' "$log"; then
+    cause="(nopass) no TEST PASSED line"
+  fi
+fi
+
+# Verdict
+if [[ -z $cause ]]; then
+  verdict="passed $name${known:+ (listed as a known failure: $known)}"
+elif [[ -n $known ]]; then
+  verdict="known $name $cause; known failure: $known"
+else
+  verdict="failed $name $cause; log $log"
+fi
+echo "$verdict" >"$result"
+echo "$verdict"
+if [[ -n $error_re ]]; then
+  grep '^MEASURED' "$log" | sed 's/^/    /'
+fi
+exit 0

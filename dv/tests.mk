@@ -1,0 +1,48 @@
+# Registered tests
+#
+# Each test adds its name to TESTS and sets, under that name:
+#   _TOP      testbench top module (tb, or tb_<unit> for a unit testbench)
+#   _FILES    file list, with paths from the repository root
+#   _C        C files of the reference model, called over DPI-C (may be empty)
+#   _SEED     seed of both simulators, 1 or more (1 if not set)
+#   _ARGS     plusargs
+#   _SIMS     verilator, sim (the simulator) or both (verilator if not set)
+#   _TIMEOUT  wall-clock limit in seconds (TEST_TIMEOUT if not set)
+#   _KNOWN    reason, for a test that is known to fail (no quote characters)
+#
+# A test passes when it exits with 0, prints a line that is exactly
+# "TEST PASSED" and prints no line that holds "TEST FAILED" or an error of the
+# simulator ($error, $fatal, a failed assertion). The testbench's cycle
+# watchdog must print a "TEST FAILED" line. Lines that start with "MEASURED"
+# are copied into the make output. Tests that share a top, file list and C
+# files share one Verilator model, and a file list that sets parameters with
+# -G needs a top that has those parameters.
+#
+# make test runs them all, and make test TESTS=name runs one.
+#
+# Example:
+#   TESTS += top_smoke
+#   top_smoke_TOP := tb
+#   top_smoke_FILES := dv/tb/tb_full.f
+#   top_smoke_C := dv/model/gtm_model.c
+#   top_smoke_SEED := 1
+#   top_smoke_ARGS := +packets=2000
+#   top_smoke_SIMS := verilator sim
+
+TESTS :=
+
+TESTS += model_selftest
+model_selftest_TOP := tb_model
+model_selftest_FILES := dv/model/tb_model.f
+model_selftest_C := dv/model/gtm_model.c dv/model/gtm_model_test.c
+model_selftest_SIMS := verilator sim
+
+# Queue manager unit testbench
+TESTS += queue_manager queue_manager_seed2
+queue_manager_TOP := tb_queue_manager
+queue_manager_FILES := dv/unit/queue_manager/tb_queue_manager.f
+queue_manager_SEED := 1
+queue_manager_SIMS := verilator sim
+queue_manager_seed2_TOP := tb_queue_manager
+queue_manager_seed2_FILES := dv/unit/queue_manager/tb_queue_manager.f
+queue_manager_seed2_SEED := 2

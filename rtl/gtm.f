@@ -1,0 +1,2 @@
+rtl/gtm_pkg.sv
+rtl/gtm_top.sv

@@ -1,0 +1,1 @@
+-f rtl/gtm.f

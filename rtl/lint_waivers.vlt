@@ -1,0 +1,15 @@
+`verilator_config
+// Lint waivers, each under its reason
+
+// The package holds the constants of every unit and every build, and a build
+// that leaves a feature out reads only some of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/gtm_pkg.sv"
+
+// The top level reads no input and no build parameter until the units are
+// connected to it, and its outputs are tied off meanwhile.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gtm_top.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/gtm_top.sv"
+
+// The bank of a cell is the low bits of its number, so cell_bank takes the
+// whole number and reads only those bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gtm_pkg.sv" -match "*'cell_num'*"

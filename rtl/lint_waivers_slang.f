@@ -1,0 +1,1 @@
+// Options that waive slang warnings, each under its reason
