@@ -1,0 +1,117 @@
+#!/usr/bin/env bash
+# Apply one mutant row to a copy of the tree and run its test there
+#
+# usage: run.sh --list            enabled rows, as id:test
+#        run.sh --status          how many rows there are and how many are enabled
+#        run.sh ID RESULT BASELINE
+#
+# BASELINE is the verdict of the row's test on the design itself. The verdict
+# in RESULT is "passed" for a killed mutant, "failed" for a survivor, a build
+# failure (the row is to be removed), a line that is gone (likewise), a
+# wall-clock time-out or a test that does not pass on the design, and "known"
+# for a waived survivor. The testbench's cycle watchdog counts as a kill.
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table=$here/mutants.tsv
+units=$here/units.txt
+waivers=$here/waivers.txt
+
+rows() { grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && NF >= 8'; }
+enabled_units() { sed 's/#.*//' "$units" | awk 'NF { print $1 }'; }
+is_enabled() { enabled_units | grep -qx "$1"; }
+
+case ${1-} in
+  --list)
+    rows | while IFS=$'\t' read -r id unit _ _ _ _ _ test; do
+      if is_enabled "$unit"; then echo "$id:$test"; fi
+    done
+    exit 0
+    ;;
+  --status)
+    total=$(rows | wc -l)
+    enabled=$("$0" --list | wc -l)
+    list=$(enabled_units | tr '\n' ' ')
+    if ((total == 0)); then
+      echo "mutants: the table holds no rows yet, so no mutant ran"
+    elif ((enabled == 0)); then
+      echo "mutants: none of the $total rows belongs to an enabled unit, so no mutant ran"
+    else
+      echo "mutants: $enabled of $total rows ran, from the enabled units: ${list% }"
+    fi
+    exit 0
+    ;;
+esac
+
+id=$1
+result=$2
+baseline=${3-}
+name=$(basename "$result")
+mkdir -p "$(dirname "$result")"
+rm -f "$result"
+
+verdict() {
+  echo "$1" >"$result"
+  echo "$1"
+  exit 0
+}
+
+row=$(rows | awk -F'\t' -v id="$id" '$1 == id')
+[[ -n $row ]] || verdict "failed $name (missing) no row $id in the table"
+IFS=$'\t' read -r _ unit file line kind old new test <<<"$row"
+label="$file:$line ($unit, $kind)"
+
+# The test must pass on the design before a failure can count as a kill
+read -r baseline_status _ <"$baseline" 2>/dev/null
+[[ ${baseline_status-} == passed ]] ||
+  verdict "failed $name (baseline) $test does not pass on the design, so $label was not run"
+
+# Copy of the tree
+work=$root/build/mutants/$id
+rm -rf "$work"
+mkdir -p "$work/src"
+tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$work/src" -xf -
+
+# Fault: the row's line, or the one line elsewhere in the file with its old text
+OLD=$old NEW=$new LINE=$line awk '
+  function trim(text) { sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); return text }
+  { text[NR] = $0; if (trim($0) == ENVIRON["OLD"]) hits[++count] = NR }
+  END {
+    target = ENVIRON["LINE"] + 0
+    if (trim(text[target]) != ENVIRON["OLD"]) target = (count == 1) ? hits[1] : 0
+    if (!target) exit 3
+    for (n = 1; n <= NR; n++) {
+      if (n == target) { match(text[n], /^[ \t]*/); print substr(text[n], 1, RLENGTH) ENVIRON["NEW"] }
+      else print text[n]
+    }
+  }' "$work/src/$file" >"$work/mutated" ||
+  verdict "failed $name (gone) the line of $label is gone, so the row is to be removed"
+mv "$work/mutated" "$work/src/$file"
+
+# Test run on the copy, with its own build folder
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$work/src" --no-print-directory \
+  BUILD=build JOBS="${JOBS:-2}" "build/results/test.$test.verilator" >"$work/make.log" 2>&1
+test_result=$work/src/build/results/test.$test.verilator
+read -r status _ cause detail <"$test_result" 2>/dev/null
+case ${status-}:${cause-} in
+  passed:*)
+    reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers" 2>/dev/null)
+    if [[ -n $reason ]]; then
+      verdict "known $name (survived) $label; waived: $reason"
+    fi
+    verdict "failed $name (survived) $label survives $test"
+    ;;
+  *:"(build)")
+    verdict "failed $name (build) $label does not build, so the row is to be removed; log $work/src/build"
+    ;;
+  *:"(timeout)")
+    verdict "failed $name (timeout) $label ran into the wall-clock limit, which is no kill"
+    ;;
+  failed:* | known:*)
+    verdict "passed $name (killed) $label by $test: $cause ${detail%%; log *}"
+    ;;
+  *)
+    verdict "failed $name (missing) no verdict from $test, see $work/make.log"
+    ;;
+esac
