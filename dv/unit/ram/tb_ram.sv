@@ -19,22 +19,28 @@ module tb_ram;
   localparam int RF_MACRO[NUM_RF] = '{0, 0, 1, 2, -1};
 
   logic clk;
-  int   cycle;
+  int cycle;
+  logic [NUM_SP-1:0] sp_failed;
+  logic [NUM_RF-1:0] rf_failed;
 
   initial begin
-    clk = 1'b0;
+    cycle = 0;
+    clk   = 1'b0;
     forever #5 clk = ~clk;
   end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle == CYCLES + 1) begin
-      $display("tb_ram: %0d cycles on %0d shapes done", CYCLES, NUM_SP + NUM_RF);
+      $display("tb_ram: %0d cycles on %0d shapes", CYCLES, NUM_SP + NUM_RF);
+      if (sp_failed == '0 && rf_failed == '0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED");
+      end
       $finish;
     end
   end
-
-  initial cycle = 0;
 
   // Single-port RAMs
   for (genvar shape = 0; shape < NUM_SP; shape++) begin : g_sp
@@ -48,11 +54,13 @@ module tb_ram;
     logic [ADDR_W-1:0] addr;
     logic [ WIDTH-1:0] wdata;
     logic [ WIDTH-1:0] rdata;
-    logic [ WIDTH-1:0] model        [DEPTH];
+    logic [ WIDTH-1:0] model          [DEPTH];
     logic              check_r;
     logic [ WIDTH-1:0] expect_r;
     int                checks;
     int                same_address;
+    logic              traffic_failed;
+    logic              macro_failed;
 
     function automatic logic [WIDTH-1:0] random_data();
       logic [WIDTH-1:0] data = '0;
@@ -81,6 +89,7 @@ module tb_ram;
       wdata = '0;
       check_r = 1'b0;
       checks = 0;
+      traffic_failed = 1'b0;
       same_address = 0;
     end
 
@@ -89,7 +98,10 @@ module tb_ram;
       if (check_r) begin
         checks <= checks + 1;
         assert (rdata === expect_r)
-        else $error("sp %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rdata, expect_r);
+        else begin
+          traffic_failed <= 1'b1;
+          $error("sp %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rdata, expect_r);
+        end
       end
 
       check_r  <= en && !we && cycle > DEPTH;
@@ -120,25 +132,32 @@ module tb_ram;
         $display("sp %0dx%0d (macro %0d): %0d reads checked, %0d repeated addresses", DEPTH, WIDTH,
                  SP_MACRO[shape], checks, same_address);
         assert (checks >= MIN_CHECKS)
-        else $error("sp %0dx%0d: only %0d reads checked", DEPTH, WIDTH, checks);
+        else begin
+          traffic_failed <= 1'b1;
+          $error("sp %0dx%0d: only %0d reads checked", DEPTH, WIDTH, checks);
+        end
       end
     end
 
 `ifdef GTM_MACROS
     if (SP_MACRO[shape] >= 0) begin : g_expect_macro
       initial begin
+        macro_failed = 1'b0;
         assert (u_dut.g_macro.MACRO == SP_MACRO[shape])
-        else
-          $error(
-              "sp %0dx%0d: macro %0d, expected %0d",
-              DEPTH,
-              WIDTH,
-              u_dut.g_macro.MACRO,
-              SP_MACRO[shape]
-          );
+        else begin
+          macro_failed = 1'b1;
+          $error("sp %0dx%0d: macro %0d, expected %0d", DEPTH, WIDTH, u_dut.g_macro.MACRO,
+                 SP_MACRO[shape]);
+        end
       end
+    end else begin : g_no_macro
+      assign macro_failed = 1'b0;
     end
+`else
+    assign macro_failed = 1'b0;
 `endif
+
+    assign sp_failed[shape] = traffic_failed || macro_failed;
   end
 
   // One-read one-write RAMs
@@ -154,11 +173,13 @@ module tb_ram;
     logic              we;
     logic [ADDR_W-1:0] waddr;
     logic [ WIDTH-1:0] wdata;
-    logic [ WIDTH-1:0] model      [DEPTH];
+    logic [ WIDTH-1:0] model          [DEPTH];
     logic              check_r;
     logic [ WIDTH-1:0] expect_r;
     int                checks;
     int                collisions;
+    logic              traffic_failed;
+    logic              macro_failed;
 
     function automatic logic [WIDTH-1:0] random_data();
       logic [WIDTH-1:0] data = '0;
@@ -189,6 +210,7 @@ module tb_ram;
       wdata = '0;
       check_r = 1'b0;
       checks = 0;
+      traffic_failed = 1'b0;
       collisions = 0;
     end
 
@@ -197,7 +219,10 @@ module tb_ram;
       if (check_r) begin
         checks <= checks + 1;
         assert (rdata === expect_r)
-        else $error("1r1w %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rdata, expect_r);
+        else begin
+          traffic_failed <= 1'b1;
+          $error("1r1w %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rdata, expect_r);
+        end
       end
 
       check_r  <= re && cycle > DEPTH;
@@ -228,32 +253,33 @@ module tb_ram;
         $display("1r1w %0dx%0d (macro %0d): %0d reads checked, %0d collisions", DEPTH, WIDTH,
                  RF_MACRO[shape], checks, collisions);
         assert (checks >= MIN_CHECKS && collisions >= MIN_COLLISIONS)
-        else
-          $error(
-              "1r1w %0dx%0d: only %0d reads and %0d collisions checked",
-              DEPTH,
-              WIDTH,
-              checks,
-              collisions
-          );
+        else begin
+          traffic_failed <= 1'b1;
+          $error("1r1w %0dx%0d: only %0d reads and %0d collisions checked", DEPTH, WIDTH, checks,
+                 collisions);
+        end
       end
     end
 
 `ifdef GTM_MACROS
     if (RF_MACRO[shape] >= 0) begin : g_expect_macro
       initial begin
+        macro_failed = 1'b0;
         assert (u_dut.g_macro.MACRO == RF_MACRO[shape])
-        else
-          $error(
-              "1r1w %0dx%0d: macro %0d, expected %0d",
-              DEPTH,
-              WIDTH,
-              u_dut.g_macro.MACRO,
-              RF_MACRO[shape]
-          );
+        else begin
+          macro_failed = 1'b1;
+          $error("1r1w %0dx%0d: macro %0d, expected %0d", DEPTH, WIDTH, u_dut.g_macro.MACRO,
+                 RF_MACRO[shape]);
+        end
       end
+    end else begin : g_no_macro
+      assign macro_failed = 1'b0;
     end
+`else
+    assign macro_failed = 1'b0;
 `endif
+
+    assign rf_failed[shape] = traffic_failed || macro_failed;
   end
 
 endmodule
