@@ -46,3 +46,13 @@ queue_manager_SIMS := verilator sim
 queue_manager_seed2_TOP := tb_queue_manager
 queue_manager_seed2_FILES := dv/unit/queue_manager/tb_queue_manager.f
 queue_manager_seed2_SEED := 2
+
+# Decision pipeline
+TESTS += sched sched_seed2
+sched_TOP := tb_sched
+sched_FILES := dv/unit/sched/tb_sched.f
+sched_SEED := 1
+sched_SIMS := verilator sim
+sched_seed2_TOP := tb_sched
+sched_seed2_FILES := dv/unit/sched/tb_sched.f
+sched_seed2_SEED := 2
