@@ -815,14 +815,16 @@ Interrupts and counters
 
 ``o_irq`` is high in every cycle in which ``IRQ_STATUS & IRQ_ENABLE`` is not
 zero. A status bit is set by its event and stays set until software writes 1
-to it. If an event arrives in the cycle of the clearing write, the bit stays
-set.
+to it. An event that arrives during the access phase of the clearing write
+leaves the bit set, and one that arrives in its setup phase or earlier is
+cleared.
 
 The three counters count malformed packets (``LEN_ERROR_COUNT``), headroom
 overflows (``HEADROOM_FAULT_COUNT``) and admission verdicts that drop a
 packet or a copy (``DROP_COUNT``). They saturate at 0xFFFFFFFF. Reading has
-no side effect. Any write sets the counter to zero, and an event that arrives
-in the cycle of the clearing write is counted after the clear, so no event is
+no side effect. Any write sets the counter to zero. An event that arrives
+during the access phase of the clearing write is counted after the clear, and
+one that arrives in its setup phase or earlier is cleared, so no event is
 lost. Counters and status bits take an event a few cycles after it is seen
 at the ports, so a testbench compares them when traffic has stopped.
 
