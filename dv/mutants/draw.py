@@ -38,14 +38,15 @@ OPERATORS = [
 # A line is control when it opens an if, case, for or while or is a case item
 # in an always block, or when it assigns a signal whose name marks a state,
 # enable, valid, ready, request, grant, push, pop, write enable, stall, busy or
-# select. Every other line that can take a fault is data.
+# select. Every other line that can take a fault is data. The reset test itself
+# is left out, because any test at all catches a fault there.
 CONDITION = re.compile(
     r"^(end\s+)?(else\s+)?((unique0?|priority)\s+)?(if|case[zx]?|for|while)\b")
 CASE_ITEM = re.compile(r"^(?!begin\b|end\b)(default|[\w'.:]+(\s*,\s*[\w'.:]+)*)\s*:(?!:)")
 CONTROL_NAME = re.compile(
     r"(^|_)(state|en|enable|valid|ready|req|grant|push|pop|we|stall|busy|sel)(_|$)")
 ALWAYS = re.compile(r"^always(_ff|_comb|_latch)?\b")
-SKIP = re.compile(r"[\"$]|\b(assert|assume|cover|property)\b")
+SKIP = re.compile(r"[\"$]|\b(assert|assume|cover|property)\b|^if \(!?\w*rst\w*\) begin$")
 
 
 def depth_map(code):
