@@ -56,3 +56,13 @@ sched_SIMS := verilator sim
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
+
+# Register block and command queue
+TESTS += csr csr_seed2
+csr_TOP := tb_csr
+csr_FILES := dv/unit/csr/tb_csr.f
+csr_SEED := 1
+csr_SIMS := verilator sim
+csr_seed2_TOP := tb_csr
+csr_seed2_FILES := dv/unit/csr/tb_csr.f
+csr_seed2_SEED := 2
