@@ -562,10 +562,13 @@ module gtm_queue_manager
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       peek_valid_r |-> 32'(peek_stored) + 32'(hit_last) + 32'(hit_upd) >= 1);
 
-  a_qids_in_range :
+  a_enq_qid_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_enq_valid |-> 32'(i_enq.qid) < NUM_QUEUES) and
-      (i_peek_valid |-> 32'(i_peek_qid) < NUM_QUEUES));
+      i_enq_valid |-> 32'(i_enq.qid) < NUM_QUEUES);
+
+  a_peek_qid_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_peek_valid |-> 32'(i_peek_qid) < NUM_QUEUES);
 
   // RAM write ports: the initialization walk has each one to itself
   a_one_writer :
