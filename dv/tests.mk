@@ -66,3 +66,13 @@ csr_SIMS := verilator sim
 csr_seed2_TOP := tb_csr
 csr_seed2_FILES := dv/unit/csr/tb_csr.f
 csr_seed2_SEED := 2
+
+# Admission
+TESTS += admission admission_seed2
+admission_TOP := tb_admission
+admission_FILES := dv/unit/admission/tb_admission.f
+admission_SEED := 1
+admission_SIMS := verilator sim
+admission_seed2_TOP := tb_admission
+admission_seed2_FILES := dv/unit/admission/tb_admission.f
+admission_seed2_SEED := 2

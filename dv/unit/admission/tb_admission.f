@@ -1,0 +1,4 @@
+rtl/gtm_pkg.sv
+rtl/lib/gtm_ram_1r1w.sv
+rtl/gtm_admission.sv
+dv/unit/admission/tb_admission.sv

@@ -1,0 +1,885 @@
+// Admission decides one request per cycle against the shared-buffer counts and
+// reports every decision and every release on the occupancy event port. A
+// request reads its queue's counters in R0, R1 folds in everything applied since
+// that read and prepares each limit margin twice (without and with the decision
+// made in the same cycle), and D picks each margin by that decision's outcome.
+// Decisions and releases are both reported one cycle after D and after the
+// release is applied, so the event order is the order the counts see them.
+module gtm_admission
+  import gtm_pkg::*;
+#(
+    parameter int NUM_QUEUES = 4096,
+    parameter int NUM_CELLS = 16384,
+    parameter bit WRED_EN = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+
+    // Requests and in-order verdicts
+    input  logic         i_req_valid,
+    input  adm_req_t     i_req,
+    output logic         o_req_ready,
+    output logic         o_verdict_valid,
+    output adm_verdict_t o_verdict,
+
+    // Releases from the egress, one per cycle, never stalled
+    input logic i_rel_egr_valid,
+    input rel_t i_rel_egr,
+
+    // Releases from ingress faults and flushes
+    input  logic i_rel_aux_valid,
+    input  rel_t i_rel_aux,
+    output logic o_rel_aux_ready,
+
+    // Per-queue enable and threshold profile
+    input  logic  i_qcfg_valid,
+    input  qcfg_t i_qcfg,
+    output logic  o_qcfg_ready,
+
+    // Occupancy event port
+    output logic     o_occ_adm_valid,
+    output occ_adm_t o_occ_adm,
+    output logic     o_occ_rel_valid,
+    output occ_rel_t o_occ_rel,
+
+    output logic o_init_done
+);
+
+  localparam int QADDR_W = $clog2(NUM_QUEUES);
+  localparam int CNT_W = CELL_CNT_W;
+  localparam int MARGIN_W = CNT_W + 3;
+  localparam int LLR_W = CNT_W + 12;
+  localparam int PAIR_W = PORT_W + PRIO_W;
+  localparam int NUM_PAIRS = 2 ** PAIR_W;
+  localparam int ALPHA_UNITY = -ALPHA_MIN_LOG2;
+  localparam int SHIFT_UP_MAX = ALPHA_MAX_CODE - ALPHA_UNITY;
+  localparam int DT_W = CNT_W + SHIFT_UP_MAX;
+
+  typedef logic [CNT_W-1:0] count_t;
+  typedef logic signed [MARGIN_W-1:0] margin_t;
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic [PAIR_W-1:0] pair_t;
+  typedef logic [QADDR_W-1:0] qaddr_t;
+  typedef logic [DT_W-1:0] threshold_t;
+
+  typedef struct packed {
+    logic                 live;
+    logic [PROFILE_W-1:0] profile;
+  } qstate_t;
+
+  // Candidate pair of one margin: index 0 without the previous decision, 1 with it
+  typedef margin_t [1:0] margin_pair_t;
+  typedef count_t [1:0] count_pair_t;
+  typedef llr_t [1:0] llr_pair_t;
+
+  localparam margin_t CELLS_MARGIN = margin_t'(NUM_CELLS);
+  localparam llr_t CELLS_LLR = llr_t'(NUM_CELLS);
+  localparam logic [ALPHA_W-1:0] CODE_MAX = ALPHA_W'(ALPHA_MAX_CODE);
+  localparam logic [ALPHA_W-1:0] CODE_UNITY = ALPHA_W'(ALPHA_UNITY);
+
+  function automatic margin_t as_margin(count_t value);
+    return margin_t'(value);
+  endfunction
+
+  function automatic llr_t as_llr(count_t value);
+    return llr_t'(value);
+  endfunction
+
+  function automatic logic queue_in_range(qid_t qid);
+    return int'(qid) < NUM_QUEUES;
+  endfunction
+
+  function automatic qaddr_t queue_addr(qid_t qid);
+    return queue_in_range(qid) ? qaddr_t'(qid) : '0;
+  endfunction
+
+  // Dynamic threshold: free cells times 2^(code - 6), codes above 9 taken as 9
+  function automatic threshold_t dynamic_threshold(margin_t free, logic [ALPHA_W-1:0] code);
+    threshold_t free_cells;
+    logic [ALPHA_W-1:0] clamped;
+    free_cells = free < 0 ? '0 : threshold_t'(free[CNT_W-1:0]);
+    clamped = code > CODE_MAX ? CODE_MAX : code;
+    if (clamped >= CODE_UNITY) begin
+      return free_cells << (clamped - CODE_UNITY);
+    end
+    return free_cells >> (CODE_UNITY - clamped);
+  endfunction
+
+  // Initialization walk
+  logic   init_busy_r;
+  logic   init_done_r;
+  qaddr_t init_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_done_r <= 1'b0;
+      init_addr_r <= '0;
+    end else if (init_busy_r) begin
+      init_addr_r <= init_addr_r + 1'b1;
+      if (init_addr_r == qaddr_t'(NUM_QUEUES - 1)) begin
+        init_busy_r <= 1'b0;
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // Handshakes
+  logic req_fire;
+  logic qcfg_fire;
+
+  assign o_req_ready = init_done_r;
+  assign o_qcfg_ready = init_done_r;
+  assign o_rel_aux_ready = init_done_r && !i_rel_egr_valid;
+  assign o_init_done = init_done_r;
+
+  assign req_fire = i_req_valid && o_req_ready;
+  assign qcfg_fire = i_qcfg_valid && o_qcfg_ready && queue_in_range(i_qcfg.qid);
+
+  // Lossless pools and the configured part of the lossless reserve
+  logic [NUM_POOLS-1:0] pool_lossless;
+  llr_t reserve_cfg;
+  llr_t reserve_cfg_r;
+
+  always_comb begin
+    pool_lossless = '0;
+    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
+      if (i_cfg.prio[prio].lossless) begin
+        pool_lossless[i_cfg.prio[prio].pool] = 1'b1;
+      end
+    end
+  end
+
+  // We keep NUM_CELLS folded in, so D only adds this to the state part.
+  always_comb begin
+    reserve_cfg = -CELLS_LLR;
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      if (pool_lossless[pool]) begin
+        reserve_cfg = reserve_cfg + as_llr(i_cfg.pool_size[pool]);
+      end
+    end
+    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
+      if (i_cfg.prio[prio].lossless) begin
+        reserve_cfg = reserve_cfg + llr_t'(NUM_PORTS) * as_llr(i_cfg.prio[prio].headroom);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reserve_cfg_r <= reserve_cfg;
+  end
+
+  // Count registers
+  count_t share_r      [NUM_PAIRS];
+  count_t share_nxt    [NUM_PAIRS];
+  count_t head_r       [NUM_PAIRS];
+  count_t head_nxt     [NUM_PAIRS];
+  count_t pool_r       [NUM_POOLS];
+  count_t pool_nxt     [NUM_POOLS];
+  count_t total_r;
+  count_t total_nxt;
+  count_t desc_r;
+  count_t desc_nxt;
+  count_t head_sum_r;
+  count_t head_sum_nxt;
+
+  // Release input: the egress wins, the aux port waits
+  logic   rel_in_valid;
+  rel_t   rel_in;
+  logic   rel_valid_r;
+  rel_t   rel_r;
+
+  assign rel_in_valid = i_rel_egr_valid || (i_rel_aux_valid && o_rel_aux_ready);
+  assign rel_in = i_rel_egr_valid ? i_rel_egr : i_rel_aux;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= 1'b0;
+    end else begin
+      rel_valid_r <= rel_in_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rel_in_valid) begin
+      rel_r <= rel_in;
+    end
+  end
+
+  // Release being applied this cycle
+  logic                rel_shared;
+  logic                rel_queue;
+  pair_t               rel_pair;
+  logic   [POOL_W-1:0] rel_pool;
+  count_t              rel_cells;
+  count_t              rel_share_sub;
+  count_t              rel_head_sub;
+  count_t              rel_total_sub;
+
+  assign rel_shared = rel_valid_r && rel_r.rel_shared;
+  assign rel_queue = rel_valid_r && rel_r.rel_queue;
+  assign rel_pair = {rel_r.iport, rel_r.prio};
+  assign rel_pool = i_cfg.prio[rel_r.prio].pool;
+  assign rel_cells = count_t'(rel_r.cells);
+  assign rel_share_sub = rel_shared && !rel_r.headroom ? rel_cells : '0;
+  assign rel_head_sub = rel_shared && rel_r.headroom ? rel_cells : '0;
+  assign rel_total_sub = rel_shared ? rel_cells : '0;
+
+  // Released-cell counter per queue, one copy for each reader
+  count_t rel_own_rdata;
+  count_t rel_dec_rdata;
+  count_t rel_old;
+  count_t rel_new;
+  logic   rel_ram_we;
+  qaddr_t rel_ram_waddr;
+  count_t rel_ram_wdata;
+  logic   relx_valid_r;
+  qid_t   relx_qid_r;
+  count_t relx_count_r;
+
+  assign rel_old = relx_valid_r && relx_qid_r == rel_r.qid ? relx_count_r : rel_own_rdata;
+  assign rel_new = rel_old + rel_cells;
+
+  assign rel_ram_we = init_busy_r || rel_queue;
+  assign rel_ram_waddr = init_busy_r ? init_addr_r : queue_addr(rel_r.qid);
+  assign rel_ram_wdata = init_busy_r ? '0 : rel_new;
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(CNT_W)
+  ) u_rel_own_ram (
+      .i_clk  (i_clk),
+      .i_re   (rel_in_valid),
+      .i_raddr(queue_addr(rel_in.qid)),
+      .o_rdata(rel_own_rdata),
+      .i_we   (rel_ram_we),
+      .i_waddr(rel_ram_waddr),
+      .i_wdata(rel_ram_wdata)
+  );
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(CNT_W)
+  ) u_rel_dec_ram (
+      .i_clk  (i_clk),
+      .i_re   (req_fire),
+      .i_raddr(queue_addr(i_req.qid)),
+      .o_rdata(rel_dec_rdata),
+      .i_we   (rel_ram_we),
+      .i_waddr(rel_ram_waddr),
+      .i_wdata(rel_ram_wdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      relx_valid_r <= 1'b0;
+    end else begin
+      relx_valid_r <= rel_queue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rel_queue) begin
+      relx_qid_r   <= rel_r.qid;
+      relx_count_r <= rel_new;
+    end
+  end
+
+  // Queue state, written only from the queue settings port
+  qstate_t qstate_rdata;
+  qstate_t qcfg_state;
+  logic    qw_valid_r;
+  qid_t    qw_qid_r;
+  qstate_t qw_state_r;
+
+  assign qcfg_state = '{live: i_qcfg.enable, profile: i_qcfg.profile};
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH($bits(qstate_t))
+  ) u_qstate_ram (
+      .i_clk  (i_clk),
+      .i_re   (req_fire),
+      .i_raddr(queue_addr(i_req.qid)),
+      .o_rdata(qstate_rdata),
+      .i_we   (init_busy_r || qcfg_fire),
+      .i_waddr(init_busy_r ? init_addr_r : queue_addr(i_qcfg.qid)),
+      .i_wdata(init_busy_r ? '0 : qcfg_state)
+  );
+
+  // A setting written in the cycle of the read reaches the request here.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qw_valid_r <= 1'b0;
+    end else begin
+      qw_valid_r <= qcfg_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (qcfg_fire) begin
+      qw_qid_r   <= i_qcfg.qid;
+      qw_state_r <= qcfg_state;
+    end
+  end
+
+  // Decision records: w is the decision of the last cycle, being applied now,
+  // and x the one before it
+  logic                w_valid_r;
+  logic                w_admit_r;
+  logic                w_headroom_r;
+  count_t              w_cells_r;
+  pair_t               w_pair_r;
+  logic   [POOL_W-1:0] w_pool_r;
+  qid_t                w_qid_r;
+  count_t              w_adm_new_r;
+  logic                x_valid_r;
+  qid_t                x_qid_r;
+  count_t              x_adm_new_r;
+  logic                w_adds;
+
+  assign w_adds = w_valid_r && w_admit_r;
+
+  // Admitted-cell counter per queue
+  count_t adm_rdata;
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(CNT_W)
+  ) u_adm_ram (
+      .i_clk  (i_clk),
+      .i_re   (req_fire),
+      .i_raddr(queue_addr(i_req.qid)),
+      .o_rdata(adm_rdata),
+      .i_we   (init_busy_r || w_adds),
+      .i_waddr(init_busy_r ? init_addr_r : queue_addr(w_qid_r)),
+      .i_wdata(init_busy_r ? '0 : w_adm_new_r)
+  );
+
+  // R0: request read
+  logic     r1_valid_r;
+  adm_req_t r1_req_r;
+  logic     r1_in_range_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_valid_r <= 1'b0;
+    end else begin
+      r1_valid_r <= req_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_fire) begin
+      r1_req_r      <= i_req;
+      r1_in_range_r <= queue_in_range(i_req.qid);
+    end
+  end
+
+  // D-stage registers, declared here because R1 compares against them
+  logic                       d_valid_r;
+  adm_req_t                   d_req_r;
+  logic                       d_live_r;
+  logic                       d_lossless_r;
+  logic         [ALPHA_W-1:0] d_alpha_r;
+  logic         [ POOL_W-1:0] d_pool_r;
+  logic                       d_prev_pair_r;
+  logic                       d_prev_pool_r;
+  logic                       d_prev_queue_r;
+  margin_pair_t               d_total_r;
+  margin_pair_t               d_desc_r;
+  margin_pair_t               d_xoff_r;
+  margin_pair_t               d_pool_room_r;
+  margin_pair_t               d_head_room_r;
+  margin_pair_t               d_pg_r;
+  margin_pair_t               d_free_r;
+  count_pair_t                d_queue_need_r;
+  count_pair_t                d_adm_r;
+  count_pair_t                d_adm_plus_r;
+  llr_pair_t                  d_llr_r;
+
+  // R1: queue state and forwarding
+  qstate_t                    r1_qstate;
+  logic                       r1_live;
+  count_t                     r1_adm;
+  count_t                     r1_rel_base;
+  count_t                     r1_rel_now;
+
+  assign r1_qstate = qw_valid_r && qw_qid_r == r1_req_r.qid ? qw_state_r : qstate_rdata;
+  assign r1_live   = r1_in_range_r && r1_qstate.live;
+
+  always_comb begin
+    r1_adm = adm_rdata;
+    if (w_valid_r && w_qid_r == r1_req_r.qid) begin
+      r1_adm = w_adm_new_r;
+    end else if (x_valid_r && x_qid_r == r1_req_r.qid) begin
+      r1_adm = x_adm_new_r;
+    end
+  end
+
+  assign r1_rel_base = relx_valid_r && relx_qid_r == r1_req_r.qid ? relx_count_r : rel_dec_rdata;
+  assign r1_rel_now  = rel_queue && rel_r.qid == r1_req_r.qid ? rel_cells : '0;
+
+  // R1: settings of this request, sampled now
+  prio_cfg_t r1_prio_cfg;
+  logic [POOL_W-1:0] r1_pool;
+  count_t r1_pool_size;
+  pair_t r1_pair;
+  count_t r1_cells;
+
+  assign r1_prio_cfg = i_cfg.prio[r1_req_r.prio];
+  assign r1_pool = r1_prio_cfg.pool;
+  assign r1_pool_size = i_cfg.pool_size[r1_pool];
+  assign r1_pair = {r1_req_r.iport, r1_req_r.prio};
+  assign r1_cells = count_t'(r1_req_r.cells);
+
+  // R1: what last cycle's decision and this cycle's release change
+  count_t r1_w_share;
+  count_t r1_w_head;
+  count_t r1_w_pool;
+  count_t r1_w_total;
+  count_t r1_rel_share;
+  count_t r1_rel_head;
+  count_t r1_rel_pool;
+
+  assign r1_w_share = w_adds && !w_headroom_r && w_pair_r == r1_pair ? w_cells_r : '0;
+  assign r1_w_head = w_adds && w_headroom_r && w_pair_r == r1_pair ? w_cells_r : '0;
+  assign r1_w_pool = w_adds && !w_headroom_r && w_pool_r == r1_pool ? w_cells_r : '0;
+  assign r1_w_total = w_adds ? w_cells_r : '0;
+  assign r1_rel_share = rel_pair == r1_pair ? rel_share_sub : '0;
+  assign r1_rel_head = rel_pair == r1_pair ? rel_head_sub : '0;
+  assign r1_rel_pool = rel_pool == r1_pool ? rel_share_sub : '0;
+
+  // R1: the decision now in D, whose outcome is known only at the next edge
+  count_t prev_cells;
+  logic   r1_prev_pair;
+  logic   r1_prev_pool;
+  logic   r1_prev_queue;
+
+  assign prev_cells = count_t'(d_req_r.cells);
+  assign r1_prev_pair = d_valid_r && {d_req_r.iport, d_req_r.prio} == r1_pair;
+  assign r1_prev_pool = d_valid_r && d_pool_r == r1_pool;
+  assign r1_prev_queue = d_valid_r && d_req_r.qid == r1_req_r.qid;
+
+  // R1: margins, each one add after the selects
+  margin_t r1_share;
+  margin_t r1_head;
+  margin_t r1_pool_held;
+  margin_t r1_total;
+  margin_t r1_desc;
+  margin_pair_t r1_total_m;
+  margin_pair_t r1_desc_m;
+  margin_pair_t r1_xoff_m;
+  margin_pair_t r1_pool_room_m;
+  margin_pair_t r1_head_room_m;
+  margin_pair_t r1_pg_m;
+  margin_pair_t r1_free_m;
+  count_pair_t r1_queue_need;
+  count_pair_t r1_adm_pair;
+  count_pair_t r1_adm_plus;
+
+  assign r1_share = as_margin(share_r[r1_pair]) + as_margin(r1_w_share) - as_margin(r1_rel_share);
+  assign r1_head = as_margin(head_r[r1_pair]) + as_margin(r1_w_head) - as_margin(r1_rel_head);
+  assign r1_pool_held = as_margin(pool_r[r1_pool]) + as_margin(r1_w_pool) - as_margin(r1_rel_pool);
+  assign r1_total = as_margin(total_r) + as_margin(r1_w_total) - as_margin(rel_total_sub);
+  assign r1_desc = as_margin(desc_r) + margin_t'(w_adds) - margin_t'(rel_queue);
+
+  assign r1_total_m[0] = CELLS_MARGIN - as_margin(r1_cells) - r1_total;
+  assign r1_desc_m[0] = CELLS_MARGIN - margin_t'(1) - r1_desc;
+  assign r1_xoff_m[0] = as_margin(r1_prio_cfg.xoff) - as_margin(r1_cells) - r1_share;
+  assign r1_pool_room_m[0] = as_margin(r1_pool_size) - as_margin(r1_cells) - r1_pool_held;
+  assign r1_head_room_m[0] = as_margin(r1_prio_cfg.headroom) - as_margin(r1_cells) - r1_head;
+  assign r1_pg_m[0] = as_margin(r1_prio_cfg.pg_limit) - as_margin(r1_cells) - r1_share;
+  assign r1_free_m[0] = as_margin(r1_pool_size) - r1_pool_held;
+
+  assign r1_total_m[1] = r1_total_m[0] - as_margin(prev_cells);
+  assign r1_desc_m[1] = r1_desc_m[0] - margin_t'(1);
+  assign r1_xoff_m[1] = r1_xoff_m[0] - as_margin(prev_cells);
+  assign r1_pool_room_m[1] = r1_pool_room_m[0] - as_margin(prev_cells);
+  assign r1_head_room_m[1] = r1_head_room_m[0] - as_margin(prev_cells);
+  assign r1_pg_m[1] = r1_pg_m[0] - as_margin(prev_cells);
+  assign r1_free_m[1] = r1_free_m[0] - as_margin(prev_cells);
+
+  // Queue counts wrap at CNT_W bits, and their difference is exact because a
+  // queue never holds more than NUM_CELLS.
+  assign r1_queue_need[0] = r1_adm + r1_cells - r1_rel_base - r1_rel_now;
+  assign r1_queue_need[1] = r1_queue_need[0] + prev_cells;
+  assign r1_adm_pair[0] = r1_adm;
+  assign r1_adm_pair[1] = r1_adm + prev_cells;
+  assign r1_adm_plus[0] = r1_adm + r1_cells;
+  assign r1_adm_plus[1] = r1_adm + r1_cells + prev_cells;
+
+  // R1: state part of the descriptor reserve check, D - (lossless P) - (sum of H)
+  llr_t r1_lossless_held;
+  llr_t r1_w_llr;
+  llr_t r1_rel_llr;
+  llr_t r1_prev_llr;
+  llr_pair_t r1_llr;
+
+  always_comb begin
+    r1_lossless_held = as_llr(head_sum_r);
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      if (pool_lossless[pool]) begin
+        r1_lossless_held = r1_lossless_held + as_llr(pool_r[pool]);
+      end
+    end
+  end
+
+  always_comb begin
+    r1_w_llr = '0;
+    if (w_adds) begin
+      r1_w_llr = llr_t'(1);
+      if (w_headroom_r || pool_lossless[w_pool_r]) begin
+        r1_w_llr = r1_w_llr - as_llr(w_cells_r);
+      end
+    end
+  end
+
+  always_comb begin
+    r1_rel_llr = '0;
+    if (rel_shared && (rel_r.headroom || pool_lossless[rel_pool])) begin
+      r1_rel_llr = as_llr(rel_cells);
+    end
+    if (rel_queue) begin
+      r1_rel_llr = r1_rel_llr - llr_t'(1);
+    end
+  end
+
+  // A lossless request maps to a lossless pool, so headroom or not it takes
+  // its cells out of the reserve.
+  assign r1_prev_llr = llr_t'(1) - (pool_lossless[d_pool_r] ? as_llr(prev_cells) : '0);
+
+  assign r1_llr[0]   = as_llr(desc_r) - r1_lossless_held + r1_w_llr + r1_rel_llr;
+  assign r1_llr[1]   = r1_llr[0] + r1_prev_llr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r <= 1'b0;
+    end else begin
+      d_valid_r <= r1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r1_valid_r) begin
+      d_req_r        <= r1_req_r;
+      d_live_r       <= r1_live;
+      d_lossless_r   <= r1_prio_cfg.lossless;
+      d_alpha_r      <= i_cfg.alpha[r1_qstate.profile];
+      d_pool_r       <= r1_pool;
+      d_prev_pair_r  <= r1_prev_pair;
+      d_prev_pool_r  <= r1_prev_pool;
+      d_prev_queue_r <= r1_prev_queue;
+      d_total_r      <= r1_total_m;
+      d_desc_r       <= r1_desc_m;
+      d_xoff_r       <= r1_xoff_m;
+      d_pool_room_r  <= r1_pool_room_m;
+      d_head_room_r  <= r1_head_room_m;
+      d_pg_r         <= r1_pg_m;
+      d_free_r       <= r1_free_m;
+      d_queue_need_r <= r1_queue_need;
+      d_adm_r        <= r1_adm_pair;
+      d_adm_plus_r   <= r1_adm_plus;
+      d_llr_r        <= r1_llr;
+    end
+  end
+
+  // D: pick each margin by the outcome of the decision made last cycle
+  logic sel_share;
+  logic sel_head;
+  logic sel_pool;
+  logic sel_queue;
+  margin_t total_m;
+  margin_t desc_m;
+  margin_t xoff_m;
+  margin_t pool_room_m;
+  margin_t head_room_m;
+  margin_t pg_m;
+  margin_t free_m;
+  count_t queue_need;
+  threshold_t queue_threshold;
+  logic queue_over;
+  llr_t llr_excess;
+
+  assign sel_share = w_adds && !w_headroom_r && d_prev_pair_r;
+  assign sel_head = w_adds && w_headroom_r && d_prev_pair_r;
+  assign sel_pool = w_adds && !w_headroom_r && d_prev_pool_r;
+  assign sel_queue = w_adds && d_prev_queue_r;
+
+  assign total_m = d_total_r[w_adds];
+  assign desc_m = d_desc_r[w_adds];
+  assign xoff_m = d_xoff_r[sel_share];
+  assign pg_m = d_pg_r[sel_share];
+  assign head_room_m = d_head_room_r[sel_head];
+  assign pool_room_m = d_pool_room_r[sel_pool];
+  assign free_m = d_free_r[sel_pool];
+  assign queue_need = d_queue_need_r[sel_queue];
+
+  assign queue_threshold = dynamic_threshold(free_m, d_alpha_r);
+  assign queue_over = threshold_t'(queue_need) > queue_threshold;
+
+  // NUM_CELLS - D <= LLR, rearranged so that only this add is left for D
+  assign llr_excess = d_llr_r[w_adds] + reserve_cfg_r;
+
+  // D: verdict, first rule that applies
+  adm_verdict_t verdict;
+  logic admit;
+
+  always_comb begin
+    verdict = '{code: ADM_ADMIT, headroom: 1'b0};
+    if (!d_live_r) begin
+      verdict.code = ADM_DROP_DISABLED;
+    end else if (total_m < 0) begin
+      verdict.code = ADM_DROP_BUFFER;
+    end else if (d_lossless_r) begin
+      if (desc_m < 0) begin
+        verdict.code = ADM_DROP_DESC;
+      end else if (xoff_m >= 0 && pool_room_m >= 0) begin
+        verdict.code = ADM_ADMIT;
+      end else if (head_room_m >= 0) begin
+        verdict.headroom = 1'b1;
+      end else begin
+        verdict.code = ADM_DROP_HEADROOM;
+      end
+    end else begin
+      if (pool_room_m < 0) begin
+        verdict.code = ADM_DROP_POOL;
+      end else if (queue_over) begin
+        verdict.code = ADM_DROP_QUEUE;
+      end else if (pg_m < 0) begin
+        verdict.code = ADM_DROP_PG;
+      end else if (llr_excess >= 0) begin
+        verdict.code = ADM_DROP_DESC;
+      end
+    end
+  end
+
+  assign admit = adm_admitted(verdict.code);
+
+  // D: decision record and reports
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+      w_admit_r <= 1'b0;
+      x_valid_r <= 1'b0;
+      o_occ_adm_valid <= 1'b0;
+      o_occ_rel_valid <= 1'b0;
+    end else begin
+      w_valid_r <= d_valid_r;
+      w_admit_r <= d_valid_r && admit;
+      x_valid_r <= w_valid_r;
+      o_occ_adm_valid <= d_valid_r;
+      o_occ_rel_valid <= rel_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d_valid_r) begin
+      w_headroom_r <= verdict.headroom;
+      w_cells_r <= count_t'(d_req_r.cells);
+      w_pair_r <= {d_req_r.iport, d_req_r.prio};
+      w_pool_r <= d_pool_r;
+      w_qid_r <= d_req_r.qid;
+      w_adm_new_r <= admit ? d_adm_plus_r[sel_queue] : d_adm_r[sel_queue];
+      o_occ_adm <= '{req: d_req_r, verdict: verdict};
+    end
+    if (w_valid_r) begin
+      x_qid_r <= w_qid_r;
+      x_adm_new_r <= w_adm_new_r;
+    end
+    if (rel_valid_r) begin
+      o_occ_rel <= rel_r;
+    end
+  end
+
+  assign o_verdict_valid = o_occ_adm_valid;
+  assign o_verdict = o_occ_adm.verdict;
+
+  // Count updates: last cycle's decision adds, this cycle's release subtracts
+  count_t w_share_add;
+  count_t w_head_add;
+  count_t w_total_add;
+  logic   same_pair;
+  count_t share_at_w;
+  count_t share_at_rel;
+  count_t head_at_w;
+  count_t head_at_rel;
+
+  assign w_share_add = w_adds && !w_headroom_r ? w_cells_r : '0;
+  assign w_head_add = w_adds && w_headroom_r ? w_cells_r : '0;
+  assign w_total_add = w_adds ? w_cells_r : '0;
+  assign same_pair = w_pair_r == rel_pair;
+
+  assign share_at_w = share_r[w_pair_r] + w_share_add - (same_pair ? rel_share_sub : '0);
+  assign share_at_rel = share_r[rel_pair] - rel_share_sub;
+  assign head_at_w = head_r[w_pair_r] + w_head_add - (same_pair ? rel_head_sub : '0);
+  assign head_at_rel = head_r[rel_pair] - rel_head_sub;
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      share_nxt[pair] = share_r[pair];
+      head_nxt[pair]  = head_r[pair];
+      if (pair_t'(pair) == w_pair_r) begin
+        share_nxt[pair] = share_at_w;
+        head_nxt[pair]  = head_at_w;
+      end else if (pair_t'(pair) == rel_pair) begin
+        share_nxt[pair] = share_at_rel;
+        head_nxt[pair]  = head_at_rel;
+      end
+    end
+
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      pool_nxt[pool] = pool_r[pool];
+      if (w_pool_r == POOL_W'(pool)) begin
+        pool_nxt[pool] = pool_nxt[pool] + w_share_add;
+      end
+      if (rel_pool == POOL_W'(pool)) begin
+        pool_nxt[pool] = pool_nxt[pool] - rel_share_sub;
+      end
+    end
+
+    total_nxt = total_r + w_total_add - rel_total_sub;
+    desc_nxt = desc_r + count_t'(w_adds) - count_t'(rel_queue);
+    head_sum_nxt = head_sum_r + w_head_add - rel_head_sub;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        share_r[pair] <= '0;
+        head_r[pair]  <= '0;
+      end
+      for (int pool = 0; pool < NUM_POOLS; pool++) begin
+        pool_r[pool] <= '0;
+      end
+      total_r <= '0;
+      desc_r <= '0;
+      head_sum_r <= '0;
+    end else begin
+      share_r <= share_nxt;
+      head_r <= head_nxt;
+      pool_r <= pool_nxt;
+      total_r <= total_nxt;
+      desc_r <= desc_nxt;
+      head_sum_r <= head_sum_nxt;
+    end
+  end
+
+  // Settings that admission does not read, and the WRED stage that is not
+  // built yet: it would sit between the descriptor check and the lossy admit.
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+    i_cfg.enable,
+    i_cfg.port,
+    i_cfg.node,
+    i_qcfg.port,
+    i_qcfg.cls,
+    i_qcfg.quantum,
+    r1_prio_cfg.xon,
+    WRED_EN,
+    d_req_r.ecn_capable
+  };
+
+`ifndef SYNTHESIS
+  logic     [2:0] req_history_r;
+  adm_req_t       req_held_r    [3];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_history_r <= '0;
+    end else begin
+      req_history_r <= {req_history_r[1:0], req_fire};
+    end
+    req_held_r[0] <= i_req;
+    req_held_r[1] <= req_held_r[0];
+    req_held_r[2] <= req_held_r[1];
+  end
+
+  // Sums that the running totals must equal
+  int head_total;
+  int held_total;
+
+  always_comb begin
+    head_total = 0;
+    held_total = 0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      head_total += int'(head_r[pair]);
+    end
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      held_total += int'(pool_r[pool]);
+    end
+    held_total += head_total;
+  end
+
+  // One decision per cycle, three cycles after the request, in request order
+  a_decision_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict_valid == req_history_r[2]);
+
+  a_verdict_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_verdict_valid |-> o_occ_adm.req == req_held_r[2]);
+
+  a_one_decision_in_flight_per_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d_valid_r |=> o_occ_adm_valid && w_valid_r);
+
+  // Handshakes
+  a_requests_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> init_done_r);
+
+  a_releases_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_egr_valid || i_rel_aux_valid |-> init_done_r);
+
+  a_aux_waits_for_egress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel_aux_ready |-> !i_rel_egr_valid);
+
+  a_one_release_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid_r |=> o_occ_rel_valid);
+
+  // Counts never go negative
+  a_share_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
+      int'(share_r[rel_pair]) + (same_pair ? int'(w_share_add) : 0) >= int'(rel_share_sub));
+
+  a_head_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
+      int'(head_r[rel_pair]) + (same_pair ? int'(w_head_add) : 0) >= int'(rel_head_sub));
+
+  a_pool_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
+      int'(pool_r[rel_pool]) + (w_pool_r == rel_pool ? int'(w_share_add) : 0)
+      >= int'(rel_share_sub));
+
+  a_total_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(total_r) + int'(w_total_add) >= int'(rel_total_sub));
+
+  a_desc_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(desc_r) + int'(w_adds) >= int'(rel_queue));
+
+  a_queue_count_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d_valid_r && d_live_r |-> int'(count_t'(queue_need - count_t'(d_req_r.cells))) <= NUM_CELLS);
+
+  // Totals
+  a_total_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_r) <= NUM_CELLS);
+
+  a_desc_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(desc_r) <= NUM_CELLS);
+
+  a_head_sum_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(head_sum_r) == head_total);
+
+  a_total_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_r) == held_total);
+
+  a_admitted_cells_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_adds |-> int'(w_cells_r) > 0);
+`endif
+
+endmodule
