@@ -425,7 +425,7 @@ module gtm_queue_manager
 
   assign peek_sub = deq_count_peek_rdata[0];
   assign peek_stored = enq_count_peek_rdata - deq_count_peek_rdata;
-  assign peek_in_ram = peek_stored != '0;
+  assign peek_in_ram = enq_count_peek_rdata != deq_count_peek_rdata;
   assign hit_last = last_valid_r && last_qid_r == peek_qid_r;
   assign hit_upd = upd_valid_r && upd_qid_r == peek_qid_r;
   assign hit_now = enq_packet && i_enq.qid == peek_qid_r;

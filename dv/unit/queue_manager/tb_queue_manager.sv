@@ -12,6 +12,7 @@ module tb_queue_manager;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  bit   reset_request = 1'b1;
 
   always #1 clk = !clk;
 
@@ -274,10 +275,25 @@ module tb_queue_manager;
     act_ready  <= $urandom_range(0, 99) < act_ready_percent;
   endtask
 
+  task automatic drive_idle();
+    enq_valid  <= 1'b0;
+    peek_valid <= 1'b0;
+    pop_valid  <= 1'b0;
+    act_ready  <= 1'b0;
+    peek_now = '{valid: 1'b0, qid: '0, pop: 1'b0};
+  endtask
+
+  // Reset is requested between edges and applied from the next edge on
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
       end_of_cycle();
+    end
+    if (reset_request) begin
+      rst_n <= 1'b0;
+      drive_idle();
+    end else begin
+      rst_n <= 1'b1;
       drive_next();
     end
     if (cycle > WATCHDOG_CYCLES) begin
@@ -379,6 +395,45 @@ module tb_queue_manager;
     drain($sformatf("last pop, queue %0d, offset %0d, pop %0d", qid, offset, pop));
   endtask
 
+  // Reset in mid-traffic: everything queued is discarded, and an enqueue
+  // offered from the first cycle after reset waits for initialization
+  task automatic reset_in_traffic(int cycles);
+    num_queues_used = 64;
+    enq_percent = 90;
+    peek_percent = 80;
+    pop_percent = 80;
+    act_ready_percent = 60;
+    move_percent = 2;
+    random_enq = 1'b1;
+    random_peek = 1'b1;
+    wait_cycles(cycles);
+    @(negedge clk);
+    reset_request = 1'b1;
+    random_enq = 1'b0;
+    random_peek = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    $display("reset at cycle %0d with %0d packets queued", cycle, model_total);
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      model_queue[queue].delete();
+      in_sched[queue] = 1'b0;
+    end
+    expected_act.delete();
+    active.delete();
+    enq_pending.delete();
+    peek_resolve = '{valid: 1'b0, qid: '0, pop: 1'b0};
+    desc_due = 1'b0;
+    model_total = 0;
+    enq_pending.push_back('{cycle: cycle + 1, item: make_packet(qid_t'(7))});
+    reset_request = 1'b0;
+    @(posedge clk);
+    while (!init_done) begin
+      @(posedge clk);
+    end
+    $display("initialized again after %0d cycles", cycle);
+    random_phase("after reset", 64, 20_000, 80, 80, 80, 70, 1);
+  endtask
+
   // Back-to-back traffic: an enqueue and a pop offered in every cycle
   task automatic rate_phase();
     longint start_enq;
@@ -445,7 +500,9 @@ module tb_queue_manager;
     pop_qid = '0;
 
     wait_cycles(5);
-    rst_n = 1'b1;
+    @(negedge clk);
+    reset_request = 1'b0;
+    @(posedge clk);
     while (!init_done) begin
       @(posedge clk);
     end
@@ -467,6 +524,8 @@ module tb_queue_manager;
     // Many queues
     random_phase("all queues", NUM_QUEUES, 60_000, 80, 70, 70, 50, 1);
     random_phase("all queues, pool full", NUM_QUEUES, 60_000, 100, 30, 90, 80, 0);
+
+    reset_in_traffic(5_000);
 
     rate_phase();
 
