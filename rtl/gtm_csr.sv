@@ -433,7 +433,11 @@ module gtm_csr
       REG_CTRL: read_value = DATA_W32'(cfg_r.enable);
       REG_IRQ_STATUS: read_value = DATA_W32'(irq_status_r);
       REG_IRQ_ENABLE: read_value = DATA_W32'(irq_enable_r);
-      REG_COUNT: read_value = count_r[reg_index[1:0]];
+      REG_COUNT: begin
+        for (int i = 0; i < NUM_COUNTERS; i++) begin
+          if (reg_index == REG_INDEX_W'(i)) read_value = count_r[i];
+        end
+      end
       REG_CMD_ARG0: read_value = cmd_arg0_r;
       REG_CMD_ARG1: read_value = DATA_W32'(cmd_arg1_r);
       REG_CMD_STATUS: begin
@@ -490,7 +494,11 @@ module gtm_csr
         REG_CTRL:       cfg_nxt.enable = wdata_r[0];
         REG_IRQ_STATUS: irq_clear = wdata_r[NUM_IRQS-1:0];
         REG_IRQ_ENABLE: irq_enable_nxt = wdata_r[NUM_IRQS-1:0];
-        REG_COUNT:      count_clear[reg_index[1:0]] = 1'b1;
+        REG_COUNT: begin
+          for (int i = 0; i < NUM_COUNTERS; i++) begin
+            count_clear[i] = reg_index == REG_INDEX_W'(i);
+          end
+        end
         REG_CMD_ARG0:   cmd_arg0_nxt = wdata_r;
         REG_CMD_ARG1:   cmd_arg1_nxt = wdata_r[ARG1_W-1:0];
         REG_CMD:        cmd_push = 1'b1;

@@ -149,6 +149,7 @@ module tb_csr;
   int ready_percent = 60;
   logic [3:0] irq_model = '0;
   int pulse_phase = -1;
+  int pending_writes;
 
   task automatic fail(string message);
     errors++;
@@ -723,6 +724,76 @@ module tb_csr;
     check_cmd_status(0, 0);
     if (sched_expect.size() != 0 || adm_expect.size() != 0)
       fail("queue settings missing at the ports");
+
+    // Reset in mid-operation: a create held at the scheduler port and a write in its access phase
+    ready_percent = 0;
+    for (int i = 0; i < 4; i++) begin
+      automatic cmd_t c;
+      c.opcode = OP_CREATE;
+      c.tag = i;
+      c.arg0 = {8'd1, 8'd2, 16'(2000 + i)};
+      c.arg1 = {8'd0, 8'd3, 16'd500};
+      push_command(c, 1'b0);
+    end
+    run_events(20, 50);
+    if (!qcfg_sched_valid) fail("no setting waiting at the scheduler port");
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = A_IRQ_ENABLE;
+    pwdata  = 32'hF;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    if (!pready) fail("no response in the second access cycle");
+    rst_n     = 1'b0;
+    init_done = 1'b0;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    repeat (3) begin
+      if (pready !== 1'b1 || pslverr !== 1'b0 || irq !== 1'b0 || qcfg_sched_valid !== 1'b0
+          || qcfg_adm_valid !== 1'b0)
+        fail("outputs not idle in reset");
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    for (int a = 0; a < 16'h2000; a += 4) begin
+      r = info(16'(a));
+      if (r.kind == K_RW) model[16'(a)] = r.reset;
+    end
+    live.delete();
+    node_port.delete();
+    node_class.delete();
+    cpl_model.delete();
+    sched_expect.delete();
+    adm_expect.delete();
+    irq_model = '0;
+    ready_percent = 60;
+    expect_read(A_IRQ_ENABLE, 32'h0);
+    sweep();
+    check_cfg();
+    check_cmd_status(0, 0);
+    check_irq(4'b0000);
+    expect_read(A_LEN_ERROR_COUNT, 0);
+    expect_read(A_HEADROOM_FAULT_COUNT, 0);
+    expect_read(A_DROP_COUNT, 0);
+    for (int i = 0; i < 2; i++) begin
+      automatic cmd_t c;
+      c.opcode = OP_CREATE;
+      c.tag = 10 + i;
+      c.arg0 = {8'd1, 8'd2, 16'(i == 0 ? 2000 : 0)};
+      c.arg1 = {8'd0, 8'd3, 16'd500};
+      push_command(c, 1'b0);
+    end
+    pending_writes = sched_writes;
+    idle(50);
+    if (sched_writes != pending_writes) fail("a command ran before initialization ended");
+    init_done = 1'b1;
+    wait_commands_idle();
+    while (cpl_model.size() != 0) pop_completion();
+    check_irq(4'b0001);
 
     $display("MEASURED accesses %0d, cycles per access %0.2f, errors answered %0d", accesses,
              real'(access_cycles) / accesses, slverrs);
