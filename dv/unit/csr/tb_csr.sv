@@ -428,8 +428,7 @@ module tb_csr;
     write_ok(A_CMD_ARG1, c.arg1);
     model[A_CMD_ARG0] = c.arg0;
     model[A_CMD_ARG1] = c.arg1 & 32'h00FF_FFFF;
-    apb(1'b1, A_CMD, {$urandom} & 32'hFFFF_00F0 | 32'(c.tag << 8) | 32'(c.opcode), 4'hF, rdata,
-        err);
+    apb(1'b1, A_CMD, {$urandom} & 32'hFFFF_00F0 | (c.tag << 8) | c.opcode, 4'hF, rdata, err);
     if (err != expect_refused)
       fail($sformatf(
            "push %s, expected %s", err ? "refused" : "taken", expect_refused ? "refused" : "taken"
@@ -469,7 +468,7 @@ module tb_csr;
   endtask
 
   task automatic check_cmd_status(int pending, int cpl);
-    logic [31:0] expected = 32'(pending) | 32'(cpl << 8) | (pending == CMD_DEPTH ? 32'h1_0000 : 0);
+    logic [31:0] expected = pending | (cpl << 8) | (pending == CMD_DEPTH ? 32'h1_0000 : 0);
     expect_read(A_CMD_STATUS, expected);
   endtask
 
@@ -526,7 +525,7 @@ module tb_csr;
 
     // Access in the first cycle after reset, during initialization
     expect_read(A_ID, 32'h4754_4D31);
-    expect_read(A_STATUS, 32'(NUM_CELLS) << 16);
+    expect_read(A_STATUS, NUM_CELLS << 16);
     sweep();
     check_cfg();
 
@@ -548,7 +547,7 @@ module tb_csr;
     free_cells = cell_cnt_t'(NUM_CELLS - 5);
     wait_commands_idle();
     check_cmd_status(0, CPL_DEPTH);
-    expect_read(A_STATUS, (32'(NUM_CELLS - 5) << 16) | 1);
+    expect_read(A_STATUS, ((NUM_CELLS - 5) << 16) | 1);
 
     // Completion FIFO full holds back execution
     for (int i = 0; i < CMD_DEPTH; i++) push_command(random_command(64), 1'b0);
@@ -626,14 +625,14 @@ module tb_csr;
     check_irq(4'b0000);
     run_events(500, 30);
     idle(4);
-    expect_read(A_LEN_ERROR_COUNT, 32'(event_count[0]));
-    expect_read(A_HEADROOM_FAULT_COUNT, 32'(event_count[1]));
-    expect_read(A_DROP_COUNT, 32'(event_count[2]));
+    expect_read(A_LEN_ERROR_COUNT, event_count[0]);
+    expect_read(A_HEADROOM_FAULT_COUNT, event_count[1]);
+    expect_read(A_DROP_COUNT, event_count[2]);
     check_irq(4'b1100);
     if (irq !== 1'b1) fail("o_irq low with enabled status");
     write_ok(A_DROP_COUNT, 32'h0);
     expect_read(A_DROP_COUNT, 0);
-    expect_read(A_LEN_ERROR_COUNT, 32'(event_count[0]));
+    expect_read(A_LEN_ERROR_COUNT, event_count[0]);
     write_ok(A_IRQ_STATUS, 32'h4);
     check_irq(4'b1000);
     write_ok(A_IRQ_STATUS, 32'h8);
