@@ -1,0 +1,515 @@
+// Test sequences, the end-of-test checks and the test selection
+
+string test_name;
+int seed;
+int packet_count;
+bit stop_traffic;
+int active_queues[$];
+
+// Model counts at the last clear of the block's counters or status bits
+int base_drops;
+int base_malformed;
+int base_headroom_faults;
+int base_completions;
+int base_failures;
+int base_len_irq;
+int base_headroom_irq;
+
+task automatic note_counter_base();
+  base_drops = gm_dropped(-1);
+  base_malformed = gm_malformed();
+  base_headroom_faults = gm_dropped(ADM_DROP_HEADROOM);
+  base_completions = cmd_completions;
+  base_failures = cmd_failures;
+  base_len_irq = gm_malformed();
+  base_headroom_irq = gm_dropped(ADM_DROP_HEADROOM);
+endtask
+
+function automatic void measured(string line);
+  $display("MEASURED %s: %s", test_name, line);
+endfunction
+
+function automatic real gbps(longint bytes, longint cycles);
+  return cycles == 0 ? 0.0 : 8.0 * bytes * CLOCK_HZ / cycles / 1.0e9;
+endfunction
+
+// Lengths: mostly short, some medium, some jumbo, and the edges
+function automatic int random_length();
+  int edges[13] = '{HEADER_BYTES, 64, 127, 128, 129, 255, 256, 257, 1500, 9088, 9089, 9215, MTU_BYTES};
+  case (random_range(RNG_TEST, 0, 9))
+    0, 1, 2, 3: return random_range(RNG_TEST, 64, 256);
+    4, 5, 6: return random_range(RNG_TEST, 257, 1600);
+    7, 8: return random_range(RNG_TEST, 1601, MTU_BYTES);
+    default: return edges[random_range(RNG_TEST, 0, 12)];
+  endcase
+endfunction
+
+function automatic int random_queue();
+  return active_queues[random_range(RNG_TEST, 0, active_queues.size() - 1)];
+endfunction
+
+// A queue number that no test creates
+function automatic int dead_queue();
+  int qid;
+  do qid = random_range(RNG_TEST, 0, NUM_QUEUES - 1); while (queue_port[qid] >= 0);
+  return qid;
+endfunction
+
+task automatic create_spread_queues(int count, int first = 0);
+  for (int index = 0; index < count; index++) begin
+    int qid = first + index;
+    create_queue(qid, index % NUM_PORTS, (index / NUM_PORTS) % NUM_CLASSES);
+    active_queues.push_back(qid);
+  end
+  cmd_collect(0);
+endtask
+
+task automatic wait_cycles(int count);
+  repeat (count) @(posedge clk);
+endtask
+
+// End of test: drain, then the idle checks and the block's own counters
+task automatic finish_test();
+  int data;
+  int free_cells;
+  int waited = 0;
+  int irq_expected;
+
+  wait_ingress_idle();
+  ready_all = 1'b1;
+  while (gm_outstanding() != 0 || !egress_idle()) begin
+    @(posedge clk);
+    if (++waited > 400000) fail($sformatf("%0d packets still outstanding after the drain", gm_outstanding()));
+  end
+  wait_cycles(200);
+  cmd_collect(0);
+
+  reg_read(REG_BUILD_SIZES, data);
+  if (data[31:16] != NUM_CELLS) tb_error($sformatf("BUILD_SIZES gives %0d cells", data[31:16]));
+  reg_read(REG_STATUS, data);
+  free_cells = data[30:16];
+  void'(gm_check_idle(cycle, free_cells));
+
+  reg_expect(REG_DROP_COUNT, gm_dropped(-1) - base_drops, "DROP_COUNT");
+  reg_expect(REG_LEN_ERROR_COUNT, gm_malformed() - base_malformed, "LEN_ERROR_COUNT");
+  reg_expect(REG_HEADROOM_FAULT_COUNT, gm_dropped(ADM_DROP_HEADROOM) - base_headroom_faults,
+             "HEADROOM_FAULT_COUNT");
+  irq_expected = 0;
+  if (cmd_completions > base_completions) irq_expected |= IRQ_CMD_DONE;
+  if (cmd_failures > base_failures) irq_expected |= IRQ_CMD_ERROR;
+  if (gm_malformed() > base_len_irq) irq_expected |= IRQ_LEN_ERROR;
+  if (gm_dropped(ADM_DROP_HEADROOM) > base_headroom_irq) irq_expected |= IRQ_HEADROOM_FAULT;
+  reg_expect(REG_IRQ_STATUS, irq_expected, "IRQ_STATUS");
+
+  void'(gm_final(cycle));
+  gm_report();
+  $display("tb: ingress %0d packets, egress %0d packets, %0d decisions, %0d releases, %0d APB transfers",
+           ingress_packets, egress_packets, adm_events, rel_events, apb_transfers);
+  if (gm_errors() != 0 || tb_errors != 0)
+    fail($sformatf("%0d model errors, %0d testbench errors", gm_errors(), tb_errors));
+  $display("TEST PASSED");
+  $finish;
+endtask
+
+// Tests
+
+task automatic test_smoke();
+  int lengths[12] = '{64, 65, 127, 128, 129, 256, 1000, 1500, 4096, 9215, MTU_BYTES, HEADER_BYTES};
+  int data;
+  bit slverr;
+
+  reg_expect(REG_ID, 'h4754_4D31, "ID");
+  reg_expect(REG_VERSION, 'h0001_0000, "VERSION");
+  reg_expect(REG_BUILD_SIZES, NUM_CELLS << 16 | NUM_QUEUES, "BUILD_SIZES");
+  reg_expect(REG_BUILD_FEATURES, 'h0008_1000 | int'(PFC_EN) | int'(WRED_EN) << 1 | int'(MCAST_EN) << 2,
+             "BUILD_FEATURES");
+  reg_expect('h0600, 0, "WRED reserved range");
+  apb_transfer(1'b0, 'h0414, 0, 4'h0, data, slverr);
+  if (!slverr) tb_error("read of the unmapped word 0x0414 completed without o_pslverr");
+  apb_transfer(1'b0, 'h0006, 0, 4'h0, data, slverr);
+  if (!slverr) tb_error("read of the unaligned address 0x0006 completed without o_pslverr");
+  reg_write(REG_ID, 0);
+  apb_transfer(1'b1, REG_CTRL, 1, 4'h3, data, slverr);
+
+  enable_ports(16'h0001);
+  create_queue(5, 0, 0);
+
+  // Command checks, each with its own status
+  cmd_push(9, 5, MTU_BYTES);
+  cmd_push(3, 5, MTU_BYTES);
+  cmd_push(OP_CREATE, NUM_QUEUES, MTU_BYTES);
+  cmd_push(OP_CREATE, 6 | 16 << 16, MTU_BYTES);
+  cmd_push(OP_CREATE, 6 | 8 << 24, MTU_BYTES);
+  cmd_push(OP_CREATE, 6, 0);
+  cmd_push(OP_CREATE, 6, MTU_BYTES | 8 << 16);
+  cmd_push(OP_CREATE, 5, MTU_BYTES);
+  cmd_push(OP_MODIFY, 7, MTU_BYTES);
+  cmd_push(OP_MODIFY, 5, 4096 | 1 << 16);
+  cmd_push(OP_NOP, 0, 0);
+  cmd_collect(0);
+  if (cmd_failures != 9) tb_error($sformatf("%0d commands failed, expected 9", cmd_failures));
+  wait_init_done();
+
+  foreach (lengths[index]) offer(make_packet(5, index % NUM_PORTS, index % NUM_CLASSES, lengths[index], FAULT_NONE));
+  wait_ingress_idle();
+  while (gm_outstanding() != 0) @(posedge clk);
+  measured($sformatf("%0d packets sent, %0d admitted, %0d received", gm_sent(), gm_admitted(), gm_received()));
+  if (gm_received() != $size(lengths)) tb_error($sformatf("%0d of %0d packets left", gm_received(), $size(lengths)));
+endtask
+
+task automatic test_random();
+  int queue_count = 96;
+
+  set_ready_random();
+  ingress_gap_per_mille = 300;
+  ingress_gap_max = 20;
+  ingress_stall_per_mille = 50;
+  for (int profile = 0; profile < NUM_PROFILES; profile++)
+    reg_write(reg_profile_alpha(profile), random_range(RNG_TEST, 4, 9));
+  for (int node = 0; node < 24; node++)
+    reg_write(reg_node_cfg(random_range(RNG_TEST, 0, NUM_PORTS - 1), random_range(RNG_TEST, 0, NUM_CLASSES - 1)),
+              (random_chance(RNG_TEST, 500) ? NODE_CFG_STRICT : 0) | random_range(RNG_TEST, 256, 20000));
+  enable_ports('1);
+  for (int index = 0; index < queue_count; index++) begin
+    int qid;
+    do qid = random_range(RNG_TEST, 0, NUM_QUEUES - 1); while (queue_port[qid] >= 0);
+    create_queue(qid, random_range(RNG_TEST, 0, NUM_PORTS - 1), random_range(RNG_TEST, 0, NUM_CLASSES - 1),
+                 random_range(RNG_TEST, 64, 2 * MTU_BYTES), random_range(RNG_TEST, 0, NUM_PROFILES - 1));
+    active_queues.push_back(qid);
+  end
+  cmd_collect(0);
+
+  for (int index = 0; index < packet_count; index++) begin
+    int qid = random_chance(RNG_TEST, 20) ? dead_queue() : random_queue();
+    offer(make_packet(qid, random_range(RNG_TEST, 0, NUM_PORTS - 1), random_range(RNG_TEST, 0, NUM_CLASSES - 1),
+                      random_length(), FAULT_NONE));
+  end
+endtask
+
+task automatic test_b2b64();
+  int window = 4000;
+  int warmup = 3000;
+  longint start_cycle;
+  longint ingress_start, decisions_start, egress_start;
+  real ingress_rate, decision_rate, egress_rate;
+
+  void'($value$plusargs("window=%d", window));
+  enable_ports('1);
+  create_spread_queues(NUM_QUEUES < 1024 ? NUM_QUEUES : 1024);
+
+  fork
+    begin
+      while (!stop_traffic)
+        offer(make_packet(random_queue(), random_range(RNG_TEST, 0, NUM_PORTS - 1),
+                          random_range(RNG_TEST, 0, NUM_CLASSES - 1), 64, FAULT_NONE));
+    end
+    begin
+      while (ingress_packets < warmup) @(posedge clk);
+      start_cycle = cycle;
+      ingress_start = ingress_packets;
+      decisions_start = adm_events;
+      egress_start = egress_packets;
+      wait_cycles(window);
+      ingress_rate = real'(ingress_packets - ingress_start) / (cycle - start_cycle);
+      decision_rate = real'(adm_events - decisions_start) / (cycle - start_cycle);
+      egress_rate = real'(egress_packets - egress_start) / (cycle - start_cycle);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  measured($sformatf("%0d cycles: %.4f packets/cycle taken at ingress, %.4f decisions/cycle, %.4f packets/cycle at egress (target 1)",
+                     window, ingress_rate, decision_rate, egress_rate));
+  // One of each every cycle, read to three decimals over the window
+  if (ingress_rate < 0.9995 || decision_rate < 0.9995 || egress_rate < 0.9995)
+    tb_error("back-to-back 64-byte packets do not make one enqueue and one dequeue every cycle");
+endtask
+
+task automatic test_rate200();
+  int window = 200000;
+  int warmup = 20000;
+  longint start_cycle;
+  longint ingress_start, egress_start;
+  real offered, carried;
+
+  void'($value$plusargs("window=%d", window));
+  enable_ports('1);
+  create_spread_queues(NUM_QUEUES < 1024 ? NUM_QUEUES : 1024);
+  ingress_bits_per_cycle = 200.0e9 / CLOCK_HZ;
+
+  fork
+    begin
+      while (!stop_traffic)
+        offer(make_packet(random_queue(), random_range(RNG_TEST, 0, NUM_PORTS - 1),
+                          random_range(RNG_TEST, 0, NUM_CLASSES - 1), random_range(RNG_TEST, 64, MTU_BYTES),
+                          FAULT_NONE));
+    end
+    begin
+      wait_cycles(warmup);
+      start_cycle = cycle;
+      ingress_start = ingress_bytes;
+      egress_start = egress_bytes;
+      wait_cycles(window);
+      offered = gbps(ingress_bytes - ingress_start, cycle - start_cycle);
+      carried = gbps(egress_bytes - egress_start, cycle - start_cycle);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  measured($sformatf("%0d cycles: offered %.2f Gb/s, carried %.2f Gb/s (target 200), %0d drops",
+                     window, offered, carried, gm_dropped(-1)));
+  if (gm_dropped(-1) != 0) tb_error($sformatf("%0d admissible packets dropped", gm_dropped(-1)));
+  // The packets in flight at either end of the window are worth well under
+  // 0.5 % of it
+  if (carried < 200.0 * 0.995) tb_error($sformatf("carried %.2f Gb/s, target 200", carried));
+endtask
+
+task automatic test_malformed();
+  fault_e faults[5] = '{FAULT_LENGTH, FAULT_EARLY_LAST, FAULT_NO_LAST, FAULT_KEEP, FAULT_MCAST};
+  int data;
+
+  ingress_gap_per_mille = 200;
+  ingress_gap_max = 4;
+  ingress_stall_per_mille = 50;
+  enable_ports('1);
+  create_spread_queues(32);
+  reg_write(REG_IRQ_ENABLE, IRQ_LEN_ERROR);
+
+  for (int round = 0; round < 2; round++) begin
+    for (int index = 0; index < packet_count; index++) begin
+      fault_e fault = random_chance(RNG_TEST, 450) ? faults[random_range(RNG_TEST, 0, 4)] : FAULT_NONE;
+      int qid = random_chance(RNG_TEST, 50) ? dead_queue() : random_queue();
+      offer(make_packet(qid, random_range(RNG_TEST, 0, NUM_PORTS - 1), random_range(RNG_TEST, 0, NUM_CLASSES - 1),
+                        random_length(), fault));
+    end
+    wait_ingress_idle();
+    while (gm_outstanding() != 0) @(posedge clk);
+    wait_cycles(50);
+    if (round == 1) break;
+
+    // Counters and interrupt, then their clears
+    reg_expect(REG_LEN_ERROR_COUNT, gm_malformed(), "LEN_ERROR_COUNT");
+    reg_expect(REG_DROP_COUNT, gm_dropped(-1), "DROP_COUNT");
+    reg_read(REG_IRQ_STATUS, data);
+    if (!data[2]) tb_error("IRQ_STATUS.LEN_ERROR not set after malformed packets");
+    if (irq !== 1'b1) tb_error("o_irq low with LEN_ERROR set and enabled");
+    measured($sformatf("%0d sent, %0d malformed, %0d dropped, LEN_ERROR_COUNT read after the first round",
+                       gm_sent(), gm_malformed(), gm_dropped(-1)));
+    reg_write(REG_IRQ_STATUS, IRQ_LEN_ERROR | IRQ_CMD_DONE);
+    @(posedge clk);
+    if (irq !== 1'b0) tb_error("o_irq still high after LEN_ERROR was cleared");
+    reg_write(REG_LEN_ERROR_COUNT, 0);
+    reg_write(REG_DROP_COUNT, 'h1234);
+    reg_expect(REG_LEN_ERROR_COUNT, 0, "LEN_ERROR_COUNT after its clear");
+    reg_expect(REG_DROP_COUNT, 0, "DROP_COUNT after its clear");
+    note_counter_base();
+  end
+  measured($sformatf("%0d sent, %0d malformed, %0d dropped for a disabled queue", gm_sent(), gm_malformed(),
+                     gm_dropped(ADM_DROP_DISABLED)));
+  if (gm_malformed() == 0 || gm_dropped(ADM_DROP_DISABLED) == 0) tb_error("the test made no malformed or disabled drops");
+endtask
+
+task automatic test_exhaust();
+  int pool_of[NUM_CLASSES] = '{0, 0, 0, 0, 1, 1, 2, 3};
+  int alpha_of[4] = '{9, 6, 3, 0};
+
+  // Pools: 0 large, 1 with a small (ingress port, priority) limit, 2 lossless
+  // with headroom, 3 tiny
+  for (int prio = 0; prio < NUM_CLASSES; prio++)
+    reg_write(reg_prio(prio, PRIO_MAP), pool_of[prio] | (prio == 6 ? 'h100 : 0));
+  reg_write(reg_pool_size(0), NUM_CELLS - 3000);
+  reg_write(reg_pool_size(1), 1200);
+  reg_write(reg_pool_size(2), 600);
+  reg_write(reg_pool_size(3), 200);
+  reg_write(reg_prio(5, PRIO_PG_LIMIT), 150);
+  reg_write(reg_prio(6, PRIO_XOFF), 100);
+  reg_write(reg_prio(6, PRIO_XON), 50);
+  reg_write(reg_prio(6, PRIO_HEADROOM), 400);
+  for (int profile = 0; profile < 4; profile++) reg_write(reg_profile_alpha(profile), alpha_of[profile]);
+  reg_write(REG_IRQ_ENABLE, IRQ_HEADROOM_FAULT);
+
+  // Half the ports never ready while the buffer fills, the rest slow
+  for (int port = 0; port < NUM_PORTS; port++)
+    if (port < 8) set_ready(port, READY_NEVER);
+    else set_ready(port, READY_DUTY, 50);
+  enable_ports('1);
+  for (int index = 0; index < 64; index++) begin
+    create_queue(100 + index, index % NUM_PORTS, index % NUM_CLASSES, MTU_BYTES, index % 4);
+    active_queues.push_back(100 + index);
+  end
+  cmd_collect(0);
+
+  for (int index = 0; index < packet_count; index++) begin
+    int prio = random_range(RNG_TEST, 0, NUM_CLASSES - 1);
+    int length = random_chance(RNG_TEST, 300) ? 64 : random_range(RNG_TEST, 129, 4096);
+    offer(make_packet(random_queue(), random_range(RNG_TEST, 0, prio == 6 ? 1 : 3), prio, length, FAULT_NONE));
+  end
+  wait_ingress_idle();
+  wait_cycles(100);
+  measured($sformatf("%0d sent, %0d admitted, %0d dropped (buffer %0d, pool %0d, queue %0d, port and priority %0d, descriptors %0d, headroom %0d)",
+                     gm_sent(), gm_admitted(), gm_dropped(-1), gm_dropped(ADM_DROP_BUFFER), gm_dropped(ADM_DROP_POOL),
+                     gm_dropped(ADM_DROP_QUEUE), gm_dropped(ADM_DROP_PG), gm_dropped(ADM_DROP_DESC),
+                     gm_dropped(ADM_DROP_HEADROOM)));
+  if (gm_dropped(ADM_DROP_HEADROOM) != 0 && irq !== 1'b1) tb_error("o_irq low after a headroom overflow");
+  if (gm_dropped(ADM_DROP_POOL) == 0 || gm_dropped(ADM_DROP_QUEUE) == 0)
+    tb_error("the buffer was not exhausted: no pool or queue threshold drops");
+endtask
+
+task automatic test_reset();
+  packet_t first;
+  int data;
+  longint last_not_done = -1;
+  longint first_accept;
+
+  set_ready_random();
+  ingress_gap_per_mille = 100;
+  ingress_gap_max = 10;
+  enable_ports('1);
+  create_spread_queues(64);
+
+  // Traffic, cut by a reset at a random point
+  fork
+    begin
+      while (!stop_traffic)
+        offer(make_packet(random_queue(), random_range(RNG_TEST, 0, NUM_PORTS - 1),
+                          random_range(RNG_TEST, 0, NUM_CLASSES - 1), random_length(), FAULT_NONE));
+    end
+    begin
+      wait_cycles(random_range(RNG_TEST, 2000, 6000));
+      stop_traffic = 1'b1;
+      reset_request = random_range(RNG_TEST, 2, 20);
+    end
+  join
+  while (rst_n) @(posedge clk);
+  measured($sformatf("reset at cycle %0d with %0d packets outstanding", cycle, gm_outstanding()));
+
+  // Fresh state behind the reset
+  send_queue.delete();
+  note_counter_base();
+  base_drops = gm_dropped(-1);
+  cmd_outstanding = 0;
+  cmd_arg0_value = 0;
+  cmd_arg1_value = 0;
+  active_queues.delete();
+  for (int qid = 0; qid < MAX_QUEUES; qid++) begin
+    queue_port[qid] = -1;
+    queue_class[qid] = -1;
+  end
+  ingress_first_accept = -1;
+  first = make_packet(3, 1, 2, 300, FAULT_NONE);
+  send_queue.push_back(first);
+
+  // An APB access and an ingress beat from the first cycle after reset
+  @(reset_released);
+  reg_write(REG_CTRL, 1);
+  do begin
+    reg_read(REG_STATUS, data);
+    if (!data[0]) last_not_done = cycle;
+  end while (!data[0]);
+  if (last_not_done < 0) tb_error("STATUS reported initialization done right after reset");
+  first_accept = ingress_first_accept;
+  measured($sformatf("initialization ended within %0d cycles of reset", cycle - reset_end_cycle));
+
+  enable_ports('1);
+  create_queue(3, 5, 1);
+  active_queues.push_back(3);
+  cmd_collect(0);
+  while (ingress_first_accept < 0) @(posedge clk);
+  // The read returns the value of the first access cycle, one before its end
+  if (ingress_first_accept <= last_not_done - 1)
+    tb_error($sformatf("ingress took a beat at cycle %0d, before STATUS showed initialization done",
+                       ingress_first_accept));
+  if (first_accept >= 0) tb_error("ingress took a beat during initialization");
+
+  // Traffic again, with the usual checks at the end
+  stop_traffic = 1'b0;
+  for (int index = 0; index < 16; index++) create_queue(200 + index, index, index % NUM_CLASSES);
+  for (int index = 0; index < 16; index++) active_queues.push_back(200 + index);
+  cmd_collect(0);
+  for (int index = 0; index < packet_count; index++)
+    offer(make_packet(random_queue(), random_range(RNG_TEST, 0, NUM_PORTS - 1),
+                      random_range(RNG_TEST, 0, NUM_CLASSES - 1), random_length(), FAULT_NONE));
+endtask
+
+task automatic test_strict();
+  localparam int PORT = 3;
+  localparam int LENGTH = 256;
+  int classes[3] = '{7, 6, 2};
+  int queues[3] = '{40, 41, 42};
+  int window = 40000;
+  longint start[3];
+  longint sent[3];
+  longint total;
+  real share[3];
+  int turn = 0;
+  int thin = 0;
+
+  void'($value$plusargs("window=%d", window));
+  reg_write(reg_node_cfg(PORT, 7), NODE_CFG_STRICT | MTU_BYTES);
+  reg_write(reg_node_cfg(PORT, 6), NODE_CFG_STRICT | MTU_BYTES);
+  set_ready(PORT, READY_DUTY, 250);
+  enable_ports(1 << PORT);
+  for (int index = 0; index < 3; index++) create_queue(queues[index], PORT, classes[index]);
+  cmd_collect(0);
+
+  // Keep every class backlogged: top up a queue whenever it holds few cells
+  fork
+    begin
+      while (!stop_traffic) begin
+        int qid = queues[turn];
+        turn = (turn + 1) % 3;
+        if (gm_queue_cells(qid) < 64 && send_queue.size() < 2)
+          offer(make_packet(qid, 0, classes[turn == 0 ? 2 : turn - 1], LENGTH, FAULT_NONE));
+        else
+          @(posedge clk);
+      end
+    end
+    begin
+      while (port_packets[PORT] < 200) @(posedge clk);
+      for (int index = 0; index < 3; index++) start[index] = class_packets[PORT][classes[index]];
+      repeat (window) begin
+        @(posedge clk);
+        if (gm_queue_cells(queues[0]) <= 16 || gm_queue_cells(queues[1]) <= 16) thin++;
+      end
+      for (int index = 0; index < 3; index++) sent[index] = class_packets[PORT][classes[index]] - start[index];
+      stop_traffic = 1'b1;
+    end
+  join
+
+  total = sent[0] + sent[1] + sent[2];
+  for (int index = 0; index < 3; index++) share[index] = total == 0 ? 0.0 : real'(sent[index]) / total;
+  measured($sformatf("%0d cycles on port %0d at 25 %% ready: %0d packets, class 7 %.3f, class 6 %.3f, class 2 %.3f (class 7 bound 0.80)",
+                     window, PORT, total, share[0], share[1], share[2]));
+  if (thin != 0) tb_error($sformatf("classes 7 and 6 were not both backlogged in %0d cycles of the window", thin));
+  if (total == 0 || share[0] < 0.80) tb_error($sformatf("class 7 sent %.3f of the packets, at least 0.80 expected", share[0]));
+endtask
+
+// Selection
+initial begin
+  if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("packets=%d", packet_count)) packet_count = 2000;
+  void'($value$plusargs("watchdog=%d", watchdog_cycles));
+  seed_random(seed);
+  gm_init(NUM_QUEUES, NUM_CELLS);
+  for (int qid = 0; qid < MAX_QUEUES; qid++) begin
+    queue_port[qid] = -1;
+    queue_class[qid] = -1;
+  end
+  set_ready_all(READY_ALWAYS);
+  ingress_first_accept = -1;
+  $display("test %s, seed %0d, %0d queues, %0d cells", test_name, seed, NUM_QUEUES, NUM_CELLS);
+
+  @(reset_released);
+  case (test_name)
+    "smoke": test_smoke();
+    "random": test_random();
+    "b2b64": test_b2b64();
+    "rate200": test_rate200();
+    "malformed": test_malformed();
+    "exhaust": test_exhaust();
+    "reset": test_reset();
+    "strict": test_strict();
+    default: fail($sformatf("unknown test %s", test_name));
+  endcase
+  finish_test();
+end
