@@ -797,6 +797,11 @@ module gtm_admission
     req_held_r[2] <= req_held_r[1];
   end
 
+  // Cells the queue holds before this decision
+  count_t queue_held;
+
+  assign queue_held = queue_need - count_t'(d_req_r.cells);
+
   // Sums that the running totals must equal
   int head_total;
   int held_total;
@@ -863,7 +868,7 @@ module gtm_admission
 
   a_queue_count_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      d_valid_r && d_live_r |-> int'(count_t'(queue_need - count_t'(d_req_r.cells))) <= NUM_CELLS);
+      d_valid_r && d_live_r |-> int'(queue_held) <= NUM_CELLS);
 
   // Totals
   a_total_in_range :
