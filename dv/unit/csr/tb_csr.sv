@@ -652,6 +652,15 @@ module tb_csr;
     read_reg(A_LEN_ERROR_COUNT, data);
     if (data == 0 || data > 36) fail($sformatf("count %0d after a clear under events", data));
 
+    // Saturation, from a counter value planted near the top
+    @(negedge clk);
+    u_dut.count_r[2] = 32'hFFFF_FFF0;
+    run_events(40, 100);
+    idle(4);
+    expect_read(A_DROP_COUNT, 32'hFFFF_FFFF);
+    write_ok(A_DROP_COUNT, 32'h0);
+    expect_read(A_DROP_COUNT, 0);
+
     // One event in each phase of a clearing write: from the access phase on it survives
     write_ok(A_IRQ_ENABLE, 32'h0);
     model[A_IRQ_ENABLE] = 32'h0;
