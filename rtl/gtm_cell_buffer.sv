@@ -444,7 +444,8 @@ module gtm_cell_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cw_fire |-> $onehot(write_pick));
 
   a_packet_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cw_fire |-> i_cw.first == !packet_open_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cw_fire |-> i_cw.first == !packet_open_r);
 
   a_no_traffic_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -458,7 +459,8 @@ module gtm_cell_buffer
       starve_r < STARVE_W'(ENGINE_SLOT_PERIOD - 1));
 
   a_read_cell_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> 32'(i_rd_cell) < NUM_CELLS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_valid |-> 32'(i_rd_cell) < NUM_CELLS);
 
   a_free_cell_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -518,10 +518,12 @@ module gtm_queue_manager
 
   assign o_init_done = init_done_r;
 
-  // Used only by the checks below
-  logic unused_inputs;
+  // Read by the checks below alone, and the tag by nothing here
+  logic unused_signals;
 
-  assign unused_inputs = ^{i_enq.tag, i_pop_qid, desc_free_count, act_full, peek_valid_r, peek_present};
+  assign unused_signals = ^{
+      i_enq.tag, i_pop_qid, desc_free_count, act_full, peek_valid_r, peek_present
+  };
 
 `ifndef SYNTHESIS
   // Stream and scheduler rules
