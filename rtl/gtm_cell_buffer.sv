@@ -443,9 +443,11 @@ module gtm_cell_buffer
   a_one_write_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cw_fire |-> $onehot(write_pick));
 
+  // A packet dropped partway ends without a last cell, so only a middle or
+  // last cell needs an open packet
   a_packet_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cw_fire |-> i_cw.first == !packet_open_r);
+      cw_fire && !i_cw.first |-> packet_open_r);
 
   a_no_traffic_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
