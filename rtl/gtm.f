@@ -1,2 +1,21 @@
 rtl/gtm_pkg.sv
+rtl/gtm_egress_pkg.sv
+rtl/lib/gtm_fifo.sv
+rtl/lib/gtm_ram_1r1w.sv
+rtl/lib/gtm_ram_sp.sv
+rtl/lib/gtm_rr_arb.sv
+rtl/gtm_admission.sv
+rtl/gtm_cell_buffer.sv
+rtl/gtm_cell_free_fifo.sv
+rtl/gtm_class_port_sched.sv
+rtl/gtm_cmd.sv
+rtl/gtm_csr.sv
+rtl/gtm_egress.sv
+rtl/gtm_egress_beats.sv
+rtl/gtm_egress_fetch.sv
+rtl/gtm_egress_gate.sv
+rtl/gtm_ingress.sv
+rtl/gtm_queue_manager.sv
+rtl/gtm_queue_sched.sv
+rtl/gtm_sched.sv
 rtl/gtm_top.sv

@@ -54,21 +54,298 @@ module gtm_top
     output occ_rel_t o_occ_rel
 );
 
-  // Outputs held idle until the units are connected
-  assign o_s_tready = 1'b0;
-  assign o_m_tvalid = 1'b0;
-  assign o_m_tdest = '0;
-  assign o_m_tdata = '0;
-  assign o_m_tkeep = '0;
-  assign o_m_tlast = 1'b0;
+  // Feature gates for units that land later
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause;
+  logic [NUM_NODES-1:0] cir_ok;
+  logic [NUM_NODES-1:0] eir_ok;
+  logic [NUM_PORTS-1:0] port_ok;
+
+  assign pause = '0;
+  assign cir_ok = '1;
+  assign eir_ok = '1;
+  assign port_ok = '1;
   assign o_pfc_xoff = '0;
-  assign o_prdata = '0;
-  assign o_pready = 1'b1;
-  assign o_pslverr = 1'b1;
-  assign o_irq = 1'b0;
-  assign o_occ_adm_valid = 1'b0;
-  assign o_occ_adm = '0;
-  assign o_occ_rel_valid = 1'b0;
-  assign o_occ_rel = '0;
+
+  // Configuration and control
+  cfg_t cfg;
+  logic init_done;
+  logic adm_init_done;
+  logic cb_init_done;
+  logic qm_init_done;
+  logic sched_init_done;
+  logic egr_init_done;
+  events_t ingress_events;
+  cell_cnt_t free_cells;
+
+  logic qcfg_adm_valid;
+  qcfg_t qcfg_adm;
+  logic qcfg_adm_ready;
+  logic qcfg_sched_valid;
+  qcfg_t qcfg_sched;
+  logic qcfg_sched_ready;
+  logic barrier_valid;
+  enq_t barrier;
+  logic barrier_ready;
+
+  assign init_done = adm_init_done & cb_init_done & qm_init_done & sched_init_done & egr_init_done;
+
+  gtm_csr #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .NUM_CELLS(NUM_CELLS),
+      .PFC_EN(PFC_EN),
+      .WRED_EN(WRED_EN),
+      .MCAST_EN(MCAST_EN)
+  ) u_csr (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_psel(i_psel),
+      .i_penable(i_penable),
+      .i_pwrite(i_pwrite),
+      .i_paddr(i_paddr),
+      .i_pwdata(i_pwdata),
+      .i_pstrb(i_pstrb),
+      .i_pprot(i_pprot),
+      .o_prdata(o_prdata),
+      .o_pready(o_pready),
+      .o_pslverr(o_pslverr),
+      .o_irq(o_irq),
+      .o_cfg(cfg),
+      .i_init_done(init_done),
+      .i_events(ingress_events),
+      .i_free_cells(free_cells),
+      .o_qcfg_adm_valid(qcfg_adm_valid),
+      .o_qcfg_adm(qcfg_adm),
+      .i_qcfg_adm_ready(qcfg_adm_ready),
+      .o_qcfg_sched_valid(qcfg_sched_valid),
+      .o_qcfg_sched(qcfg_sched),
+      .i_qcfg_sched_ready(qcfg_sched_ready),
+      .o_barrier_valid(barrier_valid),
+      .o_barrier(barrier),
+      .i_barrier_ready(barrier_ready)
+  );
+
+  // Enqueue path
+  logic adm_req_valid;
+  adm_req_t adm_req;
+  logic adm_req_ready;
+  logic adm_verdict_valid;
+  adm_verdict_t adm_verdict;
+  logic cw_valid;
+  cell_wr_t cw;
+  logic cw_ready;
+  cell_t cw_cell;
+  logic chain_valid;
+  chain_t chain;
+  logic chain_ready;
+  logic rel_aux_valid;
+  rel_t rel_aux;
+  logic rel_aux_ready;
+  logic enq_valid;
+  enq_t enq;
+  logic enq_ready;
+
+  gtm_ingress #(
+      .MCAST_EN(MCAST_EN)
+  ) u_ingress (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg(cfg),
+      .i_init_done(init_done),
+      .i_s_tvalid(i_s_tvalid),
+      .o_s_tready(o_s_tready),
+      .i_s_tdata(i_s_tdata),
+      .i_s_tkeep(i_s_tkeep),
+      .i_s_tlast(i_s_tlast),
+      .i_s_tuser(i_s_tuser),
+      .o_adm_req_valid(adm_req_valid),
+      .o_adm_req(adm_req),
+      .i_adm_req_ready(adm_req_ready),
+      .i_adm_verdict_valid(adm_verdict_valid),
+      .i_adm_verdict(adm_verdict),
+      .o_cw_valid(cw_valid),
+      .o_cw(cw),
+      .i_cw_ready(cw_ready),
+      .i_cw_cell(cw_cell),
+      .o_chain_valid(chain_valid),
+      .o_chain(chain),
+      .i_chain_ready(chain_ready),
+      .o_rel_valid(rel_aux_valid),
+      .o_rel(rel_aux),
+      .i_rel_ready(rel_aux_ready),
+      .i_barrier_valid(barrier_valid),
+      .i_barrier(barrier),
+      .o_barrier_ready(barrier_ready),
+      .o_enq_valid(enq_valid),
+      .o_enq(enq),
+      .i_enq_ready(enq_ready),
+      .o_events(ingress_events)
+  );
+
+  logic rel_egr_valid;
+  rel_t rel_egr;
+
+  gtm_admission #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .NUM_CELLS(NUM_CELLS),
+      .WRED_EN(WRED_EN)
+  ) u_admission (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg(cfg),
+      .i_req_valid(adm_req_valid),
+      .i_req(adm_req),
+      .o_req_ready(adm_req_ready),
+      .o_verdict_valid(adm_verdict_valid),
+      .o_verdict(adm_verdict),
+      .i_rel_egr_valid(rel_egr_valid),
+      .i_rel_egr(rel_egr),
+      .i_rel_aux_valid(rel_aux_valid),
+      .i_rel_aux(rel_aux),
+      .o_rel_aux_ready(rel_aux_ready),
+      .i_qcfg_valid(qcfg_adm_valid),
+      .i_qcfg(qcfg_adm),
+      .o_qcfg_ready(qcfg_adm_ready),
+      .o_occ_adm_valid(o_occ_adm_valid),
+      .o_occ_adm(o_occ_adm),
+      .o_occ_rel_valid(o_occ_rel_valid),
+      .o_occ_rel(o_occ_rel),
+      .o_init_done(adm_init_done)
+  );
+
+  logic  rd_bank_nxt_valid;
+  bank_t rd_bank_nxt;
+  logic  rd_valid;
+  cell_t rd_cell;
+  logic  rd_stall_nxt;
+  data_t rd_data;
+  cell_t rd_next;
+  logic  free_valid;
+  cell_t free_cell;
+
+  gtm_cell_buffer #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_cell_buffer (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cw_valid(cw_valid),
+      .i_cw(cw),
+      .o_cw_ready(cw_ready),
+      .o_cw_cell(cw_cell),
+      .i_rd_bank_nxt_valid(rd_bank_nxt_valid),
+      .i_rd_bank_nxt(rd_bank_nxt),
+      .i_rd_valid(rd_valid),
+      .i_rd_cell(rd_cell),
+      .o_rd_stall_nxt(rd_stall_nxt),
+      .o_rd_data(rd_data),
+      .o_rd_next(rd_next),
+      .i_free_valid(free_valid),
+      .i_free_cell(free_cell),
+      .i_chain_valid(chain_valid),
+      .i_chain(chain),
+      .o_chain_ready(chain_ready),
+      .o_free_cells(free_cells),
+      .o_init_done(cb_init_done)
+  );
+
+  logic  act_valid;
+  act_t  act;
+  logic  act_ready;
+  logic  peek_valid;
+  qid_t  peek_qid;
+  len_t  peek_len;
+  logic  peek_more;
+  logic  pop_valid;
+  qid_t  pop_qid;
+  logic  pop_desc_valid;
+  desc_t pop_desc;
+
+  gtm_queue_manager #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .NUM_DESCS (NUM_CELLS)
+  ) u_queue_manager (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_enq_valid(enq_valid),
+      .i_enq(enq),
+      .o_enq_ready(enq_ready),
+      .o_act_valid(act_valid),
+      .o_act(act),
+      .i_act_ready(act_ready),
+      .i_peek_valid(peek_valid),
+      .i_peek_qid(peek_qid),
+      .o_peek_len(peek_len),
+      .o_peek_more(peek_more),
+      .i_pop_valid(pop_valid),
+      .i_pop_qid(pop_qid),
+      .o_pop_desc_valid(pop_desc_valid),
+      .o_pop_desc(pop_desc),
+      .o_init_done(qm_init_done)
+  );
+
+  // Dequeue path
+  logic  deq_valid;
+  deq_t  deq;
+  logic  pend_free_valid;
+  node_t pend_free_node;
+
+  gtm_sched #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_sched (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg(cfg),
+      .i_act_valid(act_valid),
+      .i_act(act),
+      .o_act_ready(act_ready),
+      .i_qcfg_valid(qcfg_sched_valid),
+      .i_qcfg(qcfg_sched),
+      .o_qcfg_ready(qcfg_sched_ready),
+      .o_peek_valid(peek_valid),
+      .o_peek_qid(peek_qid),
+      .i_peek_len(peek_len),
+      .i_peek_more(peek_more),
+      .o_pop_valid(pop_valid),
+      .o_pop_qid(pop_qid),
+      .i_pop_desc_valid(pop_desc_valid),
+      .i_pop_desc(pop_desc),
+      .i_pause(pause),
+      .i_cir_ok(cir_ok),
+      .i_eir_ok(eir_ok),
+      .i_port_ok(port_ok),
+      .o_deq_valid(deq_valid),
+      .o_deq(deq),
+      .i_pend_free_valid(pend_free_valid),
+      .i_pend_free_node(pend_free_node),
+      .o_init_done(sched_init_done)
+  );
+
+  gtm_egress u_egress (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg(cfg),
+      .i_deq_valid(deq_valid),
+      .i_deq(deq),
+      .o_pend_free_valid(pend_free_valid),
+      .o_pend_free_node(pend_free_node),
+      .i_pause(pause),
+      .o_rd_bank_nxt_valid(rd_bank_nxt_valid),
+      .o_rd_bank_nxt(rd_bank_nxt),
+      .o_rd_valid(rd_valid),
+      .o_rd_cell(rd_cell),
+      .i_rd_stall_nxt(rd_stall_nxt),
+      .i_rd_data(rd_data),
+      .i_rd_next(rd_next),
+      .o_free_valid(free_valid),
+      .o_free_cell(free_cell),
+      .o_rel_valid(rel_egr_valid),
+      .o_rel(rel_egr),
+      .o_m_tvalid(o_m_tvalid),
+      .o_m_tdest(o_m_tdest),
+      .o_m_tdata(o_m_tdata),
+      .o_m_tkeep(o_m_tkeep),
+      .o_m_tlast(o_m_tlast),
+      .i_m_tready(i_m_tready),
+      .o_init_done(egr_init_done)
+  );
 
 endmodule
