@@ -18,7 +18,8 @@ reset always resets the whole block.
 
 A reset discards every packet, queue, counter and register. A packet that is
 leaving on the egress when reset is asserted is cut off without ``tlast``, and
-the MAC must discard it. While ``i_rst_n`` is low, ``o_s_tready`` and
+the MAC must discard it. From the first clock edge at which ``i_rst_n`` is
+sampled low, and for as long as it stays low, ``o_s_tready`` and
 ``o_m_tvalid`` are low, ``o_pready`` is high and ``o_irq`` is low.
 
 After reset the block clears its queue, scheduler and statistics memories and
@@ -491,10 +492,12 @@ are settled, and the block will follow them when the parts land.
   non-zero quanta on that port, and zero quanta resumes it at once. No packet
   of a paused priority starts on the port later than 12 cycles after the
   frame, and expiry is exact to one cycle of the quanta time at the port's
-  speed. ``o_pfc_xoff[i][p]`` rises when ``H[i][p] > 0`` or
+  speed. For a lossless priority ``p``, ``o_pfc_xoff[i][p]`` rises when
+  ``H[i][p] > 0`` or
   ``S[i][p] >= XOFF[p]``, and falls when ``H[i][p] = 0`` and
   ``S[i][p] <= XON[p]``. The headroom term makes XOFF rise even when the
-  pool fills while every pair is below its XOFF point.
+  pool fills while every pair is below its XOFF point. Lossy priorities
+  never request XOFF.
 * **WRED and ECN.** Lossy packets only, on the queue's instantaneous length
   against a per-profile ramp, with a 32-bit LFSR that advances once per
   evaluation and whose seed software writes. An ECN-capable packet that WRED
