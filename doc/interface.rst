@@ -823,8 +823,8 @@ leaves the bit set, and one that arrives in its setup phase or earlier is
 cleared.
 
 The three counters count malformed packets (``LEN_ERROR_COUNT``), headroom
-overflows (``HEADROOM_FAULT_COUNT``) and admission verdicts that drop a
-packet or a copy (``DROP_COUNT``). They saturate at 0xFFFFFFFF. Reading has
+overflows (``HEADROOM_FAULT_COUNT``) and every packet or copy that is
+dropped, by an admission verdict or as malformed (``DROP_COUNT``). They saturate at 0xFFFFFFFF. Reading has
 no side effect. Any write sets the counter to zero. An event that arrives
 during the access phase of the clearing write is counted after the clear, and
 one that arrives in its setup phase or earlier is cleared, so no event is
