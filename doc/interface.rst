@@ -824,12 +824,13 @@ cleared.
 
 The three counters count malformed packets (``LEN_ERROR_COUNT``), headroom
 overflows (``HEADROOM_FAULT_COUNT``) and every packet or copy that is
-dropped, by an admission verdict or as malformed (``DROP_COUNT``). They saturate at 0xFFFFFFFF. Reading has
-no side effect. Any write sets the counter to zero. An event that arrives
-during the access phase of the clearing write is counted after the clear, and
-one that arrives in its setup phase or earlier is cleared, so no event is
-lost. Counters and status bits take an event a few cycles after it is seen
-at the ports, so a testbench compares them when traffic has stopped.
+dropped, by an admission verdict or as malformed (``DROP_COUNT``). They
+saturate at 0xFFFFFFFF. Reading has no side effect. Any write sets the
+counter to zero. An event that arrives during the access phase of the
+clearing write is counted after the clear, and one that arrives in its setup
+phase or earlier is cleared, so no event is lost. Counters and status bits
+take an event a few cycles after it is seen at the ports, so a testbench
+compares them when traffic has stopped.
 
 Configuration changes
 ~~~~~~~~~~~~~~~~~~~~~
