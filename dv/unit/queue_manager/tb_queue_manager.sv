@@ -283,6 +283,43 @@ module tb_queue_manager;
     peek_now = '{valid: 1'b0, qid: '0, pop: 1'b0};
   endtask
 
+  // Hazard paths of the device, counted so that a run that misses one fails
+  localparam int NUM_COVERS = 8;
+  localparam string COVER_NAMES[NUM_COVERS] = '{
+      "pop of a packet still in the enqueue pipeline",
+      "peek counting an enqueue of the same cycle",
+      "back-to-back enqueues to one queue",
+      "refill from a link written in the pop cycle",
+      "refill from a link written the cycle after the pop",
+      "pops of one queue two cycles apart",
+      "enqueue and pop of one queue in one cycle",
+      "activation into the last FIFO entry"
+  };
+  longint cover_count[NUM_COVERS];
+  qid_t pop_qid_prev[2];
+  bit pop_prev[2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pop_valid && dut.peek_stored == '0) cover_count[0]++;
+      if (dut.peek_valid_r && dut.hit_now) cover_count[1]++;
+      if (dut.upd_valid_r && dut.last_valid_r && dut.last_qid_r == dut.upd_qid_r) cover_count[2]++;
+      if (dut.out_valid_r && dut.out_refill_r &&
+          dut.link_we_r && dut.link_waddr_r == dut.out_desc_r)
+        cover_count[3]++;
+      if (dut.out_valid_r && dut.out_refill_r && dut.upd_link_we &&
+          dut.upd_link_addr == dut.out_desc_r)
+        cover_count[4]++;
+      if (pop_valid && pop_prev[1] && pop_qid_prev[1] == pop_qid) cover_count[5]++;
+      if (pop_valid && enq_valid && enq_ready && enq.qid == pop_qid) cover_count[6]++;
+      if (dut.act_push && dut.act_count == 3) cover_count[7]++;
+    end
+    pop_prev[1] <= pop_prev[0];
+    pop_qid_prev[1] <= pop_qid_prev[0];
+    pop_prev[0] <= rst_n && pop_valid;
+    pop_qid_prev[0] <= pop_qid;
+  end
+
   // Reset is requested between edges and applied from the next edge on
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -530,6 +567,12 @@ module tb_queue_manager;
     rate_phase();
 
     $display("MEASURED %0d enqueues, %0d pops, %0d activations", enq_count, pop_count, act_count);
+    for (int index = 0; index < NUM_COVERS; index++) begin
+      $display("cover %-52s %0d", COVER_NAMES[index], cover_count[index]);
+      if (cover_count[index] == 0) begin
+        fail($sformatf("not covered: %s", COVER_NAMES[index]));
+      end
+    end
     if (enq_count - act_count + pop_count == 0) begin
       fail("no traffic");
     end
