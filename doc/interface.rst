@@ -460,9 +460,9 @@ Where requests meet
    * - Requests
      - Outcome
    * - Enqueue and dequeue of one queue in one cycle
-     - Both take effect. The dequeue takes the oldest packet, which may be
-       the one being enqueued if the queue was empty; order per queue is
-       kept.
+     - Both take effect and the queue stays first in, first out. A dequeue
+       never takes a packet enqueued in the same cycle, because a queue is
+       picked only while it already holds a packet.
    * - Enqueue to a queue whose last packet is being dequeued
      - The queue stays scheduled or is scheduled again; the new packet
        always leaves.
