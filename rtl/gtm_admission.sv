@@ -171,56 +171,59 @@ module gtm_admission
   end
 
   // Count registers
-  count_t share_r      [NUM_PAIRS];
-  count_t share_nxt    [NUM_PAIRS];
-  count_t head_r       [NUM_PAIRS];
-  count_t head_nxt     [NUM_PAIRS];
-  count_t pool_r       [NUM_POOLS];
-  count_t pool_nxt     [NUM_POOLS];
-  count_t total_r;
-  count_t total_nxt;
-  count_t desc_r;
-  count_t desc_nxt;
-  count_t head_sum_r;
-  count_t head_sum_nxt;
+  count_t              share_r      [NUM_PAIRS];
+  count_t              share_nxt    [NUM_PAIRS];
+  count_t              head_r       [NUM_PAIRS];
+  count_t              head_nxt     [NUM_PAIRS];
+  count_t              pool_r       [NUM_POOLS];
+  count_t              pool_nxt     [NUM_POOLS];
+  count_t              total_r;
+  count_t              total_nxt;
+  count_t              desc_r;
+  count_t              desc_nxt;
+  count_t              head_sum_r;
+  count_t              head_sum_nxt;
 
   // Release input: the egress wins, the aux port waits
-  logic   rel_in_valid;
-  rel_t   rel_in;
-  logic   rel_valid_r;
-  rel_t   rel_r;
+  logic                rel_in_valid;
+  rel_t                rel_in;
+  logic                rel_valid_r;
+  rel_t                rel_r;
+  logic   [POOL_W-1:0] rel_pool_r;
 
   assign rel_in_valid = i_rel_egr_valid || (i_rel_aux_valid && o_rel_aux_ready);
   assign rel_in = i_rel_egr_valid ? i_rel_egr : i_rel_aux;
 
+  // The record is reset too, because the count updates read its fields
+  // every cycle and only their amounts are gated by the valid bit. We look up
+  // the pool a cycle early to shorten the reserve path. That is exact because
+  // a priority's pool only changes while it holds no cells.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rel_valid_r <= 1'b0;
+      rel_r <= '0;
+      rel_pool_r <= '0;
     end else begin
       rel_valid_r <= rel_in_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rel_in_valid) begin
-      rel_r <= rel_in;
+      if (rel_in_valid) begin
+        rel_r <= rel_in;
+        rel_pool_r <= i_cfg.prio[rel_in.prio].pool;
+      end
     end
   end
 
   // Release being applied this cycle
-  logic                rel_shared;
-  logic                rel_queue;
-  pair_t               rel_pair;
-  logic   [POOL_W-1:0] rel_pool;
-  count_t              rel_cells;
-  count_t              rel_share_sub;
-  count_t              rel_head_sub;
-  count_t              rel_total_sub;
+  logic   rel_shared;
+  logic   rel_queue;
+  pair_t  rel_pair;
+  count_t rel_cells;
+  count_t rel_share_sub;
+  count_t rel_head_sub;
+  count_t rel_total_sub;
 
   assign rel_shared = rel_valid_r && rel_r.rel_shared;
   assign rel_queue = rel_valid_r && rel_r.rel_queue;
   assign rel_pair = {rel_r.iport, rel_r.prio};
-  assign rel_pool = i_cfg.prio[rel_r.prio].pool;
   assign rel_cells = count_t'(rel_r.cells);
   assign rel_share_sub = rel_shared && !rel_r.headroom ? rel_cells : '0;
   assign rel_head_sub = rel_shared && rel_r.headroom ? rel_cells : '0;
@@ -449,7 +452,7 @@ module gtm_admission
   assign r1_w_total = w_adds ? w_cells_r : '0;
   assign r1_rel_share = rel_pair == r1_pair ? rel_share_sub : '0;
   assign r1_rel_head = rel_pair == r1_pair ? rel_head_sub : '0;
-  assign r1_rel_pool = rel_pool == r1_pool ? rel_share_sub : '0;
+  assign r1_rel_pool = rel_pool_r == r1_pool ? rel_share_sub : '0;
 
   // R1: the decision now in D, whose outcome is known only at the next edge
   count_t prev_cells;
@@ -538,7 +541,7 @@ module gtm_admission
 
   always_comb begin
     r1_rel_llr = '0;
-    if (rel_shared && (rel_r.headroom || pool_lossless[rel_pool])) begin
+    if (rel_shared && (rel_r.headroom || pool_lossless[rel_pool_r])) begin
       r1_rel_llr = as_llr(rel_cells);
     end
     if (rel_queue) begin
@@ -662,7 +665,15 @@ module gtm_admission
     if (!i_rst_n) begin
       w_valid_r <= 1'b0;
       w_admit_r <= 1'b0;
+      w_headroom_r <= 1'b0;
+      w_cells_r <= '0;
+      w_pair_r <= '0;
+      w_pool_r <= '0;
+      w_qid_r <= '0;
+      w_adm_new_r <= '0;
       x_valid_r <= 1'b0;
+      x_qid_r <= '0;
+      x_adm_new_r <= '0;
       o_occ_adm_valid <= 1'b0;
       o_occ_rel_valid <= 1'b0;
     end else begin
@@ -671,22 +682,24 @@ module gtm_admission
       x_valid_r <= w_valid_r;
       o_occ_adm_valid <= d_valid_r;
       o_occ_rel_valid <= rel_valid_r;
+      if (d_valid_r) begin
+        w_headroom_r <= verdict.headroom;
+        w_cells_r <= count_t'(d_req_r.cells);
+        w_pair_r <= {d_req_r.iport, d_req_r.prio};
+        w_pool_r <= d_pool_r;
+        w_qid_r <= d_req_r.qid;
+        w_adm_new_r <= admit ? d_adm_plus_r[sel_queue] : d_adm_r[sel_queue];
+      end
+      if (w_valid_r) begin
+        x_qid_r <= w_qid_r;
+        x_adm_new_r <= w_adm_new_r;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (d_valid_r) begin
-      w_headroom_r <= verdict.headroom;
-      w_cells_r <= count_t'(d_req_r.cells);
-      w_pair_r <= {d_req_r.iport, d_req_r.prio};
-      w_pool_r <= d_pool_r;
-      w_qid_r <= d_req_r.qid;
-      w_adm_new_r <= admit ? d_adm_plus_r[sel_queue] : d_adm_r[sel_queue];
       o_occ_adm <= '{req: d_req_r, verdict: verdict};
-    end
-    if (w_valid_r) begin
-      x_qid_r <= w_qid_r;
-      x_adm_new_r <= w_adm_new_r;
     end
     if (rel_valid_r) begin
       o_occ_rel <= rel_r;
@@ -734,7 +747,7 @@ module gtm_admission
       if (w_pool_r == POOL_W'(pool)) begin
         pool_nxt[pool] = pool_nxt[pool] + w_share_add;
       end
-      if (rel_pool == POOL_W'(pool)) begin
+      if (rel_pool_r == POOL_W'(pool)) begin
         pool_nxt[pool] = pool_nxt[pool] - rel_share_sub;
       end
     end
@@ -855,7 +868,7 @@ module gtm_admission
 
   a_pool_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
-      int'(pool_r[rel_pool]) + (w_pool_r == rel_pool ? int'(w_share_add) : 0)
+      int'(pool_r[rel_pool_r]) + (w_pool_r == rel_pool_r ? int'(w_share_add) : 0)
       >= int'(rel_share_sub));
 
   a_total_release_held :
