@@ -157,6 +157,7 @@ struct model {
   int admitted;
   int dropped[NUM_CODES];
   int malformed;
+  int drop_count;
   int received;
   int lost;
   int mismatches;
@@ -781,6 +782,7 @@ int gm_adm(long long cycle, long long adm)
   code = verdict >> 1;
   if (code != ADM_ADMIT && code != ADM_MARK) {
     gm.dropped[code]++;
+    gm.drop_count++;
     if (packet != NULL) {
       gm.open_packets -= is_open(packet);
       packet->state = PKT_DROPPED;
@@ -794,6 +796,8 @@ int gm_adm(long long cycle, long long adm)
   gm.open_packets -= is_open(packet);
   packet->state = PKT_ADMITTED;
   gm.open_packets += is_open(packet);
+  if (packet->framing_error)
+    gm.drop_count++;
   packet->headroom = verdict & 1;
   packet->next_unreleased = queue->unreleased;
   queue->unreleased = index;
@@ -897,6 +901,7 @@ void gm_pkt_sent(long long cycle, int seq, long long tuser, int framing_error)
   if (mcast || packet->length == 0 || packet->length > MTU_BYTES) {
     packet->state = PKT_NO_REQUEST;
     gm.malformed++;
+    gm.drop_count++;
     return;
   }
   packet->state = PKT_WAIT_REQUEST;
@@ -1047,6 +1052,11 @@ int gm_dropped(int code)
   for (i = 0; i < NUM_CODES; i++)
     total += gm.dropped[i];
   return total;
+}
+
+int gm_drop_count(void)
+{
+  return gm.drop_count;
 }
 
 int gm_malformed(void)

@@ -90,6 +90,19 @@ int gm_selftest(void)
   errors = gm_errors();
   expect(create(600, 0, 0, 1000, 0, 9) != 0 && gm_errors() > errors, "queue 600 must be BAD_QUEUE");
 
+  /* Drop counting, each packet once */
+  gm_init(QUEUES, CELLS);
+  gm_pkt_sent(now++, next_seq++, tuser(9, 0, 0, 0), 1);
+  gm_pkt_sent(now++, next_seq++, tuser(9, 0, 0, 300), 1);
+  gm_adm(now++, adm_record(9, 0, 0, 3, 2, 0));
+  create(9, 0, 0, 1000, 0, 1);
+  gm_pkt_sent(now++, next_seq++, tuser(9, 0, 0, 300), 1);
+  gm_adm(now++, adm_record(9, 0, 0, 3, 0, 0));
+  gm_rel(now++, rel_record(9, 0, 0, 3, 0));
+  expect(gm_malformed() == 3 && gm_dropped(-1) == 1 && gm_drop_count() == 3,
+         "three malformed packets make three drops");
+  expect(gm_outstanding() == 0 && gm_final(now) == 0, "malformed packets need not leave");
+
   /* Buffer, alpha and the setting delay */
   gm_init(QUEUES, CELLS);
   create(1, 0, 0, 1000, 1, 1);

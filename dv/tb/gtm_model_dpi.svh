@@ -56,6 +56,7 @@ import "DPI-C" function int gm_errors();
 import "DPI-C" function int gm_sent();
 import "DPI-C" function int gm_admitted();
 import "DPI-C" function int gm_dropped(input int code);
+import "DPI-C" function int gm_drop_count();
 import "DPI-C" function int gm_malformed();
 import "DPI-C" function int gm_received();
 import "DPI-C" function int gm_queue_cells(input int qid);
