@@ -43,6 +43,12 @@ module gtm_class_port_sched
   typedef logic [PEND_CNT_W-1:0] pend_cnt_t;
   typedef logic [NUM_CLASSES-1:0] class_set_t;
 
+  typedef struct packed {
+    logic  valid;
+    node_t node;
+    cdef_t value;
+  } cdef_write_t;
+
   // Highest class of a set
   function automatic class_t highest(class_set_t set);
     class_t result;
@@ -70,65 +76,77 @@ module gtm_class_port_sched
   endfunction
 
   // Registered eligibility
-  logic      [NUM_NODES-1:0] pause_r;
-  logic      [NUM_NODES-1:0] cir_r;
-  logic      [NUM_NODES-1:0] eir_r;
-  logic      [NUM_PORTS-1:0] port_ok_r;
+  logic        [NUM_NODES-1:0] pause_r;
+  logic        [NUM_NODES-1:0] cir_r;
+  logic        [NUM_NODES-1:0] eir_r;
+  logic        [NUM_PORTS-1:0] port_ok_r;
 
   // Pending counts
-  pend_cnt_t                 pend_r               [NUM_NODES];
-  pend_cnt_t                 pend_nxt             [NUM_NODES];
-  logic      [NUM_NODES-1:0] pend_room;
-  logic      [NUM_PORTS-1:0] port_room_r;
-  logic      [NUM_PORTS-1:0] port_room_tight_r;
-  logic      [NUM_PORTS-1:0] port_room_nxt;
-  logic      [NUM_PORTS-1:0] port_room_tight_nxt;
+  pend_cnt_t                   pend_r               [NUM_NODES];
+  pend_cnt_t                   pend_nxt             [NUM_NODES];
+  logic        [NUM_NODES-1:0] pend_room;
+  logic        [NUM_PORTS-1:0] port_room_r;
+  logic        [NUM_PORTS-1:0] port_room_tight_r;
+  logic        [NUM_PORTS-1:0] port_room_nxt;
+  logic        [NUM_PORTS-1:0] port_room_tight_nxt;
 
   // Last pick
-  logic      [NUM_NODES-1:0] last_node_r;
-  logic      [NUM_PORTS-1:0] last_reserve_port_r;
-  logic      [NUM_PORTS-1:0] last_weighted_port_r;
+  logic        [NUM_NODES-1:0] last_node_r;
+  logic        [NUM_PORTS-1:0] last_reserve_port_r;
+  logic        [NUM_PORTS-1:0] last_weighted_port_r;
 
   // Class deficits
-  cdef_t                     cdef_r               [NUM_NODES];
-  logic      [NUM_NODES-1:0] cpos_r;
-  logic      [NUM_NODES-1:0] cqpos_r;
-  class_t                    wptr_r               [NUM_PORTS];
-  logic      [NUM_NODES-1:0] strict_cfg;
+  cdef_t                       cdef_r               [NUM_NODES];
+  logic        [NUM_NODES-1:0] cpos_r;
+  logic        [NUM_NODES-1:0] cqpos_r;
+  class_t                      wptr_r               [NUM_PORTS];
+  logic        [NUM_NODES-1:0] strict_cfg;
+  cdef_write_t                 cdef_wr_r;
 
   // Per-port choice
-  logic      [NUM_PORTS-1:0] port_has;
-  class_t                    port_cls             [NUM_PORTS];
-  logic      [NUM_PORTS-1:0] port_weighted;
-  logic      [NUM_PORTS-1:0] port_refill;
-  logic      [NUM_PORTS-1:0] port_req;
+  logic        [NUM_PORTS-1:0] port_has;
+  class_t                      port_cls             [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] port_weighted;
+  logic        [NUM_PORTS-1:0] port_refill;
+  cdef_t                       port_cdef            [NUM_PORTS];
+  cdef_t                       port_quantum         [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] port_req;
 
   // Pick
-  logic                      pick_any;
-  logic      [NUM_PORTS-1:0] pick_port_onehot;
-  port_t                     pick_port;
-  class_t                    pick_cls;
-  node_t                     pick_node;
-  logic                      pick_serve;
-  logic                      pick_weighted;
-  logic                      pick_refill;
+  logic                        pick_any;
+  logic        [NUM_PORTS-1:0] pick_port_onehot;
+  port_t                       pick_port;
+  class_t                      pick_cls;
+  node_t                       pick_node;
+  logic                        pick_serve;
+  logic                        pick_weighted;
+  logic                        pick_refill;
+  logic        [NUM_NODES-1:0] pick_reserve_onehot;
+  cdef_t                       pick_cdef;
+  cdef_t                       pick_quantum;
 
   // Update stage
-  logic                      upd_valid_r;
-  logic                      upd_serve_r;
-  logic                      upd_weighted_r;
-  logic                      upd_refill_r;
-  node_t                     upd_node_r;
-  cdef_t                     upd_quantum;
-  cdef_t                     upd_charge;
-  cdef_t                     upd_refill_amount;
-  cdef_t                     upd_cdef_new;
-  cdef_t                     upd_cdefq_new;
-  logic                      upd_cdef_we;
-  cdef_t                     upd_cdef_store;
-  logic                      upd_cpos;
-  logic                      upd_cqpos;
-  logic                      upd_release;
+  logic                        upd_valid_r;
+  logic                        upd_serve_r;
+  logic                        upd_weighted_r;
+  node_t                       upd_node_r;
+  logic                        upd_strict_r;
+  cdef_t                       upd_cdef_r;
+  cdef_t                       upd_quantum_r;
+  cdef_t                       upd_refill_amount_r;
+  cdef_t                       upd_refill_ahead_r;
+  logic                        upd_charged;
+  cdef_t                       upd_cdef_sent;
+  cdef_t                       upd_cdef_kept;
+  cdef_t                       upd_cdefq_kept;
+  cdef_t                       upd_cdef_new;
+  logic                        upd_new_pos;
+  logic                        upd_newq_pos;
+  logic                        upd_cdef_we;
+  cdef_t                       upd_cdef_store;
+  logic                        upd_cpos;
+  logic                        upd_cqpos;
+  logic                        upd_release;
 
   for (genvar node = 0; node < NUM_NODES; node++) begin : g_node_cfg
     assign strict_cfg[node] = i_cfg.node[node].strict;
@@ -202,6 +220,10 @@ module gtm_class_port_sched
     assign port_req[port] = i_enable && i_cfg.enable && i_cfg.port[port].enable
         && port_ok_r[port] && port_room && port_has[port];
     assign o_port_cls[port] = port_cls[port];
+
+    // Deficit and quantum of the chosen class, muxed per port like the head
+    assign port_cdef[port] = cdef_r[node_of(port_t'(port), port_cls[port])];
+    assign port_quantum[port] = cdef_t'(i_cfg.node[node_of(port_t'(port), port_cls[port])].quantum);
   end
 
   // Port round robin
@@ -226,7 +248,18 @@ module gtm_class_port_sched
   assign pick_serve = !pick_refill || cqpos_r[pick_node];
 
   assign o_pick_valid = pick_any && pick_serve;
+
+  for (genvar node = 0; node < NUM_NODES; node++) begin : g_reserve
+    assign pick_reserve_onehot[node] = pick_port_onehot[node/NUM_CLASSES]
+        && port_cls[node/NUM_CLASSES] == class_t'(node % NUM_CLASSES)
+        && (!port_refill[node/NUM_CLASSES] || cqpos_r[node]);
+  end
   assign o_pick_port = pick_port;
+
+  // The deficit written back in this cycle may be the picked node's own
+  assign pick_cdef = cdef_wr_r.valid && cdef_wr_r.node == pick_node ? cdef_wr_r.value
+      : port_cdef[pick_port];
+  assign pick_quantum = port_quantum[pick_port];
 
   // Update stage
   always_ff @(posedge i_clk) begin
@@ -234,37 +267,66 @@ module gtm_class_port_sched
       upd_valid_r    <= 1'b0;
       upd_serve_r    <= 1'b0;
       upd_weighted_r <= 1'b0;
-      upd_refill_r   <= 1'b0;
       upd_node_r     <= '0;
+      upd_strict_r   <= 1'b0;
     end else begin
       upd_valid_r    <= pick_any;
       upd_serve_r    <= pick_any && pick_serve;
       upd_weighted_r <= pick_any && pick_weighted;
-      upd_refill_r   <= pick_any && pick_refill;
       upd_node_r     <= pick_node;
+      upd_strict_r   <= strict_cfg[pick_node];
     end
   end
 
-  // Class deficit charge. The node was not picked in this cycle, so its
-  // deficit register is read here rather than at the pick.
-  assign upd_quantum = cdef_t'(i_cfg.node[upd_node_r].quantum);
-  assign upd_charge = upd_weighted_r && upd_serve_r && i_upd_served ? cdef_t'(i_upd_len) : '0;
-  assign upd_refill_amount = upd_refill_r ? upd_quantum : '0;
-  assign upd_cdef_new = cdef_r[upd_node_r] - upd_charge + upd_refill_amount;
-  assign upd_cdefq_new = cdef_r[upd_node_r] - upd_charge + upd_refill_amount + upd_quantum;
+  // The quantum for the positive-after-refill flag is added ahead, so the
+  // update holds two three-input adds side by side.
+  always_ff @(posedge i_clk) begin
+    upd_cdef_r          <= pick_cdef;
+    upd_quantum_r       <= pick_quantum;
+    upd_refill_amount_r <= pick_refill ? pick_quantum : '0;
+    upd_refill_ahead_r  <= pick_refill ? pick_quantum <<< 1 : pick_quantum;
+  end
+
+  // Class deficit charge. The packet length and the queue stage's decision
+  // arrive late, so the sums without them are formed first, the flags come
+  // from comparing those sums with the length, and the decision only selects.
+  assign upd_cdef_kept = upd_cdef_r + upd_refill_amount_r;
+  assign upd_cdefq_kept = upd_cdef_r + upd_refill_ahead_r;
+  assign upd_cdef_sent = upd_cdef_kept - cdef_t'(i_upd_len);
+  assign upd_charged = upd_weighted_r && upd_serve_r && i_upd_served;
+  assign upd_cdef_new = upd_charged ? upd_cdef_sent : upd_cdef_kept;
+  assign upd_new_pos = upd_charged ? upd_cdef_kept > cdef_t'(i_upd_len) : upd_cdef_kept > 0;
+  assign upd_newq_pos = upd_charged ? upd_cdefq_kept > cdef_t'(i_upd_len) : upd_cdefq_kept > 0;
   assign upd_release = upd_valid_r && upd_serve_r && !i_upd_served;
 
   // A class that empties drops a positive remainder and keeps its debt
   always_comb begin
     upd_cdef_we    = upd_valid_r && (upd_weighted_r || (upd_serve_r && i_upd_empties
-        && !strict_cfg[upd_node_r]));
+        && !upd_strict_r));
     upd_cdef_store = upd_cdef_new;
-    upd_cpos = upd_cdef_new > 0;
-    upd_cqpos = upd_cdefq_new > 0;
-    if (upd_serve_r && i_upd_empties && upd_cdef_new > 0) begin
+    upd_cpos = upd_new_pos;
+    upd_cqpos = upd_newq_pos;
+    if (upd_serve_r && i_upd_empties && upd_new_pos) begin
       upd_cdef_store = '0;
       upd_cpos       = 1'b0;
-      upd_cqpos      = upd_quantum > 0;
+      upd_cqpos      = upd_quantum_r > 0;
+    end
+  end
+
+  // The flags are written at once for the next pick. The deficit itself is
+  // written a cycle later to cut the fan-out from the adder, which is safe
+  // because a node is updated at most every second cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpos_r    <= '0;
+      cqpos_r   <= '0;
+      cdef_wr_r <= '0;
+    end else begin
+      if (upd_cdef_we) begin
+        cpos_r[upd_node_r]  <= upd_cpos;
+        cqpos_r[upd_node_r] <= upd_cqpos;
+      end
+      cdef_wr_r <= '{valid: upd_cdef_we, node: upd_node_r, value: upd_cdef_store};
     end
   end
 
@@ -273,12 +335,8 @@ module gtm_class_port_sched
       for (int node = 0; node < NUM_NODES; node++) begin
         cdef_r[node] <= '0;
       end
-      cpos_r  <= '0;
-      cqpos_r <= '0;
-    end else if (upd_cdef_we) begin
-      cdef_r[upd_node_r]  <= upd_cdef_store;
-      cpos_r[upd_node_r]  <= upd_cpos;
-      cqpos_r[upd_node_r] <= upd_cqpos;
+    end else if (cdef_wr_r.valid) begin
+      cdef_r[cdef_wr_r.node] <= cdef_wr_r.value;
     end
   end
 
@@ -293,19 +351,19 @@ module gtm_class_port_sched
     end
   end
 
-  // Pending counts
+  // Pending counts. The pick comes late, so it only selects between the
+  // count after the releases and that count plus one.
   always_comb begin
     for (int node = 0; node < NUM_NODES; node++) begin
-      pend_nxt[node] = pend_r[node];
-      if (pick_any && pick_serve && pick_node == node_t'(node)) begin
-        pend_nxt[node] = pend_nxt[node] + 1'b1;
-      end
+      pend_cnt_t released;
+      released = pend_r[node];
       if (upd_release && upd_node_r == node_t'(node)) begin
-        pend_nxt[node] = pend_nxt[node] - 1'b1;
+        released = released - 1'b1;
       end
       if (i_pend_free_valid && i_pend_free_node == node_t'(node)) begin
-        pend_nxt[node] = pend_nxt[node] - 1'b1;
+        released = released - 1'b1;
       end
+      pend_nxt[node] = pick_reserve_onehot[node] ? released + 1'b1 : released;
     end
   end
 

@@ -18,9 +18,11 @@ module gtm_queue_sched
     input  act_t i_act,
     output logic o_act_ready,
 
-    // Per-queue settings
+    // Per-queue settings. The threshold profile is for admission.
     input  logic  i_qcfg_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qcfg_t i_qcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic  o_qcfg_ready,
 
     // Pick from the class stage, cycle t
@@ -48,6 +50,7 @@ module gtm_queue_sched
     output logic o_deq_valid,
     output deq_t o_deq,
 
+    output logic o_pick_enable,
     output logic o_init_done
 );
 
@@ -58,14 +61,6 @@ module gtm_queue_sched
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
-  // Deficit entry, written by the update only. The generation bit tells a
-  // deficit left from before the latest create, which then reads as one
-  // quantum, so the create needs no write of its own into this RAM.
-  typedef struct packed {
-    logic     gen;
-    deficit_t deficit;
-  } deficit_entry_t;
-
   // Queue settings entry, written by commands only
   typedef struct packed {
     port_t                port;
@@ -74,101 +69,120 @@ module gtm_queue_sched
   } setting_entry_t;
 
   typedef struct packed {
+    qid_t qid;
+    logic enable;
+    setting_entry_t setting;
+  } setting_request_t;
+
+  typedef struct packed {
     logic   valid;
     qaddr_t addr;
     qid_t   data;
   } link_write_t;
 
   typedef struct packed {
-    logic           valid;
-    qaddr_t         addr;
-    deficit_entry_t data;
+    logic valid;
+    qaddr_t addr;
+    deficit_t data;
   } deficit_write_t;
 
+  // Activation taken from the FIFO, with the membership of its queue
+  typedef struct packed {
+    logic valid;
+    logic member;
+    act_t act;
+  } act_stage_t;
+
   // Initialization
-  logic                              init_busy_r;
-  qaddr_t                            init_idx_r;
+  logic                                init_busy_r;
+  qaddr_t                              init_idx_r;
 
   // Queue settings and creation
-  logic                              qcfg_take;
-  qaddr_t                            qcfg_addr;
-  logic           [  NUM_QUEUES-1:0] live_r;
-  logic           [  NUM_QUEUES-1:0] created_gen_r;
-  logic                              setting_we;
-  qaddr_t                            setting_waddr;
-  setting_entry_t                    setting_wdata;
-  setting_entry_t                    setting_rdata;
+  logic                                qcfg_take;
+  logic                                qcfg_valid_r;
+  setting_request_t                    qcfg_r;
+  qaddr_t                              qcfg_addr;
+  logic             [  NUM_QUEUES-1:0] live_r;
+  logic                                qcfg_apply;
+  logic                                qcfg_looked_r;
+  logic                                qcfg_create_r;
+  logic                                setting_we;
+  qaddr_t                              setting_waddr;
+  setting_entry_t                      setting_wdata;
+  setting_entry_t                      setting_rdata;
 
   // Lists
-  qid_t                              head_r            [NUM_NODES];
-  qid_t                              head_nxt          [NUM_NODES];
-  qid_t                              tail_r            [NUM_NODES];
-  qid_t                              tail_nxt          [NUM_NODES];
-  count_t                            count_r           [NUM_NODES];
-  count_t                            count_nxt         [NUM_NODES];
+  qid_t                                head_r            [NUM_NODES];
+  qid_t                                head_nxt          [NUM_NODES];
+  qid_t                                tail_r            [NUM_NODES];
+  qid_t                                tail_nxt          [NUM_NODES];
+  count_t                              count_r           [NUM_NODES];
+  count_t                              count_nxt         [NUM_NODES];
 
   // Membership, one toggle per writer
-  logic           [  NUM_QUEUES-1:0] append_tog_r;
-  logic           [  NUM_QUEUES-1:0] leave_tog_r;
+  logic             [  NUM_QUEUES-1:0] append_tog_r;
+  logic             [  NUM_QUEUES-1:0] leave_tog_r;
 
   // Pick stage
-  qid_t                              port_head         [NUM_PORTS];
-  qid_t                              pick_qid;
-  qaddr_t                            pick_addr;
-  node_t                             pick_node;
+  qid_t                                port_head         [NUM_PORTS];
+  qid_t                                pick_qid;
+  qaddr_t                              pick_addr;
+  node_t                               pick_node;
 
   // Update stage
-  logic                              upd_valid_r;
-  qid_t                              upd_qid_r;
-  node_t                             upd_node_r;
-  qaddr_t                            upd_addr;
-  deficit_entry_t                    deficit_rdata;
-  deficit_entry_t                    upd_entry;
-  logic                              upd_fresh;
-  logic           [   QUANTUM_W-1:0] upd_quantum;
-  deficit_t                          upd_deficit;
-  logic                              upd_served;
-  deficit_t                          upd_after_send;
-  deficit_t                          upd_after_rotate;
-  logic                              upd_leave;
-  logic                              upd_stay;
-  logic                              upd_rotate;
-  deficit_t                          upd_store;
-  logic                              upd_single;
-  qid_t                              link_rdata;
-  qid_t                              upd_next;
+  logic                                upd_valid_r;
+  qid_t                                upd_qid_r;
+  node_t                               upd_node_r;
+  qaddr_t                              upd_addr;
+  deficit_t                            deficit_rdata;
+  logic             [   QUANTUM_W-1:0] upd_quantum;
+  deficit_t                            upd_deficit;
+  logic                                upd_served;
+  deficit_t                            upd_after_send;
+  deficit_t                            upd_after_rotate;
+  logic                                upd_leave;
+  logic                                upd_stay;
+  logic                                upd_rotate;
+  deficit_t                            upd_store;
+  logic                                upd_single;
+  qid_t                                link_rdata;
+  qid_t                                upd_next;
 
   // Deficit RAM writes
-  deficit_write_t                    deficit_wr_r;
-  deficit_write_t                    deficit_wr_prev_r;
-  logic                              deficit_we;
-  qaddr_t                            deficit_waddr;
-  deficit_entry_t                    deficit_wdata;
+  deficit_write_t                      deficit_wr_r;
+  deficit_write_t                      deficit_wr_prev_r;
+  logic                                deficit_we;
+  qaddr_t                              deficit_waddr;
+  deficit_t                            deficit_wdata;
+  deficit_write_t                      deficit_wr;
 
   // Link RAM writes
-  link_write_t                       rotate_wr_r;
-  link_write_t                       rotate_wr_nxt;
-  link_write_t                       link_wr;
-  link_write_t                       link_wr_prev_r;
+  link_write_t                         rotate_wr_r;
+  link_write_t                         rotate_wr_nxt;
+  link_write_t                         link_wr;
+  link_write_t                         link_wr_prev_r;
 
   // Activations
-  logic                              act_fifo_full;
-  logic                              act_fifo_empty;
-  logic           [$bits(act_t)-1:0] act_fifo_data;
-  act_t                              act_head;
-  qaddr_t                            act_addr;
-  node_t                             act_node;
-  logic                              act_member;
-  logic                              act_needs_link;
-  logic                              act_blocked;
-  logic                              act_pop;
-  logic                              act_append;
+  logic                                act_fifo_full;
+  logic                                act_fifo_empty;
+  logic             [$bits(act_t)-1:0] act_fifo_data;
+  act_t                                act_fifo_head;
+  logic                                act_load;
+  act_stage_t                          act_r;
+  act_t                                act_head;
+  qaddr_t                              act_addr;
+  node_t                               act_node;
+  logic                                act_member;
+  logic                                act_needs_link;
+  logic                                act_blocked;
+  logic                                act_pop;
+  logic                                act_append;
 
   // Dequeue stage
-  logic                              deq_valid_r;
-  qid_t                              deq_qid_r;
-  node_t                             deq_node_r;
-  len_t                              deq_len_r;
+  logic                                deq_valid_r;
+  qid_t                                deq_qid_r;
+  node_t                               deq_node_r;
+  len_t                                deq_len_r;
 
   // Initialization walk
   always_ff @(posedge i_clk) begin
@@ -185,30 +199,54 @@ module gtm_queue_sched
 
   assign o_init_done = !init_busy_r;
 
-  // Queue settings
-  assign o_qcfg_ready = !init_busy_r;
+  // Queue settings. A create writes one quantum into the deficit RAM, whose
+  // write port belongs to the update, so picks are held while a request
+  // waits. The request is registered, its queue's live bit is looked up in
+  // the next cycle, and it is applied in the first cycle after that with no
+  // deficit write-back.
+  assign o_qcfg_ready = !init_busy_r && !qcfg_valid_r;
   assign qcfg_take = i_qcfg_valid && o_qcfg_ready;
-  assign qcfg_addr = qaddr_t'(i_qcfg.qid);
+  assign qcfg_addr = qaddr_t'(qcfg_r.qid);
+  assign qcfg_apply = qcfg_looked_r && !deficit_wr_r.valid;
+  assign o_pick_enable = !init_busy_r && !qcfg_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r        <= '0;
-      created_gen_r <= '0;
+      qcfg_valid_r  <= 1'b0;
+      qcfg_looked_r <= 1'b0;
+      qcfg_create_r <= 1'b0;
     end else if (qcfg_take) begin
-      live_r[qcfg_addr] <= i_qcfg.enable;
-      if (i_qcfg.enable && !live_r[qcfg_addr]) begin
-        created_gen_r[qcfg_addr] <= !created_gen_r[qcfg_addr];
-      end
+      qcfg_valid_r <= 1'b1;
+    end else if (qcfg_apply) begin
+      qcfg_valid_r  <= 1'b0;
+      qcfg_looked_r <= 1'b0;
+    end else if (qcfg_valid_r) begin
+      qcfg_looked_r <= 1'b1;
+      qcfg_create_r <= qcfg_r.enable && !live_r[qcfg_addr];
     end
   end
 
-  assign setting_we = init_busy_r || qcfg_take;
-  assign setting_waddr = init_busy_r ? init_idx_r : qcfg_addr;
-  assign setting_wdata = init_busy_r ? '0 : '{
-          port: i_qcfg.port,
-          cls: i_qcfg.cls,
-          quantum: i_qcfg.quantum
+  always_ff @(posedge i_clk) begin
+    if (qcfg_take) begin
+      qcfg_r <= '{
+          qid: i_qcfg.qid,
+          enable: i_qcfg.enable,
+          setting: '{port: i_qcfg.port, cls: i_qcfg.cls, quantum: i_qcfg.quantum}
       };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else if (qcfg_apply) begin
+      live_r[qcfg_addr] <= qcfg_r.enable;
+    end
+  end
+
+  assign setting_we = init_busy_r || qcfg_apply;
+  assign setting_waddr = init_busy_r ? init_idx_r : qcfg_addr;
+  assign setting_wdata = init_busy_r ? '0 : qcfg_r.setting;
 
   gtm_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -238,7 +276,7 @@ module gtm_queue_sched
 
   gtm_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
-      .WIDTH($bits(deficit_entry_t))
+      .WIDTH(DEFICIT_W)
   ) u_deficit_ram (
       .i_clk  (i_clk),
       .i_re   (i_pick_valid),
@@ -277,11 +315,9 @@ module gtm_queue_sched
   // Update stage. The RAM read missed the deficit written in the pick cycle,
   // which can belong to this queue two cycles back, so it is forwarded.
   assign upd_addr = qaddr_t'(upd_qid_r);
-  assign upd_entry = deficit_wr_prev_r.valid && deficit_wr_prev_r.addr == upd_addr
+  assign upd_deficit = deficit_wr_prev_r.valid && deficit_wr_prev_r.addr == upd_addr
       ? deficit_wr_prev_r.data : deficit_rdata;
-  assign upd_fresh = upd_entry.gen != created_gen_r[upd_addr];
   assign upd_quantum = setting_rdata.quantum;
-  assign upd_deficit = upd_fresh ? deficit_t'(upd_quantum) : upd_entry.deficit;
 
   // Head loop: subtract and choice
   assign upd_served = upd_valid_r && upd_deficit > 0;
@@ -322,18 +358,23 @@ module gtm_queue_sched
       deficit_wr_r      <= '0;
       deficit_wr_prev_r <= '0;
     end else begin
-      deficit_wr_r <= '{
-          valid: upd_valid_r,
-          addr: upd_addr,
-          data: '{gen: created_gen_r[upd_addr], deficit: upd_store}
-      };
-      deficit_wr_prev_r <= deficit_wr_r;
+      deficit_wr_r <= '{valid: upd_valid_r, addr: upd_addr, data: upd_store};
+      deficit_wr_prev_r <= deficit_wr;
     end
   end
 
-  assign deficit_we = init_busy_r || deficit_wr_r.valid;
-  assign deficit_waddr = init_busy_r ? init_idx_r : deficit_wr_r.addr;
-  assign deficit_wdata = init_busy_r ? '0 : deficit_wr_r.data;
+  always_comb begin
+    deficit_wr = deficit_wr_r;
+    if (init_busy_r) begin
+      deficit_wr = '{valid: 1'b1, addr: init_idx_r, data: '0};
+    end else if (qcfg_apply && qcfg_create_r) begin
+      deficit_wr = '{valid: 1'b1, addr: qcfg_addr, data: deficit_t'(qcfg_r.setting.quantum)};
+    end
+  end
+
+  assign deficit_we = deficit_wr.valid;
+  assign deficit_waddr = deficit_wr.addr;
+  assign deficit_wdata = deficit_wr.data;
 
   // Activations
   gtm_fifo #(
@@ -345,7 +386,7 @@ module gtm_queue_sched
       .i_push (i_act_valid && o_act_ready),
       .i_data (i_act),
       .o_full (act_fifo_full),
-      .i_pop  (act_pop),
+      .i_pop  (act_load),
       .o_data (act_fifo_data),
       .o_empty(act_fifo_empty),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -355,18 +396,42 @@ module gtm_queue_sched
   );
 
   assign o_act_ready = !act_fifo_full && !init_busy_r;
-  assign act_head = act_t'(act_fifo_data);
+  assign act_fifo_head = act_t'(act_fifo_data);
+
+  // The membership is looked up as the activation leaves the FIFO, to keep
+  // that lookup out of the append. It cannot change while the activation
+  // waits, because a queue being activated is in no list.
+  assign act_load = !act_fifo_empty && (!act_r.valid || act_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_r <= '0;
+    end else if (act_load) begin
+      act_r <= '{
+          valid: 1'b1,
+          member:
+          append_tog_r[qaddr_t'(act_fifo_head.qid)]
+          ^
+          leave_tog_r[qaddr_t'(act_fifo_head.qid)],
+          act: act_fifo_head
+      };
+    end else if (act_pop) begin
+      act_r.valid <= 1'b0;
+    end
+  end
+
+  assign act_head = act_r.act;
   assign act_addr = qaddr_t'(act_head.qid);
   assign act_node = node_of(act_head.port, act_head.cls);
-  assign act_member = append_tog_r[act_addr] ^ leave_tog_r[act_addr];
-  assign act_needs_link = count_r[act_node] != '0;
+  assign act_member = act_r.member;
+  assign act_needs_link = o_backlog[act_node];
 
   // An append waits while its node is being updated, so the update never
   // meets an append to its own list, and while a rotation holds the link
   // write port. An append to an empty list writes no link.
   assign act_blocked = (upd_valid_r && upd_node_r == act_node)
       || (act_needs_link && rotate_wr_r.valid);
-  assign act_pop = !act_fifo_empty && !act_blocked;
+  assign act_pop = act_r.valid && !act_blocked;
   assign act_append = act_pop && !act_member && act_head.op == ACT_QUEUE;
 
   // List heads, tails and member counts
@@ -413,8 +478,15 @@ module gtm_queue_sched
     end
   end
 
-  for (genvar node = 0; node < NUM_NODES; node++) begin : g_backlog
-    assign o_backlog[node] = count_r[node] != '0;
+  // Backlog flags kept beside the counts, for the start of the pick path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_backlog <= '0;
+    end else begin
+      for (int node = 0; node < NUM_NODES; node++) begin
+        o_backlog[node] <= count_nxt[node] != '0;
+      end
+    end
   end
 
   // Membership
@@ -479,7 +551,8 @@ module gtm_queue_sched
 `ifndef SYNTHESIS
   // Checks
   logic [NUM_QUEUES-1:0] member_set;
-  int                    member_total;
+  int member_total;
+  logic [NUM_NODES-1:0] member_nodes;
 
   assign member_set = append_tog_r ^ leave_tog_r;
 
@@ -487,8 +560,12 @@ module gtm_queue_sched
     member_total = 0;
     for (int node = 0; node < NUM_NODES; node++) begin
       member_total += int'(count_r[node]);
+      member_nodes[node] = count_r[node] != '0;
     end
   end
+
+  a_backlog_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_backlog == member_nodes);
 
   a_members_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) member_total == $countones(member_set));
@@ -524,7 +601,8 @@ module gtm_queue_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act_valid |-> i_act.op == ACT_QUEUE);
 
   a_act_queue_not_member :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_pop |-> !act_member);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_pop |-> !act_member && !(append_tog_r[act_addr] ^ leave_tog_r[act_addr]));
 
   a_qid_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

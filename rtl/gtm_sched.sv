@@ -51,12 +51,13 @@ module gtm_sched
   len_t                               upd_len;
   logic                               upd_empties;
   logic                               init_done;
+  logic                               pick_enable;
 
   gtm_class_port_sched u_class_port_sched (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cfg            (i_cfg),
-      .i_enable         (init_done),
+      .i_enable         (pick_enable),
       .i_backlog        (backlog),
       .i_pause          (i_pause),
       .i_cir_ok         (i_cir_ok),
@@ -100,6 +101,7 @@ module gtm_sched
       .i_pop_desc      (i_pop_desc),
       .o_deq_valid     (o_deq_valid),
       .o_deq           (o_deq),
+      .o_pick_enable   (pick_enable),
       .o_init_done     (init_done)
   );
 

@@ -384,7 +384,7 @@ module tb_sched;
     end
 
     // Coverage of link port meetings
-    if (!dut.u_queue_sched.act_fifo_empty && dut.u_queue_sched.act_blocked) begin
+    if (dut.u_queue_sched.act_r.valid && dut.u_queue_sched.act_blocked) begin
       if (dut.u_queue_sched.rotate_wr_r.valid && dut.u_queue_sched.act_needs_link) begin
         act_blocked_by_rotate++;
       end else begin
@@ -402,7 +402,7 @@ module tb_sched;
           && dut.u_queue_sched.deficit_wr_prev_r.addr == dut.u_queue_sched.upd_addr) begin
         deficit_forwarded++;
       end
-      if (dut.u_queue_sched.o_upd_empties && !dut.u_queue_sched.act_fifo_empty
+      if (dut.u_queue_sched.o_upd_empties && dut.u_queue_sched.act_r.valid
           && dut.u_queue_sched.act_node == dut.u_queue_sched.upd_node_r) begin
         empty_meets_append++;
       end
@@ -765,9 +765,10 @@ module tb_sched;
     $display("random traffic: %0d packets, %0d activations, %0d cycles", pops_total, acts_total,
              cyc);
 
-    // Short packets on few queues, so that rotations and activations meet
+    // Short packets on few queues, so that rotations and activations meet.
+    // Half of the queues are created while the others carry traffic.
     gen_queues.delete();
-    for (int qid = 1024; qid < 1088; qid++) begin
+    for (int qid = 1024; qid < 1056; qid++) begin
       create(qid, qid % 4, qid % 3, 64, LEN_SHORT);
       gen_queues.push_back(qid);
     end
@@ -778,6 +779,11 @@ module tb_sched;
     gen_mode  = GEN_RANDOM;
     gen_rate  = 100;
     gen_depth = 2;
+    for (int qid = 1056; qid < 1088; qid++) begin
+      wait_cycles($urandom_range(200, 20));
+      create(qid, qid % 4, qid % 3, 64, LEN_SHORT);
+      gen_queues.push_back(qid);
+    end
     wait_cycles(20000);
     drain("short packets");
     $display("short packets: activations blocked by a rotation %0d, by an update %0d",
