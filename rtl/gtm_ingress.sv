@@ -61,6 +61,9 @@ module gtm_ingress
   localparam int REQ_DEPTH = 2;
   localparam int ENQ_DEPTH = 2;
   localparam int DROP_PEND_W = 6;
+  localparam int FLOP_ARRAY_BITS = 4096;
+  localparam int SLICE_W = FLOP_ARRAY_BITS / BEAT_DEPTH;
+  localparam int DATA_SLICES = DATA_W / SLICE_W;
 
   // Beat FIFO entry. A fault entry takes the place of the beat where a fault
   // was seen, ends the packet as malformed and carries no data.
@@ -242,20 +245,61 @@ module gtm_ingress
   logic         verdict_pop;
   logic         req_pop;
 
+  // Beat FIFO: the flags hold the count, and the data is split into slices
+  // that each stay within the flop array limit of the library.
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic fault;
+  } beat_flags_t;
+
+  beat_flags_t beat_flags_in;
+  beat_flags_t beat_flags_head;
+  data_t       beat_data_head;
+
+  assign beat_flags_in = '{first: beat_in.first, last: beat_in.last, fault: beat_in.fault};
+  assign beat_head = '{
+          data: beat_data_head,
+          first: beat_flags_head.first,
+          last: beat_flags_head.last,
+          fault: beat_flags_head.fault
+      };
+
   gtm_fifo #(
       .DEPTH(BEAT_DEPTH),
-      .WIDTH($bits(beat_t))
-  ) u_beat_fifo (
+      .WIDTH($bits(beat_flags_t))
+  ) u_beat_flags_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (beat_push),
-      .i_data (beat_in),
+      .i_data (beat_flags_in),
       .o_full (beat_full),
       .i_pop  (beat_pop),
-      .o_data (beat_head),
+      .o_data (beat_flags_head),
       .o_empty(beat_empty),
       .o_count(beat_count)
   );
+
+  logic        [DATA_SLICES-1:0] slice_full;
+  logic        [DATA_SLICES-1:0] slice_empty;
+  beat_count_t                   unused_slice_count[DATA_SLICES];
+
+  for (genvar slice = 0; slice < DATA_SLICES; slice++) begin : g_data_slice
+    gtm_fifo #(
+        .DEPTH(BEAT_DEPTH),
+        .WIDTH(SLICE_W)
+    ) u_beat_data_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (beat_push),
+        .i_data (beat_in.data[slice*SLICE_W+:SLICE_W]),
+        .o_full (slice_full[slice]),
+        .i_pop  (beat_pop),
+        .o_data (beat_data_head[slice*SLICE_W+:SLICE_W]),
+        .o_empty(slice_empty[slice]),
+        .o_count(unused_slice_count[slice])
+    );
+  end
 
   gtm_fifo #(
       .DEPTH(PKT_DEPTH),
@@ -501,7 +545,9 @@ module gtm_ingress
     verdict_count,
     req_count,
     enq_count,
-    info_empty
+    info_empty,
+    slice_full,
+    slice_empty
   };
 
 `ifndef SYNTHESIS
@@ -523,6 +569,10 @@ module gtm_ingress
 
   a_verdict_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_verdict_valid |-> !verdict_full);
+
+  a_beat_slices_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slice_empty == {DATA_SLICES{beat_empty}} && slice_full == {DATA_SLICES{beat_full}});
 
   a_beat_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
