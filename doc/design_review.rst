@@ -49,7 +49,8 @@ part it needs is named.
      - A cold shaped queue holds its class for the whole refill multiply, so
        many low-rate shaped queues on one port cannot reach line rate.
      - high
-     - Unshaped queues skip the bucket. See R17 for the cold-queue rule.
+     - Unshaped queues skip the bucket. A cold queue leaves the head in
+       flight while its refill is computed and the class goes on (see R17).
      - Planned with the shaper.
    * - R5
      - Refill, cap, charge and sign test of a hot bucket do not fit in the
@@ -146,8 +147,9 @@ part it needs is named.
      - A shaped queue within its rate is sent to the tail after one packet
        because its bucket is cold, and falls far below its fair share.
      - high
-     - A cold queue keeps its place at the head and its class waits for the
-       refill result, so only the first charge of a visit waits.
+     - A cold queue leaves the head while its refill is computed, so the
+       class does not wait (R4), and returns to the front of its class list,
+       not the tail, with its deficit kept.
      - Planned with the shaper (fairness of one shaped and one unshaped
        queue in a class).
    * - R18

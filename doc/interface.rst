@@ -448,6 +448,17 @@ plus one MTU, and this is the fairness bound that the tests check. A queue
 whose quantum is below its packet length gains a quantum per visit and sends
 once the deficit is positive again.
 
+A queue that leaves its list because it is empty keeps a negative deficit as
+a debt and loses a positive one, and gains one quantum at that moment for its
+next visit. A created queue starts with one quantum. So a queue that goes
+idle can never bank credit.
+
+Weighted classes of one port share it by deficit round robin too, with the
+class quantum as weight and the class deficit charged with the length of
+every packet the class sends. Classes whose deficit is positive are served
+round robin, and only when none is positive do the classes gain their quanta.
+A change to a class quantum applies from that class's next charge.
+
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
 
@@ -507,9 +518,10 @@ are settled, and the block will follow them when the parts land.
   XOFF in the same way, so lossless fan-out cannot use up the descriptors.
   Every copy completion, from the egress and from a flush, goes through one
   read-modify-write pipeline, which alone hands the chain back.
-* **Shaping.** A queue whose shaper is not limiting it keeps its place at the
-  head of its class for the whole visit. A cold bucket holds its class until
-  the refill result arrives, instead of sending the queue to the tail.
+* **Shaping.** A queue whose shaper is not limiting it keeps the rest of its
+  visit. A queue whose bucket is cold leaves the head while its refill is
+  computed, so its class goes on with the next queue, and returns to the
+  front of its class list (not the tail) when the result is non-negative.
 * **Commands** to delete, flush and move a queue and to set a shaper, and
   the statistics counters.
 
