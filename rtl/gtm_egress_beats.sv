@@ -91,6 +91,8 @@ module gtm_egress_beats
   // Output stage
   logic out_valid_r;
   port_t out_port_r;
+  logic started_valid_r;
+  node_t started_node_r;
   beat_t out_beat;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_head
@@ -204,16 +206,20 @@ module gtm_egress_beats
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
       out_port_r <= '0;
-      o_started_valid <= 1'b0;
-      o_started_node <= '0;
+      started_valid_r <= 1'b0;
+      started_node_r <= '0;
     end else begin
       out_valid_r <= send;
       out_port_r <= send_port;
-      o_started_valid <= send && head_tag[send_port].first;
-      o_started_node <= node_of(send_port, head_tag[send_port].cls);
+      started_valid_r <= send && head_tag[send_port].first;
+      if (send) begin
+        started_node_r <= node_of(send_port, head_tag[send_port].cls);
+      end
     end
   end
 
+  assign o_started_valid = started_valid_r;
+  assign o_started_node = started_node_r;
   assign o_epoch = epoch_r;
 
   assign o_m_tvalid = out_valid_r;

@@ -79,7 +79,10 @@ module gtm_egress_fetch
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req
     assign abort[port] = active_r[port] && i_cancel[port] &&
         i_cancel_cls[port] == packet_r[port].cls;
-    assign req[port] = active_r[port] && !wait_next_r[port] && i_room[port] && !abort[port];
+    // A packet cancelled in this cycle can still issue one read. Its beat
+    // carries the old epoch and is dropped, and this keeps the cancel off the
+    // path into the read arbiter.
+    assign req[port] = active_r[port] && !wait_next_r[port] && i_room[port];
     assign o_take[port] = !active_r[port] && i_staged_valid[port];
   end
 
@@ -129,7 +132,7 @@ module gtm_egress_fetch
         cells_left_r[port] <= '0;
         first_r[port] <= 1'b0;
       end else begin
-        wait_next_r[port] <= issued && !issue_last;
+        wait_next_r[port] <= issued && !issue_last && !abort[port];
         next_here_r[port] <= wait_next_r[port] && !abort[port];
 
         if (o_take[port]) begin
