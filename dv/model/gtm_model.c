@@ -73,6 +73,15 @@ struct packet {
   int next_unreleased;
 };
 
+struct flow {
+  long long bytes;
+  long long window_bytes;
+  int max_length;
+  int backlog;
+  int member;
+  int gaps;
+};
+
 struct queue {
   int live;
   int port;
@@ -89,11 +98,7 @@ struct queue {
   int head;
   int tail;
   int unreleased;
-  int max_length;
-  long long bytes;
-  long long window_bytes;
-  int window_member;
-  int window_gaps;
+  struct flow flow;
 };
 
 struct command {
@@ -138,6 +143,9 @@ struct model {
   int command_count;
 
   struct queue queues[MAX_QUEUES];
+  struct flow classes[NUM_PORTS][NUM_CLASSES];
+  int class_quantum[NUM_PORTS][NUM_CLASSES];
+  int class_strict[NUM_PORTS][NUM_CLASSES];
   int shared[NUM_PORTS][NUM_PRIOS];
   int headroom[NUM_PORTS][NUM_PRIOS];
   int pool[NUM_POOLS];
@@ -610,6 +618,11 @@ void gm_reset(long long cycle)
     gm.queues[i].tail = -1;
     gm.queues[i].unreleased = -1;
   }
+  memset(gm.classes, 0, sizeof gm.classes);
+  for (i = 0; i < NUM_PORTS * NUM_CLASSES; i++) {
+    gm.class_quantum[i / NUM_CLASSES][i % NUM_CLASSES] = MTU_BYTES;
+    gm.class_strict[i / NUM_CLASSES][i % NUM_CLASSES] = 0;
+  }
   memset(gm.shared, 0, sizeof gm.shared);
   memset(gm.headroom, 0, sizeof gm.headroom);
   memset(gm.pool, 0, sizeof gm.pool);
@@ -658,6 +671,9 @@ int gm_apb_write(long long cycle, int addr, int data, int strb, int slverr)
     write->addr = addr;
     write->data = data;
     gm.write_count++;
+  } else if (addr >= 0x200 && addr < 0x400) {
+    gm.class_quantum[(addr - 0x200) / 32][(addr & 0x1F) / 4] = data & 0xFFFF;
+    gm.class_strict[(addr - 0x200) / 32][(addr & 0x1F) / 4] = (data >> 16) & 1;
   } else if (addr == 0x80) {
     gm.arg0 = (unsigned)data;
   } else if (addr == 0x84) {
@@ -803,6 +819,14 @@ int gm_adm(long long cycle, long long adm)
   queue->unreleased = index;
   packet->next_in_queue = -1;
   if (!packet->framing_error) {
+    struct flow *class_flow = &gm.classes[queue->port & 0xF][queue->cls & 7];
+
+    queue->flow.backlog++;
+    class_flow->backlog++;
+    if (packet->length > queue->flow.max_length)
+      queue->flow.max_length = packet->length;
+    if (packet->length > class_flow->max_length)
+      class_flow->max_length = packet->length;
     if (queue->tail >= 0)
       gm.packets[queue->tail].next_in_queue = index;
     else
@@ -908,8 +932,14 @@ void gm_pkt_sent(long long cycle, int seq, long long tuser, int framing_error)
   gm.open_packets++;
   if (packet->framing_error)
     gm.malformed++;
-  else if (packet->length > gm.queues[packet->qid].max_length)
-    gm.queues[packet->qid].max_length = packet->length;
+}
+
+static void serve(struct flow *flow, int length)
+{
+  flow->bytes += length;
+  flow->backlog--;
+  if (gm.window_open && flow->member && flow->backlog == 0)
+    flow->gaps++;
 }
 
 void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int data_ok)
@@ -951,9 +981,8 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
           gm.packets[queue->head].seq);
   unlink_packet(&queue->head, index, 1);
   fix_tail(queue);
-  queue->bytes += packet->length;
-  if (gm.window_open && queue->window_member && queue->head < 0)
-    queue->window_gaps++;
+  serve(&queue->flow, packet->length);
+  serve(&gm.classes[queue->port & 0xF][queue->cls & 7], packet->length);
 }
 
 int gm_outstanding(void)
@@ -1076,79 +1105,125 @@ int gm_queue_cells(int qid)
 
 /* Fairness */
 
+static void open_flow(struct flow *flow)
+{
+  flow->window_bytes = flow->bytes;
+  flow->member = 0;
+  flow->gaps = 0;
+}
+
 void gm_fair_begin(long long cycle)
 {
-  int qid;
+  int index;
 
   gm.window_open = 1;
   gm.window_cycle = cycle;
-  for (qid = 0; qid < MAX_QUEUES; qid++) {
-    gm.queues[qid].window_bytes = gm.queues[qid].bytes;
-    gm.queues[qid].window_member = 0;
-    gm.queues[qid].window_gaps = 0;
-  }
+  for (index = 0; index < MAX_QUEUES; index++)
+    open_flow(&gm.queues[index].flow);
+  for (index = 0; index < NUM_PORTS * NUM_CLASSES; index++)
+    open_flow(&gm.classes[index / NUM_CLASSES][index % NUM_CLASSES]);
 }
 
 void gm_fair_add(int qid)
 {
   if (qid >= 0 && qid < MAX_QUEUES)
-    gm.queues[qid].window_member = 1;
+    gm.queues[qid].flow.member = 1;
+}
+
+void gm_fair_add_class(int port, int cls)
+{
+  if (port >= 0 && port < NUM_PORTS && cls >= 0 && cls < NUM_CLASSES)
+    gm.classes[port][cls].member = 1;
 }
 
 int gm_fair_check(long long cycle)
 {
-  int members[MAX_QUEUES];
-  int count = 0, violations = 0, qid, i, j;
-  double worst = -1e30;
+  struct member {
+    int id;
+    const struct flow *flow;
+    int quantum;
+  } members[MAX_QUEUES + NUM_PORTS * NUM_CLASSES];
+  int queues = 0, count = 0, violations = 0, index, i, j;
+  int port = -1, cls = -1;
+  double base, worst = -1e30;
+  const char *kind;
 
-  for (qid = 0; qid < MAX_QUEUES; qid++)
-    if (gm.queues[qid].window_member)
-      members[count++] = qid;
+  for (index = 0; index < MAX_QUEUES; index++) {
+    const struct queue *queue = &gm.queues[index];
+
+    if (!queue->flow.member)
+      continue;
+    if (!queue->live || queue->quantum == 0 || (count > 0 && (queue->port != port || queue->cls != cls))) {
+      error(cycle, "fairness check: queue %d is not live with a quantum on the node of the others",
+            index);
+      return 1;
+    }
+    port = queue->port;
+    cls = queue->cls;
+    members[count].id = index;
+    members[count].flow = &queue->flow;
+    members[count++].quantum = queue->quantum;
+    queues++;
+  }
+  for (index = 0; index < NUM_PORTS * NUM_CLASSES; index++) {
+    int node_port = index / NUM_CLASSES, node_class = index % NUM_CLASSES;
+
+    if (!gm.classes[node_port][node_class].member)
+      continue;
+    if (queues > 0 || gm.class_strict[node_port][node_class] ||
+        gm.class_quantum[node_port][node_class] == 0 || (count > 0 && node_port != port)) {
+      error(cycle, "fairness check: class %d of port %d is not a weighted class beside the others",
+            node_class, node_port);
+      return 1;
+    }
+    port = node_port;
+    members[count].id = node_class;
+    members[count].flow = &gm.classes[node_port][node_class];
+    members[count++].quantum = gm.class_quantum[node_port][node_class];
+  }
   if (!gm.window_open || count < 2) {
-    error(cycle, "fairness check needs an open window and two queues, has %d", count);
+    error(cycle, "fairness check needs an open window and two members, has %d", count);
     return 1;
   }
   gm.window_open = 0;
 
+  /* Queues of a class take turns at their grants, weighted classes gain their
+     quanta together, so the grant counts differ by at most one or by none */
+  kind = queues > 0 ? "queue" : "class";
+  base = queues > 0 ? 3.0 : 2.0;
   for (i = 0; i < count; i++) {
-    const struct queue *queue = &gm.queues[members[i]];
-    long long bytes = queue->bytes - queue->window_bytes;
+    long long bytes = members[i].flow->bytes - members[i].flow->window_bytes;
 
-    printf("gm fairness: queue %d bytes %lld quantum %d served/quantum %.2f longest %d\n",
-           members[i], bytes, queue->quantum, queue->quantum ? (double)bytes / queue->quantum : 0.0,
-           queue->max_length);
-    if (!queue->live || queue->quantum == 0 || queue->port != gm.queues[members[0]].port ||
-        queue->cls != gm.queues[members[0]].cls) {
-      error(cycle, "fairness check: queue %d is not live on the node of queue %d", members[i],
-            members[0]);
-      return 1;
-    }
-    if (queue->window_gaps != 0) {
-      error(cycle, "fairness check: queue %d ran empty %d times in the window", members[i],
-            queue->window_gaps);
+    printf("gm fairness: %s %d bytes %lld quantum %d served/quantum %.2f longest %d\n", kind,
+           members[i].id, bytes, members[i].quantum, (double)bytes / members[i].quantum,
+           members[i].flow->max_length);
+    if (members[i].flow->gaps != 0) {
+      error(cycle, "fairness check: %s %d ran empty %d times in the window", kind, members[i].id,
+            members[i].flow->gaps);
       return 1;
     }
   }
 
   for (i = 0; i < count; i++)
     for (j = i + 1; j < count; j++) {
-      const struct queue *a = &gm.queues[members[i]];
-      const struct queue *b = &gm.queues[members[j]];
-      double share_a = (double)(a->bytes - a->window_bytes) / a->quantum;
-      double share_b = (double)(b->bytes - b->window_bytes) / b->quantum;
-      double bound = 3.0 + (double)a->max_length / a->quantum + (double)b->max_length / b->quantum;
+      const struct member *a = &members[i];
+      const struct member *b = &members[j];
+      double share_a = (double)(a->flow->bytes - a->flow->window_bytes) / a->quantum;
+      double share_b = (double)(b->flow->bytes - b->flow->window_bytes) / b->quantum;
+      double bound = base + (double)a->flow->max_length / a->quantum +
+                     (double)b->flow->max_length / b->quantum;
       double gap = share_a > share_b ? share_a - share_b : share_b - share_a;
 
       if (gap - bound > worst)
         worst = gap - bound;
       if (gap > bound) {
         violations++;
-        error(cycle, "queues %d and %d served %.2f and %.2f quanta, differ by more than %.2f",
-              members[i], members[j], share_a, share_b, bound);
+        error(cycle, "%s %d and %s %d served %.2f and %.2f quanta, differ by more than %.2f", kind,
+              a->id, kind, b->id, share_a, share_b, bound);
       }
     }
-  printf("gm fairness: window from cycle %lld to %lld, %d queues, margin of the worst pair %.2f "
-         "quanta\n", gm.window_cycle, cycle, count, -worst);
+  printf("gm fairness: window from cycle %lld to %lld, %d %s members, margin of the worst pair "
+         "%.2f quanta\n", gm.window_cycle, cycle, count, kind, -worst);
   fflush(stdout);
   return violations;
 }

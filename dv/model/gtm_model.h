@@ -67,15 +67,16 @@ int gm_malformed(void);
 int gm_received(void);
 int gm_queue_cells(int qid);
 
-/* Fairness of one class's queues over a window of egress records. Start the
- * window with gm_fair_begin, name the queues with gm_fair_add (all on one
- * port and class, and backlogged through the window), and close it with
- * gm_fair_check. For every pair i, j it checks
- *   |B_i/Q_i - B_j/Q_j| <= 3 + M_i/Q_i + M_j/Q_j
- * where B is the bytes received in the window, Q the queue quantum and M the
- * longest packet sent to the queue. */
+/* Fairness over a window of egress records, either of queues of one class or
+ * of weighted classes of one port. Start the window with gm_fair_begin, name
+ * the members with gm_fair_add or gm_fair_add_class (backlogged through the
+ * window), and close it with gm_fair_check. For every pair i, j it checks
+ *   |B_i/Q_i - B_j/Q_j| <= K + M_i/Q_i + M_j/Q_j
+ * where B is the bytes received in the window, Q the quantum, M the longest
+ * packet admitted to the member, and K is 3 for queues and 2 for classes. */
 void gm_fair_begin(long long cycle);
 void gm_fair_add(int qid);
+void gm_fair_add_class(int port, int cls);
 int gm_fair_check(long long cycle);
 
 #ifdef __cplusplus

@@ -219,6 +219,29 @@ int gm_selftest(void)
     gm_pkt_recv(now++, 1, seq0 + 100 + i, 12, 500, 1);
   expect(gm_fair_check(now) == 1, "three to one service at equal quanta");
 
+  /* Fairness of weighted classes, quanta 1000 and 3000 */
+  gm_init(QUEUES, CELLS);
+  write_reg(0x200 + 32 * 1 + 4 * 0, 1000);
+  write_reg(0x200 + 32 * 1 + 4 * 1, 3000);
+  create(20, 1, 0, 500, 0, 1);
+  create(21, 1, 1, 500, 0, 2);
+  create(22, 1, 1, 500, 0, 3);
+  seq0 = next_seq;
+  for (i = 0; i < 400; i++)
+    packet((i % 4 == 0 ? 20 : 21 + i % 2), 0, 0, 500, 0, 0);
+  gm_fair_begin(now);
+  gm_fair_add_class(1, 0);
+  gm_fair_add_class(1, 1);
+  for (i = 0; i < 320; i++)
+    gm_pkt_recv(now++, 1, seq0 + i, (i % 4 == 0 ? 20 : 21 + i % 2), 500, 1);
+  expect(gm_fair_check(now) == 0, "weighted classes share one to three");
+  write_reg(0x200 + 32 * 1 + 4 * 1, 3000 | 0x10000);
+  gm_fair_begin(now);
+  gm_fair_add_class(1, 0);
+  gm_fair_add_class(1, 1);
+  errors = gm_errors();
+  expect(gm_fair_check(now) == 1 && gm_errors() == errors + 1, "a strict class has no share");
+
   gm_report();
   printf("gm self-test: %d passed, %d failed\n", passed, failed);
   return failed;

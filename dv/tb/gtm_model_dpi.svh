@@ -63,4 +63,8 @@ import "DPI-C" function int gm_queue_cells(input int qid);
 
 import "DPI-C" function void gm_fair_begin(input longint cycle);
 import "DPI-C" function void gm_fair_add(input int qid);
+import "DPI-C" function void gm_fair_add_class(
+  input int port,
+  input int cls
+);
 import "DPI-C" function int gm_fair_check(input longint cycle);
