@@ -68,7 +68,7 @@ csr_seed2_FILES := dv/unit/csr/tb_csr.f
 csr_seed2_SEED := 2
 
 # Admission
-TESTS += admission admission_seed2
+TESTS += admission admission_seed2 admission_full
 admission_TOP := tb_admission
 admission_FILES := dv/unit/admission/tb_admission.f
 admission_SEED := 1
@@ -76,3 +76,6 @@ admission_SIMS := verilator sim
 admission_seed2_TOP := tb_admission
 admission_seed2_FILES := dv/unit/admission/tb_admission.f
 admission_seed2_SEED := 2
+admission_full_TOP := tb_admission
+admission_full_FILES := dv/unit/admission/tb_admission_full.f
+admission_full_SEED := 3

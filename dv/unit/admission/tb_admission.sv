@@ -1,11 +1,15 @@
 // Admission unit testbench with its own model of the admission rules
-module tb_admission;
+module tb_admission
   import gtm_pkg::*;
+#(
+    parameter int NUM_QUEUES = 512,
+    parameter int NUM_CELLS  = 2048
+);
 
-  localparam int NUM_QUEUES = 512;
-  localparam int NUM_CELLS = 2048;
-  localparam int WATCHDOG_CYCLES = 300000;
-  localparam int PHASE_CYCLES = 3000;
+  // Limits are drawn for a 2,048-cell buffer and scaled to the one built
+  localparam int SCALE = NUM_CELLS >= 2048 ? NUM_CELLS / 2048 : 1;
+  localparam int WATCHDOG_CYCLES = 150000 * (SCALE + 1);
+  localparam int PHASE_CYCLES = 3000 + 750 * (SCALE - 1);
   localparam int NUM_PHASES = 40;
   localparam int HISTORY = 8;
   localparam int MAX_ERRORS = 10;
@@ -355,8 +359,9 @@ module tb_admission;
     return $urandom_range(1, MTU_CELLS);
   endfunction
 
-  function automatic cell_cnt_t random_limit(int small_max);
+  function automatic cell_cnt_t random_limit(int small_max_2k);
     int roll = $urandom_range(0, 99);
+    int small_max = small_max_2k * SCALE;
     if (roll < 25) return cell_cnt_t'(NUM_CELLS);
     if (roll < 60) return cell_cnt_t'($urandom_range(0, small_max));
     if (roll < 95) return cell_cnt_t'($urandom_range(0, NUM_CELLS));
@@ -366,8 +371,8 @@ module tb_admission;
   function automatic cell_cnt_t random_headroom();
     int roll = $urandom_range(0, 99);
     if (roll < 20) return '0;
-    if (roll < 80) return cell_cnt_t'($urandom_range(0, 20));
-    return cell_cnt_t'($urandom_range(0, 150));
+    if (roll < 80) return cell_cnt_t'($urandom_range(0, 20 * SCALE));
+    return cell_cnt_t'($urandom_range(0, 150 * SCALE));
   endfunction
 
   function automatic void randomize_limits(ref cfg_t setting, input bit mapping,
@@ -479,7 +484,7 @@ module tb_admission;
     end else if (!qcfg_valid && traffic_on && $urandom_range(0, 999) < qcfg_per_mille) begin
       qcfg_valid = 1'b1;
       qcfg = qcfg_t'({$urandom, $urandom});
-      qcfg.qid = few_queues && $urandom_range(0, 1) ? queue_set[$urandom_range(0, 3)] :
+      qcfg.qid = few_queues && $urandom_range(0, 1) == 1 ? queue_set[$urandom_range(0, 3)] :
           qid_t'($urandom_range(0, NUM_QUEUES - 1));
       qcfg.enable = $urandom_range(0, 99) < 80;
     end
@@ -560,6 +565,26 @@ module tb_admission;
     tweak_per_mille = phase % 3 == 2 ? 0 : $urandom_range(2, 60);
     qcfg_per_mille = $urandom_range(0, 20);
     out_of_range_per_mille = phase % 4 == 3 ? 20 : 0;
+
+    // Every tenth phase fills the whole buffer: lossy pools that each could
+    // take all of it, over many queues, with few releases
+    if (phase % 10 == 7) begin
+      for (int prio = 0; prio < NUM_CLASSES; prio++) begin
+        cfg.prio[prio].pool = POOL_W'(prio % NUM_POOLS);
+        cfg.prio[prio].lossless = 1'b0;
+        cfg.prio[prio].pg_limit = cell_cnt_t'(NUM_CELLS);
+      end
+      for (int pool = 0; pool < NUM_POOLS; pool++) cfg.pool_size[pool] = cell_cnt_t'(NUM_CELLS);
+      for (int profile = 0; profile < NUM_PROFILES; profile++) begin
+        cfg.alpha[profile] = ALPHA_W'(ALPHA_MAX_CODE);
+      end
+      few_queues = 1'b0;
+      req_percent = 100;
+      egr_percent = 1;
+      aux_percent = 0;
+      tweak_per_mille = 0;
+    end
+
     traffic_on = 1'b1;
     repeat (PHASE_CYCLES) step();
   endtask
