@@ -237,11 +237,11 @@ module gtm_admission
   logic   rel_ram_we;
   qaddr_t rel_ram_waddr;
   count_t rel_ram_wdata;
-  logic   relx_valid_r;
-  qid_t   relx_qid_r;
-  count_t relx_count_r;
+  logic   rel_prev_valid_r;
+  qid_t   rel_prev_qid_r;
+  count_t rel_prev_count_r;
 
-  assign rel_old = relx_valid_r && relx_qid_r == rel_r.qid ? relx_count_r : rel_own_rdata;
+  assign rel_old = rel_prev_valid_r && rel_prev_qid_r == rel_r.qid ? rel_prev_count_r : rel_own_rdata;
   assign rel_new = rel_old + rel_cells;
 
   assign rel_ram_we = init_busy_r || rel_queue;
@@ -276,25 +276,25 @@ module gtm_admission
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      relx_valid_r <= 1'b0;
+      rel_prev_valid_r <= 1'b0;
     end else begin
-      relx_valid_r <= rel_queue;
+      rel_prev_valid_r <= rel_queue;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rel_queue) begin
-      relx_qid_r   <= rel_r.qid;
-      relx_count_r <= rel_new;
+      rel_prev_qid_r   <= rel_r.qid;
+      rel_prev_count_r <= rel_new;
     end
   end
 
   // Queue state, written only from the queue settings port
   qstate_t qstate_rdata;
   qstate_t qcfg_state;
-  logic    qw_valid_r;
-  qid_t    qw_qid_r;
-  qstate_t qw_state_r;
+  logic    qcfg_wr_valid_r;
+  qid_t    qcfg_wr_qid_r;
+  qstate_t qcfg_wr_state_r;
 
   assign qcfg_state = '{live: i_qcfg.enable, profile: i_qcfg.profile};
 
@@ -314,16 +314,16 @@ module gtm_admission
   // A setting written in the cycle of the read reaches the request here.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      qw_valid_r <= 1'b0;
+      qcfg_wr_valid_r <= 1'b0;
     end else begin
-      qw_valid_r <= qcfg_fire;
+      qcfg_wr_valid_r <= qcfg_fire;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (qcfg_fire) begin
-      qw_qid_r   <= i_qcfg.qid;
-      qw_state_r <= qcfg_state;
+      qcfg_wr_qid_r   <= i_qcfg.qid;
+      qcfg_wr_state_r <= qcfg_state;
     end
   end
 
@@ -409,8 +409,8 @@ module gtm_admission
   count_t                     r1_rel_base;
   count_t                     r1_rel_now;
 
-  assign r1_qstate = qw_valid_r && qw_qid_r == r1_req_r.qid ? qw_state_r : qstate_rdata;
-  assign r1_live   = r1_in_range_r && r1_qstate.live;
+  assign r1_qstate = qcfg_wr_valid_r && qcfg_wr_qid_r == r1_req_r.qid ? qcfg_wr_state_r : qstate_rdata;
+  assign r1_live = r1_in_range_r && r1_qstate.live;
 
   always_comb begin
     r1_adm = adm_rdata;
@@ -421,8 +421,8 @@ module gtm_admission
     end
   end
 
-  assign r1_rel_base = relx_valid_r && relx_qid_r == r1_req_r.qid ? relx_count_r : rel_dec_rdata;
-  assign r1_rel_now  = rel_queue && rel_r.qid == r1_req_r.qid ? rel_cells : '0;
+  assign r1_rel_base = rel_prev_valid_r && rel_prev_qid_r == r1_req_r.qid ? rel_prev_count_r : rel_dec_rdata;
+  assign r1_rel_now = rel_queue && rel_r.qid == r1_req_r.qid ? rel_cells : '0;
 
   // R1: settings of this request, sampled now
   prio_cfg_t r1_prio_cfg;
