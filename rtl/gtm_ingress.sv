@@ -140,6 +140,7 @@ module gtm_ingress
   logic        [CELL_BYTES_W-1:0] packet_tail;
   pkt_cells_t                     beat_index;
   logic                           expect_last;
+  keep_t                          keep_expected;
   logic                           beat_fault;
   logic                           beat_fire;
   logic                           beat_push;
@@ -158,9 +159,8 @@ module gtm_ingress
   assign packet_tail = first_beat ? sideband.length[CELL_BYTES_W-1:0] : tail_bytes_r;
   assign beat_index = first_beat ? pkt_cells_t'(1) : beat_index_r + 1'b1;
   assign expect_last = beat_index == packet_beats;
-  assign beat_fault = i_s_tlast != expect_last || i_s_tkeep != (expect_last ? tail_keep(
-      packet_tail
-  ) : '1);
+  assign keep_expected = expect_last ? tail_keep(packet_tail) : '1;
+  assign beat_fault = i_s_tlast != expect_last || i_s_tkeep != keep_expected;
 
   // A started packet is always taken whole, so the enable gates only a start.
   always_comb begin
