@@ -79,3 +79,4 @@ admission_seed2_SEED := 2
 admission_full_TOP := tb_admission
 admission_full_FILES := dv/unit/admission/tb_admission_full.f
 admission_full_SEED := 3
+admission_full_SIMS := verilator sim
