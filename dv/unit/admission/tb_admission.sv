@@ -277,7 +277,11 @@ module tb_admission
     return 1'b1;
   endfunction
 
-  // Event checks, decision first and then the release
+  // Event checks, decision first and then the release. A decision reported in
+  // cycle t uses the settings driven in cycle t-2 (an APB write shows on the
+  // settings one cycle after its access phase and counts from the third) and
+  // the queue settings taken up to cycle t-3. A release reported in cycle t was
+  // applied with the settings of cycle t-1.
   task automatic check_events();
     cfg_t setting;
     setting = cfg_history[(cycle-2)%HISTORY];
