@@ -86,11 +86,18 @@ module gtm_queue_sched
     deficit_t data;
   } deficit_write_t;
 
-  // Activation taken from the FIFO, with the membership of its queue
+  // Activation taken from the FIFO, waiting for its node
   typedef struct packed {
     logic valid;
-    logic member;
     act_t act;
+  } act_read_t;
+
+  // Activation with the node and membership of its queue
+  typedef struct packed {
+    logic  valid;
+    logic  member;
+    node_t node;
+    act_t  act;
   } act_stage_t;
 
   // Initialization
@@ -112,19 +119,19 @@ module gtm_queue_sched
   setting_entry_t                      setting_rdata;
 
   // Lists
-  qid_t                                head_r            [NUM_NODES];
-  qid_t                                head_nxt          [NUM_NODES];
-  qid_t                                tail_r            [NUM_NODES];
-  qid_t                                tail_nxt          [NUM_NODES];
-  count_t                              count_r           [NUM_NODES];
-  count_t                              count_nxt         [NUM_NODES];
+  qid_t                                head_r             [NUM_NODES];
+  qid_t                                head_nxt           [NUM_NODES];
+  qid_t                                tail_r             [NUM_NODES];
+  qid_t                                tail_nxt           [NUM_NODES];
+  count_t                              count_r            [NUM_NODES];
+  count_t                              count_nxt          [NUM_NODES];
 
   // Membership, one toggle per writer
   logic             [  NUM_QUEUES-1:0] append_tog_r;
   logic             [  NUM_QUEUES-1:0] leave_tog_r;
 
   // Pick stage
-  qid_t                                port_head         [NUM_PORTS];
+  qid_t                                port_head          [NUM_PORTS];
   qid_t                                pick_qid;
   qaddr_t                              pick_addr;
   node_t                               pick_node;
@@ -168,8 +175,16 @@ module gtm_queue_sched
   logic             [$bits(act_t)-1:0] act_fifo_data;
   act_t                                act_fifo_head;
   logic                                act_load;
+  act_read_t                           act_read_r;
+  logic                                act_advance;
+  qaddr_t                              act_read_addr;
+  node_t                               act_node_rdata;
+  node_t                               setting_node_wdata;
   act_stage_t                          act_r;
+  // Port and class of an activation are read by moves, which are not built
+  /* verilator lint_off UNUSEDSIGNAL */
   act_t                                act_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   qaddr_t                              act_addr;
   node_t                               act_node;
   logic                                act_member;
@@ -202,10 +217,12 @@ module gtm_queue_sched
   // Queue settings. A create writes one quantum into the deficit RAM, whose
   // write port belongs to the update, so picks are held while a request
   // waits. The request is registered, its queue's live bit is looked up in
-  // the next cycle, and it is applied in the first cycle after that with no
-  // deficit write-back.
-  assign o_qcfg_ready = !init_busy_r && !qcfg_valid_r;
-  assign qcfg_take = i_qcfg_valid && o_qcfg_ready;
+  // the next cycle, and it is applied and acknowledged in the first cycle
+  // after that with no deficit write-back.
+  // The request completes when it is applied, so that an activation of a
+  // queue just created always finds its node written.
+  assign o_qcfg_ready = qcfg_apply;
+  assign qcfg_take = i_qcfg_valid && !init_busy_r && !qcfg_valid_r;
   assign qcfg_addr = qaddr_t'(qcfg_r.qid);
   assign qcfg_apply = qcfg_looked_r && !deficit_wr_r.valid;
   assign o_pick_enable = !init_busy_r && !qcfg_valid_r;
@@ -398,22 +415,52 @@ module gtm_queue_sched
   assign o_act_ready = !act_fifo_full && !init_busy_r;
   assign act_fifo_head = act_t'(act_fifo_data);
 
-  // The membership is looked up as the activation leaves the FIFO, to keep
-  // that lookup out of the append. It cannot change while the activation
-  // waits, because a queue being activated is in no list.
-  assign act_load = !act_fifo_empty && (!act_r.valid || act_pop);
+  // An activation carries only its queue, so its node is read from a copy of
+  // the settings that holds port and class. The read is repeated every cycle
+  // while the activation waits, because read data lasts one cycle only.
+  assign act_advance = act_read_r.valid && (!act_r.valid || act_pop);
+  assign act_load = !act_fifo_empty && (!act_read_r.valid || act_advance);
+  assign act_read_addr = act_load ? qaddr_t'(act_fifo_head.qid) : qaddr_t'(act_read_r.act.qid);
+  assign setting_node_wdata = node_of(setting_wdata.port, setting_wdata.cls);
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(NODE_W)
+  ) u_node_ram (
+      .i_clk  (i_clk),
+      .i_re   (act_load || act_read_r.valid),
+      .i_raddr(act_read_addr),
+      .o_rdata(act_node_rdata),
+      .i_we   (setting_we),
+      .i_waddr(setting_waddr),
+      .i_wdata(setting_node_wdata)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_r <= '0;
+      act_read_r <= '0;
     end else if (act_load) begin
+      act_read_r <= '{valid: 1'b1, act: act_fifo_head};
+    end else if (act_advance) begin
+      act_read_r.valid <= 1'b0;
+    end
+  end
+
+  // The membership is looked up as the activation enters its last stage, to
+  // keep that lookup out of the append. It cannot change while the
+  // activation waits, because a queue being activated is in no list.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_r <= '0;
+    end else if (act_advance) begin
       act_r <= '{
           valid: 1'b1,
           member:
-          append_tog_r[qaddr_t'(act_fifo_head.qid)]
+          append_tog_r[qaddr_t'(act_read_r.act.qid)]
           ^
-          leave_tog_r[qaddr_t'(act_fifo_head.qid)],
-          act: act_fifo_head
+          leave_tog_r[qaddr_t'(act_read_r.act.qid)],
+          node: act_node_rdata,
+          act: act_read_r.act
       };
     end else if (act_pop) begin
       act_r.valid <= 1'b0;
@@ -422,7 +469,7 @@ module gtm_queue_sched
 
   assign act_head = act_r.act;
   assign act_addr = qaddr_t'(act_head.qid);
-  assign act_node = node_of(act_head.port, act_head.cls);
+  assign act_node = act_r.node;
   assign act_member = act_r.member;
   assign act_needs_link = o_backlog[act_node];
 
