@@ -459,6 +459,26 @@ module gtm_class_port_sched
   a_strict_not_refilled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_any && pick_weighted |-> !strict_cfg[pick_node]);
+
+  // Class deficit bounds. A refill starts from a deficit that is not
+  // positive, and a charge from one that is positive or that a refill made
+  // positive at the quantum of the last update. A quantum can change between
+  // two updates, so the floor allows for the largest one.
+  localparam int QUANTUM_MAX = 2 ** QUANTUM_W - 1;
+
+  for (genvar node = 0; node < NUM_NODES; node++) begin : g_cdef_checks
+    cdef_t cdef_now;
+
+    assign cdef_now = cdef_wr_r.valid && cdef_wr_r.node == node_t'(node) ? cdef_wr_r.value
+        : cdef_r[node];
+
+    a_cdef_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(cdef_now) > -(QUANTUM_MAX + MTU_BYTES) && int'(cdef_now) <= QUANTUM_MAX);
+
+    a_cpos_matches_cdef :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cpos_r[node] == (cdef_now > 0));
+  end
 `endif
 
 endmodule
