@@ -176,6 +176,18 @@ module tb_sched;
   bit                          act_waiting           [NUM_QUEUES];
   longint                      act_taken             [NUM_QUEUES];
 
+  // Reference order of service on one port, from a deficit round robin model
+  // of both levels
+  bit                          order_on;
+  int                          order_port;
+  int                          order_expect          [         $];
+  int                          order_seen;
+  int                          order_list            [ NUM_NODES] [$];
+  int                          order_deficit         [NUM_QUEUES];
+  int                          order_lens            [NUM_QUEUES] [$];
+  int                          order_cdef            [ NUM_NODES];
+  int                          order_wptr            [ NUM_PORTS];
+
   function automatic node_t qnode(int qid);
     return node_of(q_port[qid], q_cls[qid]);
   endfunction
@@ -338,6 +350,7 @@ module tb_sched;
           fair_last_qid = qid;
         end
         queue_bytes[qid] += pkt.len;
+        if (order_on && int'(q_port[qid]) == order_port) check_order(qid);
       end
     end
     desc_next = pop_valid;
@@ -373,7 +386,10 @@ module tb_sched;
       if (deq.port != q_port[qid] || deq.cls != q_cls[qid]) fail("dequeue with the wrong node");
       egress_pend[qnode(qid)]++;
       if (egress_pend[qnode(qid)] > PEND_PER_CLASS) fail("egress given more than 8 of a node");
-      free_list.push_back('{node: qnode(qid), due: cyc + $urandom_range(free_max, free_min)});
+      // A fixed delay draws nothing, so directed phases leave the random
+      // stream of the later phases alone
+      free_list.push_back('{node: qnode(qid), due: cyc + (free_min == free_max ? free_min
+          : $urandom_range(free_max, free_min))});
     end
 
     // Activation handshake
@@ -558,6 +574,7 @@ module tb_sched;
     qcfg.profile <= '0;
     do @(posedge clk); while (!qcfg_ready);
     qcfg_valid <= 1'b0;
+    if (!q_live[qid]) order_deficit[qid] = quantum;
     q_live[qid] = 1'b1;
     q_port[qid] = port_t'(port);
     q_cls[qid] = class_t'(cls);
@@ -587,6 +604,12 @@ module tb_sched;
       egress_pend[node] = 0;
     end
     for (int qid = 0; qid < NUM_QUEUES; qid++) act_waiting[qid] = 1'b0;
+    for (int node = 0; node < NUM_NODES; node++) begin
+      order_list[node].delete();
+      order_cdef[node] = 0;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) order_wptr[port] = 0;
+    order_on = 1'b0;
     last_pick = 1'b0;
     peek_prev = 1'b0;
     desc_next = 1'b0;
@@ -676,6 +699,109 @@ module tb_sched;
     end
   endtask
 
+  task automatic check_order(int qid);
+    if (order_seen >= order_expect.size()) begin
+      fail($sformatf("pop %0d on port %0d went to queue %0d beyond the expected order", order_seen,
+                     order_port, qid));
+    end else if (order_expect[order_seen] != qid) begin
+      fail($sformatf("pop %0d on port %0d went to queue %0d, expected queue %0d", order_seen,
+                     order_port, qid, order_expect[order_seen]));
+    end
+    order_seen++;
+  endtask
+
+  // Packets for a queue while its port is held off. A queue that is in no
+  // list joins its node's list in the order of these calls, as its
+  // activation will.
+  task automatic order_load(int qid, int count, int len);
+    node_t node = qnode(qid);
+    bit    listed = 1'b0;
+    foreach (order_list[node][i]) if (order_list[node][i] == qid) listed = 1'b1;
+    if (!listed) order_list[node].push_back(qid);
+    repeat (count) sched_enq.push_back('{cycle: cyc + 2, qid: qid, len: len});
+  endtask
+
+  // Next packet of a node by queue deficit round robin, in the surplus form
+  // of the queue stage
+  function automatic int order_next_queue(node_t node, output int len);
+    forever begin
+      int qid = order_list[node][0];
+      int quantum = q_quantum[qid];
+      if (order_deficit[qid] > 0) begin
+        len = order_lens[qid].pop_front();
+        order_deficit[qid] -= len;
+        if (order_lens[qid].size() == 0) begin
+          order_deficit[qid] = order_deficit[qid] > 0 ? quantum : order_deficit[qid] + quantum;
+          void'(order_list[node].pop_front());
+        end else if (order_deficit[qid] <= 0) begin
+          order_deficit[qid] += quantum;
+          void'(order_list[node].pop_front());
+          order_list[node].push_back(qid);
+        end
+        return qid;
+      end
+      order_deficit[qid] += quantum;
+      void'(order_list[node].pop_front());
+      order_list[node].push_back(qid);
+    end
+  endfunction
+
+  // Expected order of every packet now held on a port whose classes are all
+  // weighted. Each turn adds the class quantum and serves while the class
+  // deficit is positive, and a class that empties drops a positive remainder.
+  task automatic predict_order(int port);
+    order_expect.delete();
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      node_t node = node_of(port_t'(port), class_t'(cls));
+      if (order_list[node].size() != 0 && cfg.node[node].strict) begin
+        fail($sformatf("ordered traffic on strict class %0d", cls));
+      end
+      foreach (order_list[node][i]) begin
+        int qid = order_list[node][i];
+        order_lens[qid].delete();
+        foreach (qm_q[qid][j]) order_lens[qid].push_back(qm_q[qid][j].len);
+      end
+    end
+    forever begin
+      int    turn = -1;
+      node_t node;
+      for (int step = 0; step < NUM_CLASSES; step++) begin
+        int cls = (order_wptr[port] + step) % NUM_CLASSES;
+        if (turn < 0 && order_list[node_of(port_t'(port), class_t'(cls))].size() != 0) turn = cls;
+      end
+      if (turn < 0) break;
+      order_wptr[port] = (turn + 1) % NUM_CLASSES;
+      node = node_of(port_t'(port), class_t'(turn));
+      order_cdef[node] += int'(cfg.node[node].quantum);
+      while (order_cdef[node] > 0 && order_list[node].size() != 0) begin
+        int len;
+        order_expect.push_back(order_next_queue(node, len));
+        order_cdef[node] -= len;
+        if (order_list[node].size() == 0 && order_cdef[node] > 0) order_cdef[node] = 0;
+      end
+    end
+  endtask
+
+  // Release the held port once the loaded packets sit in their lists, and
+  // check every pop on it against the model until it is empty again
+  task automatic order_window(string name);
+    while (sched_enq.size() != 0 || act_pend.size() != 0) @(posedge clk);
+    wait_cycles(16);
+    predict_order(order_port);
+    order_seen = 0;
+    order_on = 1'b1;
+    @(negedge clk);
+    cfg.port[order_port].enable = 1'b1;
+    drain(name);
+    order_on = 1'b0;
+    if (order_seen != order_expect.size()) begin
+      fail($sformatf("%s: %0d of %0d expected pops seen", name, order_seen, order_expect.size()));
+    end
+    $display("%s: %0d pops in the expected order", name, order_seen);
+    @(negedge clk);
+    cfg.port[order_port].enable = 1'b0;
+  endtask
+
   // Scenario
   initial begin
     int delay;
@@ -740,6 +866,40 @@ module tb_sched;
     if (init_done || qcfg_ready || act_ready) fail("ready during initialization");
     while (!init_done) @(posedge clk);
     $display("initialization took %0d cycles", cyc);
+
+    // Exact order of service on port 0 straight after reset, so that every
+    // deficit starts from the reset value. Two weighted classes whose quantum
+    // leaves a remainder of one byte after two packets come first.
+    @(negedge clk);
+    order_port = 0;
+    cfg.port[0].enable = 1'b0;
+    cfg.node[0].quantum = 16'd1001;
+    cfg.node[1].quantum = 16'd1001;
+    create(1700, 0, 0, 9216, LEN_MEDIUM);
+    create(1701, 0, 1, 9216, LEN_MEDIUM);
+    free_min = 2;
+    free_max = 2;
+    order_load(1700, 10, 500);
+    order_load(1701, 10, 500);
+    order_window("class order after reset");
+
+    // Queue deficits that land on exactly zero must not be served
+    create(1702, 0, 2, 100, LEN_SHORT);
+    create(1703, 0, 2, 200, LEN_SHORT);
+    order_load(1702, 8, 200);
+    order_load(1703, 16, 200);
+    order_window("queue order at zero deficit");
+
+    // A queue that leaves with a debt keeps it when it comes back
+    create(1704, 0, 3, 100, LEN_SHORT);
+    create(1705, 0, 3, 300, LEN_SHORT);
+    order_load(1704, 1, 300);
+    order_window("queue leaving with a debt");
+    order_load(1704, 3, 100);
+    order_load(1705, 12, 100);
+    order_window("queue back with a debt");
+    @(negedge clk);
+    cfg.port[0].enable = 1'b1;
 
     // Random traffic over 1,024 queues on every port, strict and weighted
     // classes, pauses, EIR and port readiness toggling. Settings change at the
@@ -929,7 +1089,10 @@ module tb_sched;
     drain("fairness");
 
     // DR-1: a one-packet queue gets a packet around its last pop
+    // The first lone packet can meet a class debt left by earlier traffic,
+    // which adds refill picks before it, so the second one is measured.
     create(1600, 6, 0, 9216, LEN_MEDIUM);
+    lone_peek_delay(1600, delay);
     lone_peek_delay(1600, delay);
     $display("lone packet picked %0d cycles after its enqueue", delay);
     for (int offset = -2; offset <= 3; offset++) begin
