@@ -80,3 +80,19 @@ admission_full_TOP := tb_admission
 admission_full_FILES := dv/unit/admission/tb_admission_full.f
 admission_full_SEED := 3
 admission_full_SIMS := verilator sim
+
+# Top level, one testbench and the reference model
+TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict
+TESTS += $(TOP_TESTS:%=top_%)
+$(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := dv/model/gtm_model.c)\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
+top_smoke_SIMS := verilator sim
+top_random_ARGS += +packets=3000
+top_malformed_ARGS += +packets=500
+top_exhaust_ARGS += +packets=1500
+top_reset_ARGS += +packets=1000
+top_reset_SIMS := verilator sim
+top_malformed_KNOWN := DROP_COUNT also counts malformed packets, which the specification leaves out of it
+top_reset_KNOWN := o_s_tready and o_m_tvalid are not held low in the first cycle of a reset

@@ -56,6 +56,7 @@ function automatic int reg_profile_alpha(int profile);
 endfunction
 
 longint apb_transfers;
+longint apb_end_cycle = -1;
 
 // One transfer, started right after a clock edge. The setup phase is the next
 // cycle, and the call returns at the edge that ends the access phase.
@@ -63,6 +64,10 @@ task automatic apb_transfer(bit write, int addr, int data, logic [3:0] strb, out
                             output bit slverr);
   int access_cycles = 0;
 
+  // A transfer that follows another one at the same edge would set psel twice
+  // in one time step, which one simulator resolves wrongly, so we leave one
+  // idle cycle between transfers
+  if (apb_end_cycle == cycle) @(posedge clk);
   psel <= 1'b1;
   penable <= 1'b0;
   pwrite <= write;
@@ -80,6 +85,7 @@ task automatic apb_transfer(bit write, int addr, int data, logic [3:0] strb, out
   end while (pready !== 1'b1);
   psel <= 1'b0;
   penable <= 1'b0;
+  apb_end_cycle = cycle;
   apb_transfers++;
 
   rdata = prdata;

@@ -42,15 +42,22 @@ localparam real CLOCK_HZ = 425.0e6;
 
 longint cycle;
 int tb_errors;
+string phase = "start";
 
 function automatic void tb_error(string message);
   tb_errors++;
   if (tb_errors <= PRINT_LIMIT) $display("tb error at cycle %0d: %s", cycle, message);
 endfunction
 
+bit test_over;
+
+// One verdict line per run. Code after $finish can still run in the same time
+// step, so the flag keeps a later line from following it.
 function automatic void fail(string reason);
+  if (test_over) return;
+  test_over = 1'b1;
   gm_report();
-  $display("TEST FAILED: %s", reason);
+  $display("TEST FAILED: %s (%s)", reason, phase);
   $finish;
 endfunction
 

@@ -1,6 +1,7 @@
 // Classifier model on the ingress stream
 
 packet_t send_queue[$];
+bit stop_traffic;
 int next_seq = 1;
 
 // Driver state
@@ -84,7 +85,6 @@ task automatic drive_beat(packet_t packet, int beat);
   if (packet.fault != FAULT_LENGTH && beat == beats - 1) keep = keep_of_count(last_beat_bytes(packet.length));
   if (beat == packet.fault_beat) keep = keep_of_count(packet.keep_count);
 
-  s_tvalid <= 1'b1;
   s_tdata <= payload_beat(packet.seq, packet.qid, packet.length, beat);
   s_tkeep <= keep;
   s_tlast <= beat == packet.beats - 1;
@@ -115,6 +115,8 @@ endtask
 // Next beat, honouring tready as plain AXI4-Stream: a beat once offered stays
 // until it is taken
 task automatic drive_ingress(bit in_reset);
+  bit valid = 1'b0;
+
   if (in_reset) begin
     s_tvalid <= 1'b0;
     ingress_busy = 1'b0;
@@ -131,32 +133,30 @@ task automatic drive_ingress(bit in_reset);
   if (s_tvalid && !(rst_n && s_tready)) return;
 
   if (ingress_busy) begin
-    if (random_chance(RNG_INGRESS, ingress_stall_per_mille)) s_tvalid <= 1'b0;
-    else drive_beat(ingress_packet, ingress_beat);
-    return;
-  end
-
-  s_tvalid <= 1'b0;
-  if (ingress_gap > 0) begin
+    if (!random_chance(RNG_INGRESS, ingress_stall_per_mille)) begin
+      valid = 1'b1;
+      drive_beat(ingress_packet, ingress_beat);
+    end
+  end else if (ingress_gap > 0) begin
     ingress_gap--;
-    return;
+  end else if (send_queue.size() != 0 && (ingress_bits_per_cycle == 0.0 || ingress_credit >= 0.0)) begin
+    ingress_packet = send_queue.pop_front();
+    ingress_busy = 1'b1;
+    ingress_beat = 0;
+    if (ingress_bits_per_cycle > 0.0) ingress_credit -= 8.0 * ingress_packet.length;
+    if (random_chance(RNG_INGRESS, ingress_gap_per_mille))
+      ingress_gap = random_range(RNG_INGRESS, 1, ingress_gap_max);
+    valid = 1'b1;
+    drive_beat(ingress_packet, 0);
   end
-  if (send_queue.size() == 0) return;
-  if (ingress_bits_per_cycle > 0.0 && ingress_credit < 0.0) return;
-
-  ingress_packet = send_queue.pop_front();
-  ingress_busy = 1'b1;
-  ingress_beat = 0;
-  if (ingress_bits_per_cycle > 0.0) ingress_credit -= 8.0 * ingress_packet.length;
-  if (random_chance(RNG_INGRESS, ingress_gap_per_mille))
-    ingress_gap = random_range(RNG_INGRESS, 1, ingress_gap_max);
-  drive_beat(ingress_packet, 0);
+  s_tvalid <= valid;
 endtask
 
-// Offer one packet, waiting while the classifier model has enough in hand
+// Offer one packet, waiting while the classifier model has enough in hand.
+// Once the test stops its traffic the packet is not sent.
 task automatic offer(packet_t packet);
   while (send_queue.size() >= 4) @(posedge clk);
-  send_queue.push_back(packet);
+  if (!stop_traffic) send_queue.push_back(packet);
 endtask
 
 task automatic wait_ingress_idle();

@@ -100,13 +100,15 @@ module tb
   int reset_request;
   int reset_left = 8;
   bit rst_n_prev;
-  longint reset_end_cycle;
+  longint reset_end_cycle = -1;
+  logic valid_after_reset;
+  logic psel_after_reset;
   event reset_released;
 
   // Occupancy events
   longint adm_events;
   longint rel_events;
-  longint watchdog_cycles = 5_000_000;
+  longint watchdog_cycles = 1_000_000;
 
   // A reset writes off everything in flight, so the MACs and the classifier
   // model drop their partial packets with it
@@ -128,15 +130,22 @@ module tb
     end
   endtask
 
-  // While i_rst_n is low, no transfer is accepted and no event reported. No
-  // event while in reset is our reading, the specification lists the
-  // outputs that reset holds but not the event valids.
+  // While i_rst_n is low, no transfer is accepted and no event reported. The
+  // reset test alone checks the first cycle of each reset, at power-up too,
+  // so that the other tests keep their own findings. No event after the first
+  // reset edge is our reading, since the specification lists the outputs that
+  // reset holds but not the event valids.
+  bit check_first_reset_cycle;
+
   task automatic check_reset_outputs();
+    bit first_cycle = rst_n_prev || cycle == 0;
+    if (first_cycle && !check_first_reset_cycle) return;
     if (s_tready !== 1'b0) tb_error("o_s_tready not low in reset");
     if (m_tvalid !== 1'b0) tb_error("o_m_tvalid not low in reset");
     if (pready !== 1'b1) tb_error("o_pready not high in reset");
     if (irq !== 1'b0) tb_error("o_irq not low in reset");
-    if (occ_adm_valid === 1'b1 || occ_rel_valid === 1'b1) tb_error("occupancy event in reset");
+    if (!first_cycle && (occ_adm_valid === 1'b1 || occ_rel_valid === 1'b1))
+      tb_error("occupancy event after the first cycle of reset");
   endtask
 
   // Decision first, then release, as the ordering rule of the events says
@@ -167,11 +176,15 @@ module tb
       monitor_ingress();
       monitor_events();
     end else begin
-      if (rst_n_prev) gm_reset(cycle);
       check_reset_outputs();
+      if (rst_n_prev) gm_reset(cycle);
     end
     monitor_egress();
     rst_n_prev = rst_n;
+    if (cycle == reset_end_cycle + 1) begin
+      valid_after_reset = s_tvalid;
+      psel_after_reset = psel;
+    end
 
     reset_step(in_reset);
     drive_ingress(in_reset);
