@@ -1197,9 +1197,8 @@ int gm_fair_check(long long cycle)
     printf("gm fairness: %s %d bytes %lld quantum %d served/quantum %.2f longest %d\n", kind,
            members[i].id, bytes, members[i].quantum, (double)bytes / members[i].quantum,
            members[i].flow->max_length);
-    if (members[i].flow->gaps != 0) {
-      error(cycle, "fairness check: %s %d ran empty %d times in the window", kind, members[i].id,
-            members[i].flow->gaps);
+    if (members[i].flow->gaps != 0 || members[i].flow->backlog == 0) {
+      error(cycle, "fairness check: %s %d ran empty in the window", kind, members[i].id);
       return 1;
     }
   }

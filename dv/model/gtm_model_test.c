@@ -241,6 +241,14 @@ int gm_selftest(void)
   gm_fair_add_class(1, 1);
   errors = gm_errors();
   expect(gm_fair_check(now) == 1 && gm_errors() == errors + 1, "a strict class has no share");
+  write_reg(0x200 + 32 * 1 + 4 * 1, 3000);
+  for (i = 320; i < 400; i++)
+    gm_pkt_recv(now++, 1, seq0 + i, (i % 4 == 0 ? 20 : 21 + i % 2), 500, 1);
+  gm_fair_begin(now);
+  gm_fair_add_class(1, 0);
+  gm_fair_add_class(1, 1);
+  errors = gm_errors();
+  expect(gm_fair_check(now) == 1 && gm_errors() == errors + 1, "an empty class has no share");
 
   gm_report();
   printf("gm self-test: %d passed, %d failed\n", passed, failed);
