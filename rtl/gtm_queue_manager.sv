@@ -116,6 +116,7 @@ module gtm_queue_manager
 
   // Activation FIFO
   logic                          act_push;
+  logic                          act_pop;
   act_t                          act_push_data;
   logic                          act_full;
   logic                          act_empty;
@@ -185,9 +186,11 @@ module gtm_queue_manager
     end
   end
 
-  // Enqueue accept
+  // Enqueue accept. An accepted enqueue pushes its activation one cycle
+  // later, so the room it needs is the count after this cycle's push and pop.
+  assign act_pop = o_act_valid && i_act_ready;
   assign o_enq_ready = init_done_r && desc_head_valid &&
-      32'(act_count) + 32'(upd_valid_r || upd_move_r) < ACT_FIFO_DEPTH;
+      32'(act_count) + 32'(upd_valid_r || upd_move_r) - 32'(act_pop) < ACT_FIFO_DEPTH;
   assign enq_fire = i_enq_valid && o_enq_ready;
   assign enq_packet = enq_fire && i_enq.op == ENQ_PACKET;
   assign enq_move = enq_fire && i_enq.op == ENQ_MOVE;
@@ -398,7 +401,7 @@ module gtm_queue_manager
       .i_push (act_push),
       .i_data (act_push_data),
       .o_full (act_full),
-      .i_pop  (o_act_valid && i_act_ready),
+      .i_pop  (act_pop),
       .o_data (o_act),
       .o_empty(act_empty),
       .o_count(act_count)
