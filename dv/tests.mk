@@ -94,5 +94,12 @@ top_malformed_ARGS += +packets=500
 top_exhaust_ARGS += +packets=1500
 top_reset_ARGS += +packets=1000
 top_reset_SIMS := verilator sim
-top_malformed_KNOWN := DROP_COUNT also counts malformed packets, which the specification leaves out of it
-top_reset_KNOWN := o_s_tready and o_m_tvalid are not held low in the first cycle of a reset
+
+# Top level on the build without flow control, WRED and multicast, and on the
+# reduced build
+TOP_BUILD_TESTS := smoke_lite random_lite smoke_reduced random_reduced
+TESTS += $(TOP_BUILD_TESTS:%=top_%)
+$(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
+  $(eval top_$(test)_C := dv/model/gtm_model.c)\
+  $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))

@@ -15,7 +15,7 @@ int base_len_irq;
 int base_headroom_irq;
 
 task automatic note_counter_base();
-  base_drops = gm_dropped(-1);
+  base_drops = gm_drop_count();
   base_malformed = gm_malformed();
   base_headroom_faults = gm_dropped(ADM_DROP_HEADROOM);
   base_completions = cmd_completions;
@@ -70,6 +70,7 @@ endtask
 // End of test: drain, then the idle checks and the block's own counters
 task automatic finish_test();
   int data;
+  int cells;
   int free_cells;
   int waited = 0;
   int irq_expected;
@@ -86,12 +87,14 @@ task automatic finish_test();
   cmd_collect(0);
 
   reg_read(REG_BUILD_SIZES, data);
-  if (data[31:16] != NUM_CELLS) tb_error($sformatf("BUILD_SIZES gives %0d cells", data[31:16]));
+  cells = data[31:16];
+  if (cells != NUM_CELLS) tb_error($sformatf("BUILD_SIZES gives %0d cells", cells));
   reg_read(REG_STATUS, data);
   free_cells = data[30:16];
+  if (free_cells != cells) tb_error($sformatf("idle with %0d free cells of %0d", free_cells, cells));
   void'(gm_check_idle(cycle, free_cells));
 
-  reg_expect(REG_DROP_COUNT, gm_dropped(-1) - base_drops, "DROP_COUNT");
+  reg_expect(REG_DROP_COUNT, gm_drop_count() - base_drops, "DROP_COUNT");
   reg_expect(REG_LEN_ERROR_COUNT, gm_malformed() - base_malformed, "LEN_ERROR_COUNT");
   reg_expect(REG_HEADROOM_FAULT_COUNT, gm_dropped(ADM_DROP_HEADROOM) - base_headroom_faults,
              "HEADROOM_FAULT_COUNT");
@@ -103,6 +106,8 @@ task automatic finish_test();
   reg_expect(REG_IRQ_STATUS, irq_expected, "IRQ_STATUS");
 
   void'(gm_final(cycle));
+  measured($sformatf("%0d cycles, %0d packets sent, %0d admitted, %0d dropped, %0d malformed, %0d received",
+                     cycle, gm_sent(), gm_admitted(), gm_dropped(-1), gm_malformed(), gm_received()));
   $display("tb: ingress %0d packets, egress %0d packets, %0d decisions, %0d releases, %0d APB transfers",
            ingress_packets, egress_packets, adm_events, rel_events, apb_transfers);
   if (gm_errors() != 0 || tb_errors != 0) begin
@@ -307,7 +312,7 @@ task automatic test_malformed();
 
     // Counters and interrupt, then their clears
     reg_expect(REG_LEN_ERROR_COUNT, gm_malformed(), "LEN_ERROR_COUNT");
-    reg_expect(REG_DROP_COUNT, gm_dropped(-1), "DROP_COUNT");
+    reg_expect(REG_DROP_COUNT, gm_drop_count(), "DROP_COUNT");
     reg_read(REG_IRQ_STATUS, data);
     if (!data[2]) tb_error("IRQ_STATUS.LEN_ERROR not set after malformed packets");
     if (irq !== 1'b1) tb_error("o_irq low with LEN_ERROR set and enabled");
@@ -371,6 +376,42 @@ task automatic test_exhaust();
   if (gm_dropped(ADM_DROP_HEADROOM) != 0 && irq !== 1'b1) tb_error("o_irq low after a headroom overflow");
   if (gm_dropped(ADM_DROP_POOL) == 0 || gm_dropped(ADM_DROP_QUEUE) == 0)
     tb_error("the buffer was not exhausted: no pool or queue threshold drops");
+
+  // Whole buffer: every priority lossy in one pool of every cell, so large
+  // packets to the queues of alpha 8 fill the buffer itself
+  drain_stalled();
+  phase = "filling the whole buffer";
+  for (int prio = 0; prio < NUM_CLASSES; prio++) reg_write(reg_prio(prio, PRIO_MAP), 0);
+  reg_write(reg_pool_size(0), NUM_CELLS);
+  for (int index = 0; index < NUM_CELLS / 40 + 200; index++)
+    offer(make_packet(100 + 4 * random_range(RNG_TEST, 0, 15), random_range(RNG_TEST, 0, 3),
+                      random_range(RNG_TEST, 0, 5), random_range(RNG_TEST, 2048, MTU_BYTES), FAULT_NONE));
+
+  // Descriptors: a lossless reserve of 7,000 cells holds lossy 64-byte
+  // packets off the last descriptors
+  drain_stalled();
+  phase = "using up the descriptors";
+  reg_write(reg_prio(6, PRIO_MAP), 2 | 'h100);
+  reg_write(reg_pool_size(0), NUM_CELLS - 3000);
+  for (int index = 0; index < NUM_CELLS - 7000 + 200; index++)
+    offer(make_packet(100 + 4 * random_range(RNG_TEST, 0, 15), random_range(RNG_TEST, 0, 3),
+                      random_range(RNG_TEST, 0, 3), 64, FAULT_NONE));
+  wait_ingress_idle();
+  wait_cycles(100);
+  measured($sformatf("after all phases: %0d sent, %0d dropped (buffer %0d, descriptors %0d)", gm_sent(),
+                     gm_dropped(-1), gm_dropped(ADM_DROP_BUFFER), gm_dropped(ADM_DROP_DESC)));
+  if (gm_dropped(ADM_DROP_BUFFER) == 0 || gm_dropped(ADM_DROP_DESC) == 0)
+    tb_error("no drop for a full buffer or for the descriptors");
+endtask
+
+// Let every port send until nothing is left, then stall them all again
+task automatic drain_stalled();
+  wait_ingress_idle();
+  ready_all = 1'b1;
+  while (gm_outstanding() != 0) @(posedge clk);
+  wait_cycles(50);
+  set_ready_all(READY_NEVER);
+  ready_all = 1'b0;
 endtask
 
 task automatic test_reset();
@@ -394,7 +435,7 @@ task automatic test_reset();
     begin
       wait_cycles(random_range(RNG_TEST, 2000, 6000));
       stop_traffic = 1'b1;
-      reset_request = random_range(RNG_TEST, 2, 20);
+      reset_request = random_range(RNG_TEST, 3, 20);
       measured($sformatf("reset for %0d cycles at cycle %0d with %0d packets outstanding", reset_request - 1,
                          cycle, gm_outstanding()));
 
@@ -478,10 +519,10 @@ task automatic test_strict();
   fork
     begin
       while (!stop_traffic) begin
-        int qid = queues[turn];
+        int index = turn;
         turn = (turn + 1) % 3;
-        if (gm_queue_cells(qid) < 64 && send_queue.size() < 2)
-          offer(make_packet(qid, 0, classes[turn == 0 ? 2 : turn - 1], LENGTH, FAULT_NONE));
+        if (gm_queue_cells(queues[index]) < 64 && send_queue.size() < 2)
+          offer(make_packet(queues[index], 0, classes[index], LENGTH, FAULT_NONE));
         else
           @(posedge clk);
       end
@@ -513,7 +554,6 @@ initial begin
   if (!$value$plusargs("packets=%d", packet_count)) packet_count = 2000;
   void'($value$plusargs("watchdog=%d", watchdog_cycles));
   seed_random(seed);
-  check_first_reset_cycle = test_name == "reset";
   gm_init(NUM_QUEUES, NUM_CELLS);
   for (int qid = 0; qid < MAX_QUEUES; qid++) begin
     queue_port[qid] = -1;

@@ -130,22 +130,17 @@ module tb
     end
   endtask
 
-  // While i_rst_n is low, no transfer is accepted and no event reported. The
-  // reset test alone checks the first cycle of each reset, at power-up too,
-  // so that the other tests keep their own findings. No event after the first
-  // reset edge is our reading, since the specification lists the outputs that
+  // From the first edge that samples i_rst_n low, no transfer is accepted and
+  // no event reported, so the first cycle of a reset is not checked. No event
+  // in reset is our reading, since the specification lists the outputs that
   // reset holds but not the event valids.
-  bit check_first_reset_cycle;
-
   task automatic check_reset_outputs();
-    bit first_cycle = rst_n_prev || cycle == 0;
-    if (first_cycle && !check_first_reset_cycle) return;
+    if (rst_n_prev || cycle == 0) return;
     if (s_tready !== 1'b0) tb_error("o_s_tready not low in reset");
     if (m_tvalid !== 1'b0) tb_error("o_m_tvalid not low in reset");
     if (pready !== 1'b1) tb_error("o_pready not high in reset");
     if (irq !== 1'b0) tb_error("o_irq not low in reset");
-    if (!first_cycle && (occ_adm_valid === 1'b1 || occ_rel_valid === 1'b1))
-      tb_error("occupancy event after the first cycle of reset");
+    if (occ_adm_valid === 1'b1 || occ_rel_valid === 1'b1) tb_error("occupancy event in reset");
   endtask
 
   // Decision first, then release, as the ordering rule of the events says

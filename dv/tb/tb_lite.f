@@ -1,0 +1,3 @@
+-f rtl/gtm_lite.f
++incdir+dv/tb
+dv/tb/tb.sv

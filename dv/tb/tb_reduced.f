@@ -1,0 +1,3 @@
+-f rtl/gtm_reduced.f
++incdir+dv/tb
+dv/tb/tb.sv
