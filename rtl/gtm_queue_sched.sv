@@ -192,6 +192,12 @@ module gtm_queue_sched
   logic                                act_blocked;
   logic                                act_pop;
   logic                                act_append;
+  logic                                act_joins;
+
+  // Update stage seen with a same-cycle append to its own list
+  logic                                upd_alone;
+  qid_t                                upd_after;
+  qaddr_t                              upd_tail;
 
   // Dequeue stage
   logic                                deq_valid_r;
@@ -362,7 +368,7 @@ module gtm_queue_sched
   assign o_pop_qid = upd_qid_r;
   assign o_upd_served = upd_served;
   assign o_upd_len = i_peek_len;
-  assign o_upd_empties = upd_leave && upd_single;
+  assign o_upd_empties = upd_leave && upd_alone;
 
   // Link of the head, with the write of the pick cycle forwarded
   assign upd_single = count_r[upd_node_r] == count_t'(1);
@@ -473,13 +479,19 @@ module gtm_queue_sched
   assign act_member = act_r.member;
   assign act_needs_link = o_backlog[act_node];
 
-  // An append waits while its node is being updated, so the update never
-  // meets an append to its own list, and while a rotation holds the link
-  // write port. An append to an empty list writes no link.
-  assign act_blocked = (upd_valid_r && upd_node_r == act_node)
-      || (act_needs_link && rotate_wr_r.valid);
+  // An append waits while a rotation holds the link write port. An append to
+  // an empty list writes no link.
+  assign act_blocked = act_needs_link && rotate_wr_r.valid;
   assign act_pop = act_r.valid && !act_blocked;
   assign act_append = act_pop && !act_member && act_head.op == ACT_QUEUE;
+
+  // An append to the list being updated goes in first, so the update finds
+  // the new queue behind the tail. A lone head then has a successor that the
+  // link RAM does not hold yet, and a rotating head goes behind the new queue.
+  assign act_joins = act_append && upd_valid_r && upd_node_r == act_node;
+  assign upd_alone = upd_single && !act_joins;
+  assign upd_after = act_joins && upd_single ? act_head.qid : upd_next;
+  assign upd_tail = act_joins ? qaddr_t'(act_head.qid) : qaddr_t'(tail_r[upd_node_r]);
 
   // List heads, tails and member counts
   always_comb begin
@@ -488,24 +500,24 @@ module gtm_queue_sched
     count_nxt     = count_r;
     rotate_wr_nxt = '0;
 
-    if (upd_rotate && !upd_single) begin
-      head_nxt[upd_node_r] = upd_next;
-      tail_nxt[upd_node_r] = upd_qid_r;
-      rotate_wr_nxt = '{valid: 1'b1, addr: qaddr_t'(tail_r[upd_node_r]), data: upd_qid_r};
-    end
-    if (upd_leave) begin
-      if (!upd_single) begin
-        head_nxt[upd_node_r] = upd_next;
-      end
-      count_nxt[upd_node_r] = count_r[upd_node_r] - 1'b1;
-    end
-
     if (act_append) begin
       if (!act_needs_link) begin
         head_nxt[act_node] = act_head.qid;
       end
       tail_nxt[act_node]  = act_head.qid;
       count_nxt[act_node] = count_r[act_node] + 1'b1;
+    end
+
+    if (upd_rotate && !upd_alone) begin
+      head_nxt[upd_node_r] = upd_after;
+      tail_nxt[upd_node_r] = upd_qid_r;
+      rotate_wr_nxt = '{valid: 1'b1, addr: upd_tail, data: upd_qid_r};
+    end
+    if (upd_leave) begin
+      if (!upd_alone) begin
+        head_nxt[upd_node_r] = upd_after;
+      end
+      count_nxt[upd_node_r] = act_joins ? count_r[upd_node_r] : count_r[upd_node_r] - 1'b1;
     end
   end
 
@@ -660,9 +672,10 @@ module gtm_queue_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(rotate_wr_r.valid && act_append && act_needs_link));
 
+  // Only an append behind a lone head writes the head's link, after its read
   a_no_link_write_to_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      upd_valid_r && link_wr.valid |-> link_wr.addr != upd_addr);
+      upd_valid_r && link_wr.valid |-> link_wr.addr != upd_addr || (act_joins && upd_single));
 
   a_no_deficit_write_to_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -164,7 +164,7 @@ module tb_sched;
 
   // Coverage of the directed cases
   int                          act_blocked_by_rotate;
-  int                          act_blocked_by_update;
+  int                          act_joins_update;
   int                          link_forwarded;
   int                          deficit_forwarded;
   int                          empty_meets_append;
@@ -401,11 +401,10 @@ module tb_sched;
 
     // Coverage of link port meetings
     if (dut.u_queue_sched.act_r.valid && dut.u_queue_sched.act_blocked) begin
-      if (dut.u_queue_sched.rotate_wr_r.valid && dut.u_queue_sched.act_needs_link) begin
-        act_blocked_by_rotate++;
-      end else begin
-        act_blocked_by_update++;
-      end
+      act_blocked_by_rotate++;
+    end
+    if (dut.u_queue_sched.act_joins) begin
+      act_joins_update++;
     end
 
     // Coverage of the forwarding paths
@@ -418,8 +417,8 @@ module tb_sched;
           && dut.u_queue_sched.deficit_wr_prev_r.addr == dut.u_queue_sched.upd_addr) begin
         deficit_forwarded++;
       end
-      if (dut.u_queue_sched.o_upd_empties && dut.u_queue_sched.act_r.valid
-          && dut.u_queue_sched.act_node == dut.u_queue_sched.upd_node_r) begin
+      if (dut.u_queue_sched.upd_leave && dut.u_queue_sched.upd_single
+          && dut.u_queue_sched.act_joins) begin
         empty_meets_append++;
       end
     end
@@ -818,7 +817,7 @@ module tb_sched;
     free_min = 1;
     free_max = 4;
     act_blocked_by_rotate = 0;
-    act_blocked_by_update = 0;
+    act_joins_update = 0;
     link_forwarded = 0;
     deficit_forwarded = 0;
     empty_meets_append = 0;
@@ -946,10 +945,10 @@ module tb_sched;
     end
     wait_cycles(20000);
     drain("short packets");
-    $display("short packets: activations blocked by a rotation %0d, by an update %0d",
-             act_blocked_by_rotate, act_blocked_by_update);
+    $display("short packets: activations blocked by a rotation %0d, joining an update %0d",
+             act_blocked_by_rotate, act_joins_update);
     if (act_blocked_by_rotate == 0) fail("no activation met a rotation on the link port");
-    if (act_blocked_by_update == 0) fail("no activation met an update of its own class");
+    if (act_joins_update == 0) fail("no activation met an update of its own class");
 
     // Decisions per cycle over four classes on two ports
     gen_queues.delete();
