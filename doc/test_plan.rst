@@ -1,0 +1,118 @@
+Test plan
+=========
+
+The tests that run today are listed with their checks in the testbench's own
+description (``dv/README.rst``) and in ``dv/tests.mk``. This page lists the
+cases that the parts still to be built must be tested with, so that each
+fault found in review has its test waiting. Each case names the finding of
+the design review that it covers (see ``doc/design_review.rst``).
+
+Flow control
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+     - Finding
+   * - A pause frame arrives in every cycle around a packet commit, on ports
+       running at 25, 50 and 100 Gb/s
+     - No first beat of the paused priority later than 12 cycles after the
+       frame
+     - R9, R13
+   * - A port's ready held low while a lossless class sends 64-byte packets,
+       so eight single-beat packets wait in its beat buffer with four more
+       pending, then a pause for that class
+     - Every packet leaves once after the pause, no descriptor is lost and
+       cells are conserved
+     - R16
+   * - Two lossless classes paused with refreshed pauses while a lossy class
+       on the same port is backlogged
+     - The lossy class keeps its rate
+     - R10
+   * - Eight (ingress port, priority) pairs congested at once in one lossless
+       pool whose shared cells run out below every XOFF point
+     - XOFF rises for every pair that takes headroom, and no lossless packet
+       is dropped
+     - R14
+   * - Zero quanta arriving while a packet of that priority is mid-way out
+     - The packet finishes and the class resumes at once
+     - none
+   * - Pause expiry at every phase of the port's bits-per-cycle accumulator
+     - Expiry within one cycle of the exact quanta time
+     - none
+
+Shaping
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+     - Finding
+   * - A lone queue shaped at rates from 1 Mb/s to 100 Gb/s over 850,000
+       cycles
+     - Long-run rate within 0.05 %, every departure within 8 cycles of the
+       model's ideal time
+     - R7
+   * - A 1 Mb/s queue with sparse arrivals, and a 1 Mb/s bucket after a long
+       idle with the cycle counter wrapped (small ``TIME_W``)
+     - Departures at the ideal times, the bucket back exactly at its cap
+     - R6
+   * - 512 queues shaped to 0.19 Gb/s on one 100 Gb/s port with 64-byte
+       packets
+     - The port reaches line rate
+     - R4
+   * - A hot queue crossing zero tokens
+     - No over-service
+     - R5
+   * - 1,024 shaped queues with shaped classes and ports at full load
+     - Every shaped rate within 0.05 %, no wheel FIFO overflow
+     - R8
+   * - A shaped queue within its rate and an unshaped queue in one class,
+       both backlogged with 64-byte packets
+     - The fairness bound holds for both
+     - R17
+
+Multicast and flush
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+     - Finding
+   * - Lossy multicast to 16 ports until the descriptors run out, then
+       lossless traffic with headroom configured
+     - No lossless drop
+     - R11
+   * - The last two copies of a multicast packet finish in one cycle, one at
+       the egress and one by a flush
+     - The chain is freed exactly once and its accounting released
+     - R18
+   * - Lossless 64-byte multicast to a 16-port group whose ports are paused
+     - XOFF rises on descriptors and no lossless packet is dropped
+     - R19
+   * - Buffer exhaustion during multicast replication
+     - Every copy is admitted or counted as dropped, cells conserved
+     - none
+
+Queue moves
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+     - Finding
+   * - A backlogged queue moved off a port whose ready stays low
+     - Its packets leave by the new port
+     - R12
+   * - A move that meets an enqueue to the same queue in every relative cycle
+     - Every packet leaves once, in order, and the packets enqueued after the
+       move leave by the new port
+     - none
