@@ -82,7 +82,7 @@ admission_full_SEED := 3
 admission_full_SIMS := verilator sim
 
 # Top level, one testbench and the reference model
-TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict
+TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)
 $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -94,6 +94,7 @@ top_malformed_ARGS += +packets=500
 top_exhaust_ARGS += +packets=1500
 top_reset_ARGS += +packets=1000
 top_reset_SIMS := verilator sim
+top_fair_classes_KNOWN := the highest weighted class takes the port as if it were strict
 
 # Top level on the build without flow control, WRED and multicast, and on the
 # reduced build

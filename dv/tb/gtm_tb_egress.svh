@@ -29,6 +29,8 @@ longint egress_bytes;
 longint egress_beats;
 longint port_packets[NUM_PORTS];
 longint class_packets[NUM_PORTS][NUM_CLASSES];
+longint class_bytes[NUM_PORTS][NUM_CLASSES];
+longint queue_bytes[MAX_QUEUES];
 
 function automatic void set_ready(int port, ready_mode_e mode, int duty = 500, int run_max = 400,
                                   int stall_max = 3000);
@@ -128,8 +130,11 @@ task automatic receive_beat(int port);
     egress_packets++;
     egress_bytes += state.length;
     port_packets[port]++;
-    if (state.qid >= 0 && state.qid < MAX_QUEUES && queue_class[state.qid] >= 0)
+    if (state.qid >= 0 && state.qid < MAX_QUEUES && queue_class[state.qid] >= 0) begin
+      queue_bytes[state.qid] += state.length;
       class_packets[port][queue_class[state.qid]]++;
+      class_bytes[port][queue_class[state.qid]] += state.length;
+    end
     state.active = 1'b0;
   end else if (state.beat > MTU_CELLS + 8) begin
     tb_error($sformatf("port %0d: no tlast after %0d beats", port, state.beat + 1));

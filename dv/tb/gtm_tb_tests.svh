@@ -547,6 +547,66 @@ task automatic test_strict();
   if (total == 0 || share[0] < 0.80) tb_error($sformatf("class 7 sent %.3f of the packets, at least 0.80 expected", share[0]));
 endtask
 
+// Deficit round robin on a congested port: three queues of one class with
+// different quanta (fair_queues), or three weighted classes with the same
+// quantum (fair_classes). Every queue is kept backlogged with packets of 64 to
+// 1,500 bytes.
+task automatic test_fair(bit classes_mode);
+  localparam int PORT = 2;
+  int queues[3] = '{60, 61, 62};
+  int quanta[3] = '{600, 1500, 3000};
+  int classes[3] = '{3, 3, 3};
+  int window = 60000;
+  int turn = 0;
+  longint start[3];
+  real served[3];
+  string members = "queues of quanta 600, 1500 and 3000";
+
+  void'($value$plusargs("window=%d", window));
+  if (classes_mode) begin
+    classes = '{1, 2, 4};
+    quanta = '{MTU_BYTES, MTU_BYTES, MTU_BYTES};
+  end
+  set_ready(PORT, READY_DUTY, 250);
+  enable_ports(1 << PORT);
+  for (int index = 0; index < 3; index++) create_queue(queues[index], PORT, classes[index], quanta[index]);
+  cmd_collect(0);
+
+  fork
+    begin
+      while (!stop_traffic) begin
+        int index = turn;
+        turn = (turn + 1) % 3;
+        if (gm_queue_cells(queues[index]) < 96 && send_queue.size() < 2)
+          offer(make_packet(queues[index], 1, classes[index], random_range(RNG_TEST, 64, 1500), FAULT_NONE));
+        else
+          @(posedge clk);
+      end
+    end
+    begin
+      while (port_packets[PORT] < 200) @(posedge clk);
+      for (int index = 0; index < 3; index++) start[index] = served_bytes(classes_mode, PORT, classes[index], queues[index]);
+      gm_fair_begin(cycle);
+      for (int index = 0; index < 3; index++)
+        if (classes_mode) gm_fair_add_class(PORT, classes[index]);
+        else gm_fair_add(queues[index]);
+      wait_cycles(window);
+      void'(gm_fair_check(cycle));
+      for (int index = 0; index < 3; index++)
+        served[index] = real'(served_bytes(classes_mode, PORT, classes[index], queues[index]) - start[index]) / quanta[index];
+      stop_traffic = 1'b1;
+    end
+  join
+
+  if (classes_mode) members = "classes 1, 2 and 4";
+  measured($sformatf("%0d cycles on port %0d at 25 %% ready: %s served %.2f, %.2f and %.2f quanta", window, PORT,
+                     members, served[0], served[1], served[2]));
+endtask
+
+function automatic longint served_bytes(bit classes_mode, int port, int cls, int qid);
+  return classes_mode ? class_bytes[port][cls] : queue_bytes[qid];
+endfunction
+
 // Selection
 initial begin
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -574,6 +634,8 @@ initial begin
     "exhaust": test_exhaust();
     "reset": test_reset();
     "strict": test_strict();
+    "fair_queues": test_fair(1'b0);
+    "fair_classes": test_fair(1'b1);
     default: fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
