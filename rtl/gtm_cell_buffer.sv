@@ -138,7 +138,12 @@ module gtm_cell_buffer
   logic engine_want;
   logic engine_slot;
   logic engine_read;
+  logic engine_push_want;
+  cell_t engine_push_cell;
   logic engine_blocked;
+  logic engine_push;
+  logic park_valid_r;
+  cell_t park_cell_r;
   logic [STARVE_W-1:0] starve_r;
   logic [STARVE_W-1:0] starve_nxt;
   logic stall_r;
@@ -312,9 +317,15 @@ module gtm_cell_buffer
   // Free engine walk. A cell is pushed to its free list in the cycle its link
   // is read. That is safe because the link of a reallocated cell is written
   // no earlier than the cycle after the cell leaves its free list again.
-  assign engine_want = walk_active_r && !walk_read_r;
-  assign engine_blocked = i_free_valid && cell_bank(i_free_cell) == cell_bank(walk_cell_r);
-  assign engine_read = engine_want && engine_slot && !engine_blocked;
+  // A single free to the same bank takes the push port first. The engine
+  // still reads in that slot, because the egress leaves it only one, and the
+  // cell waits in the park register while the walk pauses.
+  assign engine_want = walk_active_r && !walk_read_r && !park_valid_r;
+  assign engine_read = engine_want && engine_slot;
+  assign engine_push_want = park_valid_r || engine_read;
+  assign engine_push_cell = park_valid_r ? park_cell_r : walk_cell_r;
+  assign engine_blocked = i_free_valid && cell_bank(i_free_cell) == cell_bank(engine_push_cell);
+  assign engine_push = engine_push_want && !engine_blocked;
   assign chain_pop = !walk_active_r && !chain_fifo_empty;
 
   always_comb begin
@@ -353,6 +364,7 @@ module gtm_cell_buffer
       walk_active_r <= 1'b0;
       walk_left_r   <= '0;
       walk_read_r   <= 1'b0;
+      park_valid_r  <= 1'b0;
       starve_r      <= '0;
       stall_r       <= 1'b0;
       stall_prev_r  <= 1'b0;
@@ -360,6 +372,7 @@ module gtm_cell_buffer
       walk_active_r <= walk_active_nxt;
       walk_left_r   <= walk_left_nxt;
       walk_read_r   <= engine_read;
+      park_valid_r  <= engine_push_want && engine_blocked;
       starve_r      <= starve_nxt;
       stall_r       <= stall_nxt;
       stall_prev_r  <= stall_r;
@@ -368,6 +381,9 @@ module gtm_cell_buffer
 
   always_ff @(posedge i_clk) begin
     walk_cell_r <= walk_cell_nxt;
+    if (engine_push_want) begin
+      park_cell_r <= engine_push_cell;
+    end
   end
 
   assign o_rd_stall_nxt = stall_r;
@@ -378,9 +394,9 @@ module gtm_cell_buffer
     logic engine_hit;
 
     assign single_hit = i_free_valid && cell_bank(i_free_cell) == bank_t'(bank);
-    assign engine_hit = engine_read && cell_bank(walk_cell_r) == bank_t'(bank);
+    assign engine_hit = engine_push && cell_bank(engine_push_cell) == bank_t'(bank);
     assign free_push[bank] = single_hit || engine_hit;
-    assign free_push_row[bank] = single_hit ? cell_row(i_free_cell) : cell_row(walk_cell_r);
+    assign free_push_row[bank] = single_hit ? cell_row(i_free_cell) : cell_row(engine_push_cell);
     assign free_pop[bank] = cw_fire && write_pick[bank];
 
     gtm_cell_free_fifo #(
@@ -405,7 +421,7 @@ module gtm_cell_buffer
     if (i_free_valid) begin
       free_total_nxt = free_total_nxt + 1'b1;
     end
-    if (engine_read) begin
+    if (engine_push) begin
       free_total_nxt = free_total_nxt + 1'b1;
     end
     if (cw_fire) begin
@@ -503,12 +519,12 @@ module gtm_cell_buffer
         a_free_held_cell : assert (held_r[cell_addr(i_free_cell)]);
         held_r[cell_addr(i_free_cell)] <= 1'b0;
       end
-      if (engine_read) begin
-        a_walk_held_cell : assert (held_r[cell_addr(walk_cell_r)]);
-        held_r[cell_addr(walk_cell_r)] <= 1'b0;
+      if (engine_push) begin
+        a_walk_held_cell : assert (held_r[cell_addr(engine_push_cell)]);
+        held_r[cell_addr(engine_push_cell)] <= 1'b0;
       end
-      if (i_free_valid && engine_read) begin
-        a_two_frees_differ : assert (i_free_cell != walk_cell_r);
+      if (i_free_valid && engine_push) begin
+        a_two_frees_differ : assert (i_free_cell != engine_push_cell);
       end
     end
   end

@@ -52,8 +52,6 @@ module gtm_egress_fetch
   logic [NUM_PORTS-1:0] wait_next_r;
   logic [NUM_PORTS-1:0] next_here_r;
 
-  logic stall_r;
-
   logic [NUM_PORTS-1:0] abort;
   logic [NUM_PORTS-1:0] req;
   logic [NUM_PORTS-1:0] grant;
@@ -98,9 +96,9 @@ module gtm_egress_fetch
       .o_grant_idx(issue_port)
   );
 
-  // A stall seen last cycle forbids this announcement, and one seen now
-  // forbids the read that would follow it.
-  assign issue = arb_valid && !stall_r && !i_rd_stall_nxt;
+  // A stall forbids the announcement, so the next cycle has no read and the
+  // cell buffer's free engine takes the link port.
+  assign issue = arb_valid && !i_rd_stall_nxt;
   assign issue_cls = packet_r[issue_port].cls;
   assign issue_cell = next_here_r[issue_port] ? i_rd_next : cell_r[issue_port];
   assign issue_last = cells_left_r[issue_port] == pkt_cells_t'(1);
@@ -109,14 +107,6 @@ module gtm_egress_fetch
   assign o_rd_bank_nxt = cell_bank(issue_cell);
   assign o_reserve_valid = issue;
   assign o_reserve_port = issue_port;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stall_r <= 1'b0;
-    end else begin
-      stall_r <= i_rd_stall_nxt;
-    end
-  end
 
   // Per-port packet state
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -209,10 +199,7 @@ module gtm_egress_fetch
   ));
 
   a_read_not_stalled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_bank_nxt_valid || o_rd_valid |-> !$past(
-      i_rd_stall_nxt
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> !$past(i_rd_stall_nxt));
 
   a_issue_has_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
