@@ -459,6 +459,21 @@ module gtm_cell_buffer
   a_one_write_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cw_fire |-> $onehot(write_pick));
 
+  // The ranking is one cycle old, so a write is checked against the counts
+  // of the cycle before
+  bank_cnt_t [NUM_BANKS-1:0] free_count_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    free_count_prev_r <= free_count;
+  end
+
+  for (genvar other = 0; other < NUM_BANKS; other++) begin : g_freest
+    a_write_to_freest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cw_fire && write_eligible[other] |->
+        free_count_prev_r[write_bank] >= free_count_prev_r[other]);
+  end
+
   // A packet dropped partway ends without a last cell, so only a middle or
   // last cell needs an open packet
   a_packet_order :

@@ -577,6 +577,9 @@ module gtm_ingress
   a_beat_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
 
+  a_discard_inside_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_packet_r |-> !discard_r);
+
   a_request_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push |-> !req_full && !info_full);
 
