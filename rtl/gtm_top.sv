@@ -61,7 +61,10 @@ module gtm_top
   logic [NUM_PORTS-1:0] port_ok;
 
   assign pause = '0;
-  assign cir_ok = '1;
+
+  // Without the class shaper no class has a committed rate. The committed
+  // tier stays empty, and strict priority and the class quanta decide.
+  assign cir_ok = '0;
   assign eir_ok = '1;
   assign port_ok = '1;
   assign o_pfc_xoff = '0;
