@@ -121,6 +121,11 @@ module tb_sched;
   int                          free_max;
   int                          resv                  [ NUM_NODES];
   int                          egress_pend           [ NUM_NODES];
+  int                          slow_port;
+  int                          slow_bytes;
+  longint                      slow_busy;
+  longint                      slow_cycles;
+  longint                      slow_room_cycles;
 
   // Eligibility wanted by the scenario, driven by the model. History index 0
   // is what is driven for the coming cycle, 1 the cycle just ended.
@@ -364,6 +369,14 @@ module tb_sched;
       if (resv[pend_free_node] < 0) fail("pending count below zero");
     end
 
+    // Cycles in which the slow port had room for a pick
+    if (slow_port >= 0) begin
+      int sum = 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) sum += resv[slow_port*NUM_CLASSES+cls];
+      slow_cycles++;
+      if (sum < PEND_PER_PORT) slow_room_cycles++;
+    end
+
     // Dequeued copy
     if (deq_valid) begin
       int   qid = int'(deq.qid);
@@ -387,9 +400,17 @@ module tb_sched;
       egress_pend[qnode(qid)]++;
       if (egress_pend[qnode(qid)] > PEND_PER_CLASS) fail("egress given more than 8 of a node");
       // A fixed delay draws nothing, so directed phases leave the random
-      // stream of the later phases alone
-      free_list.push_back('{node: qnode(qid), due: cyc + (free_min == free_max ? free_min
-          : $urandom_range(free_max, free_min))});
+      // stream of the later phases alone. A slow port sends one packet at a
+      // time, so its entries are freed in order, each after the last one sent.
+      if (int'(deq.port) == slow_port) begin
+        longint due = cyc + free_min;
+        if (slow_busy > due) due = slow_busy;
+        slow_busy = due + (int'(deq.desc.length) + slow_bytes - 1) / slow_bytes;
+        free_list.push_back('{node: qnode(qid), due: due});
+      end else begin
+        free_list.push_back('{node: qnode(qid), due: cyc + (free_min == free_max ? free_min
+            : $urandom_range(free_max, free_min))});
+      end
     end
 
     // Activation handshake
@@ -587,6 +608,8 @@ module tb_sched;
       class_pops[node]  = 0;
     end
     for (int qid = 0; qid < NUM_QUEUES; qid++) queue_bytes[qid] = 0;
+    slow_cycles = 0;
+    slow_room_cycles = 0;
   endtask
 
   task automatic reset_models();
@@ -686,6 +709,42 @@ module tb_sched;
     watch_pick_of(qid, pick, first_enq);
     delay = int'(pick - first_enq);
     drain("calibration");
+  endtask
+
+  // Weighted shares of classes on one port against their quanta
+  task automatic check_shares(string name, int port, int classes[$]);
+    longint total;
+    real    quantum_sum;
+    int     quantum;
+    real    share;
+    real    bound;
+    real    diff;
+    total = 0;
+    quantum_sum = 0.0;
+    foreach (classes[i]) begin
+      total += class_bytes[port*NUM_CLASSES+classes[i]];
+      quantum_sum += real'(cfg.node[port*NUM_CLASSES+classes[i]].quantum);
+    end
+    if (total == 0) fail($sformatf("%s: nothing sent", name));
+    $display("MEASURED %s: %0.1f bytes per cycle, room for a pick in %0.3f of the cycles", name,
+             real'(total) / real'(slow_cycles), real'(slow_room_cycles) / real'(slow_cycles));
+    if (real'(slow_room_cycles) > 0.5 * real'(slow_cycles)) begin
+      fail($sformatf("%s: the port was not congested", name));
+    end
+    foreach (classes[i]) begin
+      node_t node = node_t'(port * NUM_CLASSES + classes[i]);
+      quantum = int'(cfg.node[node].quantum);
+      share = real'(total) * real'(quantum) / quantum_sum;
+      bound = 2.0 * real'(quantum + MTU_BYTES) + real'(quantum) / quantum_sum
+          * (quantum_sum + 3.0 * real'(MTU_BYTES));
+      diff = real'(class_bytes[node]) - share;
+      $display("MEASURED %s class %0d: quantum %0d, %0d bytes, share %0.4f (ideal %0.4f)", name,
+               classes[i], quantum, class_bytes[node],
+               total == 0 ? 0.0 : real'(class_bytes[node]) / real'(total),
+               real'(quantum) / quantum_sum);
+      if (diff < 0.0) diff = -diff;
+      if (diff > bound) fail($sformatf("%s: class %0d off its share", name, classes[i]));
+    end
   endtask
 
   task automatic set_default_cfg();
@@ -816,6 +875,9 @@ module tb_sched;
     fair_on = 1'b0;
     free_min = 1;
     free_max = 4;
+    slow_port = -1;
+    slow_bytes = 1;
+    slow_busy = 0;
     act_blocked_by_rotate = 0;
     act_joins_update = 0;
     link_forwarded = 0;
@@ -1147,6 +1209,39 @@ module tb_sched;
     gen_rate = 80;
     wait_cycles(5000);
     drain("after reset");
+
+    // Weighted shares on a congested port. The port sends 32 bytes per cycle
+    // (a quarter of the beats), so it mostly holds its eight pending packets
+    // and a pick can only follow a free. Class quanta of 2000, 6000 and 3000 come
+    // first, then the reset quantum on all three.
+    gen_queues.delete();
+    create(1800, 2, 1, 9216, LEN_MEDIUM);
+    create(1801, 2, 2, 9216, LEN_MEDIUM);
+    create(1802, 2, 4, 9216, LEN_MEDIUM);
+    for (int qid = 1800; qid < 1803; qid++) gen_queues.push_back(qid);
+    @(negedge clk);
+    set_default_cfg();
+    cfg.node[2*NUM_CLASSES+1].quantum = 16'd2000;
+    cfg.node[2*NUM_CLASSES+2].quantum = 16'd6000;
+    cfg.node[2*NUM_CLASSES+4].quantum = 16'd3000;
+    slow_port = 2;
+    slow_bytes = 32;
+    free_min = 2;
+    free_max = 2;
+    gen_mode = GEN_DEEP;
+    gen_depth = 8;
+    wait_cycles(2000);
+    clear_stats();
+    wait_cycles(40000);
+    check_shares("congested port", 2, '{1, 2, 4});
+    @(negedge clk);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) cfg.node[2*NUM_CLASSES+cls].quantum = 16'(MTU_BYTES);
+    wait_cycles(2000);
+    clear_stats();
+    wait_cycles(40000);
+    check_shares("congested port, equal quanta", 2, '{1, 2, 4});
+    drain("congested port");
+    slow_port = -1;
 
     $display("%0d enqueues, %0d dequeues (the rest cleared by the reset), %0d cycles", enqs_total,
              deqs_total, cyc);
