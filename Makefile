@@ -87,7 +87,8 @@ $(RESULTS)/test.%.verilator: $$(VERILATOR_DIR)/$$(BENCH_$$*)/status
 
 $(RESULTS)/test.%.sim: FORCE
 	@dv/check.sh $@ -t '$(SIM_ERROR_RE)' $(call test_flags,$*) -- \
-	  $(call SIM_RUN,$($*_TOP),$($*_FILES),$($*_C),$(call test_seed,$*),+seed=$(call test_seed,$*) $($*_ARGS))
+	  $(call SIM_RUN,$($*_TOP),$($*_FILES),$($*_C),$(call test_seed,$*),+seed=$(call test_seed,$*) $($*_ARGS)) \
+	  $(if $($*_RANDOM_START),$(call SIM_RANDOM_START,$(call test_seed,$*),$($*_RANDOM_START)))
 
 test: $(TEST_CHECKS:%=$(RESULTS)/%)
 	@$(if $(TESTS),,echo "no tests are registered")

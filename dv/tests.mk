@@ -9,6 +9,8 @@
 #   _SIMS     verilator, sim (the simulator) or both (verilator if not set)
 #   _TIMEOUT  wall-clock limit in seconds (TEST_TIMEOUT if not set)
 #   _KNOWN    reason, for a test that is known to fail (no quote characters)
+#   _RANDOM_START  module whose registers start from random values in the
+#             simulator (Verilator runs always start from random values)
 #
 # A test passes when it exits with 0, prints a line that is exactly
 # "TEST PASSED" and prints no line that holds "TEST FAILED" or an error of the
@@ -28,6 +30,7 @@
 #   top_smoke_SEED := 1
 #   top_smoke_ARGS := +packets=2000
 #   top_smoke_SIMS := verilator sim
+top_smoke_RANDOM_START := gtm_top
 
 TESTS :=
 
@@ -81,6 +84,14 @@ admission_full_FILES := dv/unit/admission/tb_admission_full.f
 admission_full_SEED := 3
 admission_full_SIMS := verilator sim
 
+# Egress with random ready, pause and cell buffer stalls
+TESTS += egress
+egress_TOP := tb_egress
+egress_FILES := dv/unit/egress/tb_egress.f
+egress_SEED := 1
+egress_ARGS := +cycles=60000 +pause=1
+egress_SIMS := verilator sim
+
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)
@@ -89,12 +100,12 @@ $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_C := dv/model/gtm_model.c)\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_smoke_SIMS := verilator sim
+top_smoke_RANDOM_START := gtm_top
 top_random_ARGS += +packets=3000
 top_malformed_ARGS += +packets=500
 top_exhaust_ARGS += +packets=1500
 top_reset_ARGS += +packets=1000
 top_reset_SIMS := verilator sim
-top_fair_classes_KNOWN := the highest weighted class takes the port as if it were strict
 
 # Top level on the build without flow control, WRED and multicast, and on the
 # reduced build
