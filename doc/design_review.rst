@@ -25,7 +25,8 @@ part it needs is named.
        every enqueue up to that cycle. Only an enqueue that finds the queue
        empty with no pop outstanding activates it.
      - Queue manager unit test (enqueue at every cycle from peek to pop
-       commit). Assertion that a queue with packets is always scheduled is
+       commit, with and without the pop) and decision pipeline unit test.
+       An assertion that a queue with packets is always scheduled is
        planned.
    * - R2
      - A one-queue class is emptied by a pop in the same cycle as an
@@ -44,7 +45,7 @@ part it needs is named.
      - Every RAM has exactly one writer. Fields with two writers are split
        into one copy or counter per writer and combined where read.
      - Queue manager unit test (one enqueue and one dequeue per cycle).
-       Top-level test ``b2b64``.
+       Top-level test ``b2b64`` (one packet in and one out per cycle).
    * - R4
      - A cold shaped queue holds its class for the whole refill multiply, so
        many low-rate shaped queues on one port cannot reach line rate.
@@ -133,7 +134,9 @@ part it needs is named.
      - high
      - Eight pending entries per class, so the port limit always binds
        first.
-     - Top-level strict-priority test on a congested port.
+     - Top-level test ``strict`` (class 7 must send at least 80 % of the
+       packets of a congested port; with four entries per class it gets
+       half).
    * - R16
      - Packets cancelled by a pause go back to pending entries that have
        been refilled, so descriptors are overwritten and cells leak.
