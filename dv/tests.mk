@@ -92,14 +92,6 @@ egress_SEED := 1
 egress_ARGS := +cycles=60000 +pause=1
 egress_SIMS := verilator sim
 
-# Egress with random ready, pause and cell buffer stalls
-TESTS += egress
-egress_TOP := tb_egress
-egress_FILES := dv/unit/egress/tb_egress.f
-egress_SEED := 1
-egress_ARGS := +cycles=60000 +pause=1
-egress_SIMS := verilator sim
-
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)
