@@ -23,8 +23,8 @@ sampled low, and for as long as it stays low, ``o_s_tready`` and
 ``o_m_tvalid`` are low, ``o_pready`` is high and ``o_irq`` is low.
 
 After reset the block clears its queue, scheduler and statistics memories and
-fills its free lists. This initialization walk takes about ``NUM_QUEUES`` +
-300 cycles (about 4,400 cycles in the full build). During the walk
+fills its free lists. This initialization walk takes at most ``NUM_QUEUES``
++ 300 cycles (4,396 cycles in the full build). During the walk
 ``o_s_tready`` stays low and the status register reports initialization not
 done. APB accesses work from the first cycle after reset ends, including
 during the walk. Commands written during the walk wait in the command queue
