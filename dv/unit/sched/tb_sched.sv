@@ -682,7 +682,7 @@ module tb_sched;
     if (int'(enq_cycle[qid] - pick) >= -3 && int'(enq_cycle[qid] - pick) <= 3) begin
       dr1_hits[int'(enq_cycle[qid]-pick)]++;
     end
-    drain("DR-1 trial");
+    drain("R1 trial");
   endtask
 
   // A one-queue class gets a second queue at an offset from the update of
@@ -698,7 +698,7 @@ module tb_sched;
     wait_cycles(6);
     append_offset = int'(enq_cycle[second_qid] - (pick + 1));
     if (append_offset >= -3 && append_offset <= 3) dr2_hits[append_offset]++;
-    drain("DR-2 trial");
+    drain("R2 trial");
   endtask
 
   // Cycles from the enqueue of a lone packet to its pick
@@ -1149,7 +1149,7 @@ module tb_sched;
     if (fair_rounds < 10) fail("too few fairness rounds");
     drain("fairness");
 
-    // DR-1: a one-packet queue gets a packet around its last pop
+    // R1: a one-packet queue gets a packet around its last pop
     // The first lone packet can meet a class debt left by earlier traffic,
     // which adds refill picks before it, so the second one is measured.
     create(1600, 6, 0, 9216, LEN_MEDIUM);
@@ -1160,7 +1160,7 @@ module tb_sched;
       repeat (3) dr1_trial(1600, delay, offset);
     end
 
-    // DR-2: a second queue joins a one-queue class around its last pop
+    // R2: a second queue joins a one-queue class around its last pop
     create(1601, 6, 0, 9216, LEN_MEDIUM);
     for (int offset = -2; offset <= 3; offset++) begin
       repeat (3) dr2_trial(1600, 1601, delay, offset);
@@ -1171,7 +1171,7 @@ module tb_sched;
       fail("a forwarding path was never used");
     end
     for (int offset = -2; offset <= 3; offset++) begin
-      $display("offset %0d: DR-1 trials %0d, DR-2 trials %0d", offset, dr1_hits[offset],
+      $display("offset %0d: R1 trials %0d, R2 trials %0d", offset, dr1_hits[offset],
                dr2_hits[offset]);
       if (dr1_hits[offset] == 0 || dr2_hits[offset] == 0) begin
         fail($sformatf("offset %0d never reached", offset));
