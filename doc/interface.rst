@@ -539,10 +539,11 @@ codes as the tables below.
 Transfers
 ~~~~~~~~~
 
-Every transfer has one wait state. The access phase lasts two cycles, with
-``o_pready`` low in the first and high in the second. Later register groups
-(statistics reads) will hold ``o_pready`` low for longer, so software and
-testbenches must wait for ``o_pready`` and not count cycles.
+A transfer to a register of the register block has one wait state. The
+access phase lasts two cycles, with ``o_pready`` low in the first and high in
+the second. The register windows (below) hold ``o_pready`` low for longer, at
+most 1,000 cycles, so software and testbenches must wait for ``o_pready`` and
+not count cycles.
 
 A read returns the value that the register holds in the first cycle of the
 access phase. A write takes effect at the clock edge that ends the access
@@ -562,19 +563,27 @@ effect at all:
 * a write to ``CMD`` while 16 commands are pending.
 
 ``o_prdata`` is zero whenever ``o_pslverr`` is high. Bits that a register
-does not list read as zero and ignore writes. The reserved ranges hold
-register groups still to come. They read as zero, ignore writes and complete
-without error.
+does not list read as zero and ignore writes.
 
-.. list-table:: Reserved ranges
+Register windows
+~~~~~~~~~~~~~~~~
+
+The registers of some units live in the unit itself, in the address ranges
+below. An access to a window is checked for alignment and strobes like any
+other, then passed to the unit, and completes when the unit answers. Its
+``o_pslverr`` and read data are the unit's. A write takes effect in the unit
+at the edge that ends its access phase or earlier, and a read returns the
+value the unit holds when it answers. Where a unit is not built, its window
+reads as zero, ignores writes and completes without error after one wait
+state more than a plain register.
+
+.. list-table:: Windows
    :header-rows: 1
 
    * - Range
-     - Kept for
-   * - 0x0088 to 0x008F
-     - Further command arguments (shaper rate and burst)
+     - Unit and registers
    * - 0x0140 to 0x017F
-     - Port speed for flow control
+     - Flow control: port speed and pause settings
    * - 0x0600 to 0x06FF
      - WRED profiles and the LFSR seed
    * - 0x0800 to 0x09FF
@@ -650,6 +659,14 @@ Reset values use ``NUM_QUEUES`` and ``NUM_CELLS`` of the build.
      - 0
    * - 0x0084
      - ``CMD_ARG1``
+     - RW
+     - 0
+   * - 0x0088
+     - ``CMD_ARG2``
+     - RW
+     - 0
+   * - 0x008C
+     - ``CMD_ARG3``
      - RW
      - 0
    * - 0x0090
@@ -759,9 +776,20 @@ The words 0x0414 to 0x041C in each priority's block of 32 bytes are unmapped.
      - ``QID``, ``PORT``, ``CLASS``
      - Queue, port and class of the next command
    * - ``CMD_ARG1``
-     - 15:0, 23:16
-     - ``QUANTUM``, ``PROFILE``
-     - Quantum in bytes and threshold profile of the next command
+     - 15:0, 23:16, 25:24
+     - ``QUANTUM``, ``PROFILE``, ``TARGET``
+     - Quantum in bytes and threshold profile of the next command, and the
+       bucket that ``SET_SHAPER`` sets (0 queue, 1 class committed rate,
+       2 class excess rate, 3 port)
+   * - ``CMD_ARG2``
+     - 29:0
+     - ``RATE``
+     - Shaper rate in bytes per cycle, 24 fraction bits
+   * - ``CMD_ARG3``
+     - 23:0, 24
+     - ``BURST``, ``SHAPED``
+     - Shaper burst in bytes, and 1 for a limiting bucket (0 sets the bucket
+       unshaped)
    * - ``CMD``
      - 3:0, 15:8
      - ``OPCODE``, ``TAG``
@@ -814,7 +842,7 @@ The words 0x0414 to 0x041C in each priority's block of 32 bytes are unmapped.
      - Alpha code 0 to 9, alpha = 2^(code - 6)
 
 Cell fields keep all 15 bits as written, also values above ``NUM_CELLS``.
-``CMD_ARG0`` and ``CMD_ARG1`` keep their fields as written, also values out
+The command argument registers keep their fields as written, also values out
 of range, and the command checks them.
 
 After reset the block needs little programming for a plain lossy test. Every
@@ -858,8 +886,8 @@ Commands
 --------
 
 Queues are created and changed by commands. Software writes the arguments to
-``CMD_ARG0`` and ``CMD_ARG1`` and then writes the opcode and a tag of its
-choice to ``CMD``. That write copies both argument registers, the opcode and
+the argument registers ``CMD_ARG0`` to ``CMD_ARG3`` and then writes the opcode and a tag of its
+choice to ``CMD``. That write copies the four argument registers, the opcode and
 the tag into the tail of a queue of 16 commands. The argument registers keep
 their values, so a run of similar commands only rewrites what changes.
 

@@ -22,7 +22,9 @@ module gtm_cmd
     input  logic [   OPCODE_W-1:0] i_push_opcode,
     input  logic [  CMD_TAG_W-1:0] i_push_tag,
     input  logic [           31:0] i_push_arg0,
-    input  logic [           23:0] i_push_arg1,
+    input  logic [           31:0] i_push_arg1,
+    input  logic [           31:0] i_push_arg2,
+    input  logic [           31:0] i_push_arg3,
     output logic [CMD_COUNT_W-1:0] o_pending,
     output logic                   o_full,
 
@@ -49,7 +51,12 @@ module gtm_cmd
     // Barriers into the ordered stream
     output logic o_barrier_valid,
     output enq_t o_barrier,
-    input  logic i_barrier_ready
+    input  logic i_barrier_ready,
+
+    // Shaper settings
+    output logic        o_shaper_cfg_valid,
+    output shaper_cfg_t o_shaper_cfg,
+    input  logic        i_shaper_cfg_ready
 );
 
   localparam int QIDX_W = $clog2(NUM_QUEUES);
@@ -337,12 +344,15 @@ module gtm_cmd
   assign o_done             = cpl_push;
   assign o_error            = cpl_push && status_r != ST_OK;
 
-  // Barriers are not issued by any command yet
-  logic unused_barrier_ready;
+  // Barriers and shaper settings are not issued by any command yet
+  logic unused_cmd_inputs;
 
-  assign o_barrier_valid      = 1'b0;
-  assign o_barrier            = '0;
-  assign unused_barrier_ready = i_barrier_ready;
+  assign o_barrier_valid    = 1'b0;
+  assign o_barrier          = '0;
+  assign o_shaper_cfg_valid = 1'b0;
+  assign o_shaper_cfg       = '0;
+  assign unused_cmd_inputs  = ^{i_barrier_ready, i_shaper_cfg_ready, i_push_arg1[31:24],
+                                i_push_arg2, i_push_arg3};
 
 `ifndef SYNTHESIS
   a_push_needs_room :

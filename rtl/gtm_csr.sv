@@ -43,7 +43,18 @@ module gtm_csr
     // Barriers into the ordered stream
     output logic o_barrier_valid,
     output enq_t o_barrier,
-    input  logic i_barrier_ready
+    input  logic i_barrier_ready,
+
+    // Shaper settings
+    output logic        o_shaper_cfg_valid,
+    output shaper_cfg_t o_shaper_cfg,
+    input  logic        i_shaper_cfg_ready,
+
+    // Register windows of the units
+    output logic     [NUM_WINDOWS-1:0] o_win_valid,
+    output win_req_t                   o_win_req,
+    input  logic     [NUM_WINDOWS-1:0] i_win_ready,
+    input  win_rsp_t [NUM_WINDOWS-1:0] i_win_rsp
 );
 
   localparam int ADDR_W = 16;
@@ -55,7 +66,10 @@ module gtm_csr
   localparam int NUM_IRQS = 4;
   localparam int NUM_COUNTERS = 3;
   localparam int COUNTER_W = 32;
-  localparam int ARG1_W = 24;
+  localparam int WIN_WAIT_W = 10;
+  localparam logic [DATA_W32-1:0] ARG1_MASK = 32'h03FF_FFFF;
+  localparam logic [DATA_W32-1:0] ARG2_MASK = 32'h3FFF_FFFF;
+  localparam logic [DATA_W32-1:0] ARG3_MASK = 32'h01FF_FFFF;
   localparam int REG_INDEX_W = NODE_W;
 
   localparam logic [DATA_W32-1:0] ID_VALUE = 32'h4754_4D31;
@@ -131,6 +145,7 @@ module gtm_csr
   typedef enum logic [1:0] {
     APB_IDLE,
     APB_DECODE,
+    APB_WINDOW,
     APB_RESPOND
   } apb_e;
 
@@ -148,6 +163,8 @@ module gtm_csr
     REG_COUNT,
     REG_CMD_ARG0,
     REG_CMD_ARG1,
+    REG_CMD_ARG2,
+    REG_CMD_ARG3,
     REG_CMD,
     REG_CMD_STATUS,
     REG_CMD_CPL,
@@ -159,7 +176,8 @@ module gtm_csr
     REG_XON,
     REG_HEADROOM,
     REG_POOL_SIZE,
-    REG_ALPHA
+    REG_ALPHA,
+    REG_WINDOW
   } reg_e;
 
   function automatic logic in_block(logic [ADDR_W-1:0] addr, logic [ADDR_W-1:0] base,
@@ -207,6 +225,10 @@ module gtm_csr
   logic cpl_pop_nxt;
   logic [DATA_W32-1:0] prdata_r;
   logic [DATA_W32-1:0] prdata_nxt;
+  win_e win_sel_r;
+  win_e win_sel_nxt;
+  logic win_valid_r;
+  logic win_valid_nxt;
   logic pslverr_r;
   logic pslverr_nxt;
   logic pready_r;
@@ -215,6 +237,9 @@ module gtm_csr
   // Decode
   reg_e reg_sel;
   logic [REG_INDEX_W-1:0] reg_index;
+  win_e win_sel;
+  logic win_answer;
+  win_rsp_t win_rsp;
   logic read_only;
   logic write_error;
   logic access_error;
@@ -234,8 +259,12 @@ module gtm_csr
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count_nxt;
   logic [DATA_W32-1:0] cmd_arg0_r;
   logic [DATA_W32-1:0] cmd_arg0_nxt;
-  logic [ARG1_W-1:0] cmd_arg1_r;
-  logic [ARG1_W-1:0] cmd_arg1_nxt;
+  logic [DATA_W32-1:0] cmd_arg1_r;
+  logic [DATA_W32-1:0] cmd_arg1_nxt;
+  logic [DATA_W32-1:0] cmd_arg2_r;
+  logic [DATA_W32-1:0] cmd_arg2_nxt;
+  logic [DATA_W32-1:0] cmd_arg3_r;
+  logic [DATA_W32-1:0] cmd_arg3_nxt;
   events_t events_r;
   logic [NUM_COUNTERS-1:0] count_event;
   logic [NUM_COUNTERS-1:0] count_clear;
@@ -265,6 +294,8 @@ module gtm_csr
     cpl_pop_nxt     = cpl_pop_r;
     prdata_nxt      = '0;
     pslverr_nxt     = 1'b0;
+    win_sel_nxt     = win_sel_r;
+    win_valid_nxt   = 1'b0;
 
     case (apb_r)
       APB_IDLE: begin
@@ -278,11 +309,26 @@ module gtm_csr
       end
 
       APB_DECODE: begin
-        commit_nxt  = !access_error;
-        cpl_pop_nxt = !access_error && !write_r && reg_sel == REG_CMD_CPL && cpl_valid;
-        prdata_nxt  = access_error || write_r ? '0 : read_value;
-        pslverr_nxt = access_error;
-        apb_nxt     = APB_RESPOND;
+        if (reg_sel == REG_WINDOW && !access_error) begin
+          win_sel_nxt   = win_sel;
+          win_valid_nxt = 1'b1;
+          apb_nxt       = APB_WINDOW;
+        end else begin
+          commit_nxt  = !access_error;
+          cpl_pop_nxt = !access_error && !write_r && reg_sel == REG_CMD_CPL && cpl_valid;
+          prdata_nxt  = access_error || write_r ? '0 : read_value;
+          pslverr_nxt = access_error;
+          apb_nxt     = APB_RESPOND;
+        end
+      end
+
+      // The unit owns the register and answers in its own time
+      APB_WINDOW: begin
+        if (win_answer) begin
+          prdata_nxt  = win_rsp.error || write_r ? '0 : win_rsp.rdata;
+          pslverr_nxt = win_rsp.error;
+          apb_nxt     = APB_RESPOND;
+        end
       end
 
       APB_RESPOND: begin
@@ -294,7 +340,7 @@ module gtm_csr
       default: apb_nxt = APB_IDLE;
     endcase
 
-    pready_nxt = apb_nxt != APB_DECODE;
+    pready_nxt = !(apb_nxt inside {APB_DECODE, APB_WINDOW});
   end
 
   always_ff @(posedge i_clk) begin
@@ -309,6 +355,8 @@ module gtm_csr
       prdata_r      <= '0;
       pslverr_r     <= 1'b0;
       pready_r      <= 1'b1;
+      win_sel_r     <= WIN_PORT_SPEED;
+      win_valid_r   <= 1'b0;
     end else begin
       apb_r         <= apb_nxt;
       addr_r        <= addr_nxt;
@@ -320,8 +368,20 @@ module gtm_csr
       prdata_r      <= prdata_nxt;
       pslverr_r     <= pslverr_nxt;
       pready_r      <= pready_nxt;
+      win_sel_r     <= win_sel_nxt;
+      win_valid_r   <= win_valid_nxt;
     end
   end
+
+  // Window requests
+  always_comb begin
+    o_win_valid            = '0;
+    o_win_valid[win_sel_r] = win_valid_r;
+  end
+
+  assign o_win_req  = '{write: write_r, addr: addr_r, wdata: wdata_r};
+  assign win_answer = apb_r == APB_WINDOW && i_win_ready[win_sel_r];
+  assign win_rsp    = i_win_rsp[win_sel_r];
 
   assign o_prdata  = prdata_r;
   assign o_pslverr = pslverr_r;
@@ -331,6 +391,7 @@ module gtm_csr
   always_comb begin
     reg_sel   = REG_NONE;
     reg_index = '0;
+    win_sel   = WIN_PORT_SPEED;
 
     if (addr_r[1:0] != 2'b00) begin
       reg_sel = REG_NONE;
@@ -358,7 +419,8 @@ module gtm_csr
         end
         ADDR_CMD_ARG0: reg_sel = REG_CMD_ARG0;
         ADDR_CMD_ARG1: reg_sel = REG_CMD_ARG1;
-        ADDR_CMD_ARG2, ADDR_CMD_ARG3: reg_sel = REG_RESERVED;
+        ADDR_CMD_ARG2: reg_sel = REG_CMD_ARG2;
+        ADDR_CMD_ARG3: reg_sel = REG_CMD_ARG3;
         ADDR_CMD: reg_sel = REG_CMD;
         ADDR_CMD_STATUS: reg_sel = REG_CMD_STATUS;
         ADDR_CMD_CPL: reg_sel = REG_CMD_CPL;
@@ -386,20 +448,24 @@ module gtm_csr
     end else if (in_block(addr_r, BASE_PROFILE, SIZE_PROFILE_LOG2)) begin
       reg_sel   = REG_ALPHA;
       reg_index = REG_INDEX_W'(addr_r[2+:PROFILE_W]);
-    end else if (in_block(
-            addr_r, BASE_PORT_SPEED, SIZE_PORT_SPEED_LOG2
-        ) || in_block(
-            addr_r, BASE_WRED, SIZE_WRED_LOG2
-        ) || in_block(
-            addr_r, BASE_MCAST_QUEUE, SIZE_MCAST_QUEUE_LOG2
-        ) || in_block(
-            addr_r, BASE_GROUP_WINDOW, SIZE_GROUP_WINDOW_LOG2
-        ) || in_block(
-            addr_r, BASE_STATS_WINDOW, SIZE_STATS_WINDOW_LOG2
-        ) || in_block(
-            addr_r, BASE_SHAPER, SIZE_SHAPER_LOG2
-        )) begin
-      reg_sel = REG_RESERVED;
+    end else if (in_block(addr_r, BASE_PORT_SPEED, SIZE_PORT_SPEED_LOG2)) begin
+      reg_sel = REG_WINDOW;
+      win_sel = WIN_PORT_SPEED;
+    end else if (in_block(addr_r, BASE_WRED, SIZE_WRED_LOG2)) begin
+      reg_sel = REG_WINDOW;
+      win_sel = WIN_WRED;
+    end else if (in_block(addr_r, BASE_MCAST_QUEUE, SIZE_MCAST_QUEUE_LOG2)) begin
+      reg_sel = REG_WINDOW;
+      win_sel = WIN_MCAST_QUEUE;
+    end else if (in_block(addr_r, BASE_GROUP_WINDOW, SIZE_GROUP_WINDOW_LOG2)) begin
+      reg_sel = REG_WINDOW;
+      win_sel = WIN_GROUP;
+    end else if (in_block(addr_r, BASE_STATS_WINDOW, SIZE_STATS_WINDOW_LOG2)) begin
+      reg_sel = REG_WINDOW;
+      win_sel = WIN_STATS;
+    end else if (in_block(addr_r, BASE_SHAPER, SIZE_SHAPER_LOG2)) begin
+      reg_sel = REG_WINDOW;
+      win_sel = WIN_SHAPER;
     end
   end
 
@@ -439,7 +505,9 @@ module gtm_csr
         end
       end
       REG_CMD_ARG0: read_value = cmd_arg0_r;
-      REG_CMD_ARG1: read_value = DATA_W32'(cmd_arg1_r);
+      REG_CMD_ARG1: read_value = cmd_arg1_r;
+      REG_CMD_ARG2: read_value = cmd_arg2_r;
+      REG_CMD_ARG3: read_value = cmd_arg3_r;
       REG_CMD_STATUS: begin
         read_value = {15'd0, cmd_full, 3'd0, cpl_count, 3'd0, cmd_pending};
       end
@@ -485,6 +553,8 @@ module gtm_csr
     irq_enable_nxt = irq_enable_r;
     cmd_arg0_nxt   = cmd_arg0_r;
     cmd_arg1_nxt   = cmd_arg1_r;
+    cmd_arg2_nxt   = cmd_arg2_r;
+    cmd_arg3_nxt   = cmd_arg3_r;
     irq_clear      = '0;
     count_clear    = '0;
     cmd_push       = 1'b0;
@@ -500,7 +570,9 @@ module gtm_csr
           end
         end
         REG_CMD_ARG0:   cmd_arg0_nxt = wdata_r;
-        REG_CMD_ARG1:   cmd_arg1_nxt = wdata_r[ARG1_W-1:0];
+        REG_CMD_ARG1:   cmd_arg1_nxt = wdata_r & ARG1_MASK;
+        REG_CMD_ARG2:   cmd_arg2_nxt = wdata_r & ARG2_MASK;
+        REG_CMD_ARG3:   cmd_arg3_nxt = wdata_r & ARG3_MASK;
         REG_CMD:        cmd_push = 1'b1;
         REG_PORT: begin
           cfg_nxt.port[reg_index[PORT_W-1:0]].enable   = wdata_r[0];
@@ -563,6 +635,8 @@ module gtm_csr
       count_r      <= '0;
       cmd_arg0_r   <= '0;
       cmd_arg1_r   <= '0;
+      cmd_arg2_r   <= '0;
+      cmd_arg3_r   <= '0;
       events_r     <= '0;
     end else begin
       cfg_r        <= cfg_nxt;
@@ -572,6 +646,8 @@ module gtm_csr
       count_r      <= count_nxt;
       cmd_arg0_r   <= cmd_arg0_nxt;
       cmd_arg1_r   <= cmd_arg1_nxt;
+      cmd_arg2_r   <= cmd_arg2_nxt;
+      cmd_arg3_r   <= cmd_arg3_nxt;
       events_r     <= i_events;
     end
   end
@@ -590,6 +666,8 @@ module gtm_csr
       .i_push_tag        (wdata_r[8+:CMD_TAG_W]),
       .i_push_arg0       (cmd_arg0_r),
       .i_push_arg1       (cmd_arg1_r),
+      .i_push_arg2       (cmd_arg2_r),
+      .i_push_arg3       (cmd_arg3_r),
       .o_pending         (cmd_pending),
       .o_full            (cmd_full),
       .i_cpl_pop         (cpl_pop_r && apb_r == APB_RESPOND),
@@ -609,7 +687,10 @@ module gtm_csr
       .i_qcfg_sched_ready(i_qcfg_sched_ready),
       .o_barrier_valid   (o_barrier_valid),
       .o_barrier         (o_barrier),
-      .i_barrier_ready   (i_barrier_ready)
+      .i_barrier_ready   (i_barrier_ready),
+      .o_shaper_cfg_valid(o_shaper_cfg_valid),
+      .o_shaper_cfg      (o_shaper_cfg),
+      .i_shaper_cfg_ready(i_shaper_cfg_ready)
   );
 
   // Protection attributes carry no meaning here
@@ -632,7 +713,29 @@ module gtm_csr
 
   a_one_wait_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      apb_r == APB_DECODE |-> !o_pready ##1 o_pready);
+      apb_r == APB_DECODE && apb_nxt == APB_RESPOND |-> !o_pready ##1 o_pready);
+
+  a_window_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      apb_r == APB_WINDOW |-> i_psel && i_penable && i_paddr == addr_r && !o_pready);
+
+  a_window_request_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      win_valid_r |-> apb_r == APB_WINDOW && $onehot(o_win_valid));
+
+  // A unit answers its window within a bounded wait
+  logic [WIN_WAIT_W-1:0] win_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || apb_r != APB_WINDOW) begin
+      win_wait_r <= '0;
+    end else begin
+      win_wait_r <= win_wait_r + 1'b1;
+    end
+  end
+
+  a_window_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_wait_r != '1);
 
   a_error_only_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);

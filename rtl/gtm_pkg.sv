@@ -260,6 +260,61 @@ package gtm_pkg;
     logic drop;
   } events_t;
 
+  // Register windows: address ranges whose registers live in the unit that
+  // uses them. The register block forwards each access and waits for the
+  // unit's answer.
+  typedef enum logic [2:0] {
+    WIN_PORT_SPEED  = 3'd0,
+    WIN_WRED        = 3'd1,
+    WIN_MCAST_QUEUE = 3'd2,
+    WIN_GROUP       = 3'd3,
+    WIN_STATS       = 3'd4,
+    WIN_SHAPER      = 3'd5
+  } win_e;
+
+  localparam int NUM_WINDOWS = 6;
+  localparam int REG_ADDR_W = 16;
+  localparam int REG_DATA_W = 32;
+
+  typedef struct packed {
+    logic                  write;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0] wdata;
+  } win_req_t;
+
+  typedef struct packed {
+    logic                  error;
+    logic [REG_DATA_W-1:0] rdata;
+  } win_rsp_t;
+
+  // Shaper settings from the SET_SHAPER command
+  typedef enum logic [1:0] {
+    SHAPE_QUEUE = 2'd0,
+    SHAPE_CIR   = 2'd1,
+    SHAPE_EIR   = 2'd2,
+    SHAPE_PORT  = 2'd3
+  } shape_target_e;
+
+  typedef struct packed {
+    shape_target_e       target;
+    qid_t                index;
+    logic                shaped;
+    logic [RATE_W-1:0]   rate;
+    logic [BURST_W-1:0]  burst;
+  } shaper_cfg_t;
+
+  // Per (ingress port, priority) occupancy for flow control
+  typedef struct packed {
+    cell_cnt_t shared;
+    cell_cnt_t headroom;
+  } pg_occ_t;
+
+  // Statistics events
+  typedef struct packed {
+    qid_t qid;
+    len_t length;
+  } stats_tx_t;
+
   function automatic node_t node_of(port_t port, class_t cls);
     return {port, cls};
   endfunction

@@ -89,6 +89,13 @@ module gtm_top
   logic barrier_valid;
   enq_t barrier;
   logic barrier_ready;
+  logic shaper_cfg_valid;
+  shaper_cfg_t shaper_cfg;
+  logic shaper_cfg_ready;
+  logic [NUM_WINDOWS-1:0] win_valid;
+  win_req_t win_req;
+  logic [NUM_WINDOWS-1:0] win_ready;
+  win_rsp_t [NUM_WINDOWS-1:0] win_rsp;
 
   assign init_done = adm_init_done & cb_init_done & qm_init_done & sched_init_done & egr_init_done;
 
@@ -124,8 +131,24 @@ module gtm_top
       .i_qcfg_sched_ready(qcfg_sched_ready),
       .o_barrier_valid(barrier_valid),
       .o_barrier(barrier),
-      .i_barrier_ready(barrier_ready)
+      .i_barrier_ready(barrier_ready),
+      .o_shaper_cfg_valid(shaper_cfg_valid),
+      .o_shaper_cfg(shaper_cfg),
+      .i_shaper_cfg_ready(shaper_cfg_ready),
+      .o_win_valid(win_valid),
+      .o_win_req(win_req),
+      .i_win_ready(win_ready),
+      .i_win_rsp(win_rsp)
   );
+
+  // Windows of units not built answer at once: reads return zero and writes
+  // are ignored
+  logic unused_window_inputs;
+
+  assign win_ready = win_valid;
+  assign win_rsp = '0;
+  assign shaper_cfg_ready = 1'b1;
+  assign unused_window_inputs = ^{win_req, shaper_cfg_valid, shaper_cfg};
 
   // Enqueue path
   logic adm_req_valid;

@@ -66,6 +66,19 @@
 #define GTM_CMD_ARG1_QUANTUM_MASK    0x0000FFFFu
 #define GTM_CMD_ARG1_PROFILE_SHIFT   16u
 #define GTM_CMD_ARG1_PROFILE_MASK    0x00FF0000u
+#define GTM_CMD_ARG1_TARGET_SHIFT    24u
+#define GTM_CMD_ARG1_TARGET_MASK     0x03000000u
+#define GTM_SHAPE_QUEUE              0u
+#define GTM_SHAPE_CIR                1u
+#define GTM_SHAPE_EIR                2u
+#define GTM_SHAPE_PORT               3u
+
+#define GTM_CMD_ARG2                 0x0088u
+#define GTM_CMD_ARG2_RATE_MASK       0x3FFFFFFFu
+
+#define GTM_CMD_ARG3                 0x008Cu
+#define GTM_CMD_ARG3_BURST_MASK      0x00FFFFFFu
+#define GTM_CMD_ARG3_SHAPED          0x01000000u
 
 #define GTM_CMD                      0x0090u
 #define GTM_CMD_OPCODE_SHIFT         0u
@@ -146,20 +159,19 @@
 #define GTM_PROFILE_ALPHA_MASK       0x0000000Fu
 #define GTM_ALPHA_CODE_MAX           9u
 
-/* Reserved ranges, read as zero, writes ignored */
-#define GTM_RSVD_CMD_ARGS_BASE       0x0088u
-#define GTM_RSVD_CMD_ARGS_END        0x008Fu
-#define GTM_RSVD_PORT_SPEED_BASE     0x0140u
-#define GTM_RSVD_PORT_SPEED_END      0x017Fu
-#define GTM_RSVD_WRED_BASE           0x0600u
-#define GTM_RSVD_WRED_END            0x06FFu
-#define GTM_RSVD_MCAST_QUEUE_BASE    0x0800u
-#define GTM_RSVD_MCAST_QUEUE_END     0x09FFu
-#define GTM_RSVD_GROUP_WINDOW_BASE   0x0A00u
-#define GTM_RSVD_GROUP_WINDOW_END    0x0A3Fu
-#define GTM_RSVD_STATS_WINDOW_BASE   0x0C00u
-#define GTM_RSVD_STATS_WINDOW_END    0x0C3Fu
-#define GTM_RSVD_SHAPER_BASE         0x1000u
-#define GTM_RSVD_SHAPER_END          0x1FFFu
+/* Unit register windows; each unit's registers are listed with the unit.
+ * Where the unit is not built the window reads as zero and ignores writes. */
+#define GTM_WIN_PORT_SPEED_BASE      0x0140u
+#define GTM_WIN_PORT_SPEED_END       0x017Fu
+#define GTM_WIN_WRED_BASE            0x0600u
+#define GTM_WIN_WRED_END             0x06FFu
+#define GTM_WIN_MCAST_QUEUE_BASE     0x0800u
+#define GTM_WIN_MCAST_QUEUE_END      0x09FFu
+#define GTM_WIN_GROUP_BASE           0x0A00u
+#define GTM_WIN_GROUP_END            0x0A3Fu
+#define GTM_WIN_STATS_BASE           0x0C00u
+#define GTM_WIN_STATS_END            0x0C3Fu
+#define GTM_WIN_SHAPER_BASE          0x1000u
+#define GTM_WIN_SHAPER_END           0x1FFFu
 
 #endif

@@ -60,6 +60,12 @@ longint apb_end_cycle = -1;
 
 // One transfer, started right after a clock edge. The setup phase is the next
 // cycle, and the call returns at the edge that ends the access phase.
+function automatic bit is_window(int addr);
+  return (addr >= 'h0140 && addr <= 'h017F) || (addr >= 'h0600 && addr <= 'h06FF)
+      || (addr >= 'h0800 && addr <= 'h0A3F) || (addr >= 'h0C00 && addr <= 'h0C3F)
+      || (addr >= 'h1000 && addr <= 'h1FFF);
+endfunction
+
 task automatic apb_transfer(bit write, int addr, int data, logic [3:0] strb, output int rdata,
                             output bit slverr);
   int access_cycles = 0;
@@ -94,9 +100,15 @@ task automatic apb_transfer(bit write, int addr, int data, logic [3:0] strb, out
   if (!write && $isunknown(prdata)) tb_error($sformatf("o_prdata unknown on the read of 0x%04h", addr));
   if (slverr && prdata !== '0) tb_error($sformatf("o_prdata not zero with o_pslverr on 0x%04h", addr));
 
-  // Every transfer of the present register map has exactly one wait state
-  if (access_cycles != 2)
+  // A register of the register block has exactly one wait state, a window at
+  // least two
+  if (is_window(addr) && addr[1:0] == 2'b00 && !(write && strb != 4'hF)) begin
+    if (access_cycles < 3)
+      tb_error($sformatf("access phase to window 0x%04h took %0d cycles, expected 3 or more", addr,
+                         access_cycles));
+  end else if (access_cycles != 2) begin
     tb_error($sformatf("access phase to 0x%04h took %0d cycles, expected 2", addr, access_cycles));
+  end
 
   if (write) void'(gm_apb_write(cycle, addr, data, int'(strb), int'(slverr)));
   else if (addr == REG_CMD_CPL && !slverr && rdata[31]) void'(gm_cmd_cpl(cycle, rdata));

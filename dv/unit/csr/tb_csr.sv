@@ -45,7 +45,7 @@ module tb_csr;
 
   typedef enum {
     K_UNMAPPED,
-    K_RESERVED,
+    K_WINDOW,
     K_CONST,
     K_RW,
     K_SPECIAL
@@ -95,6 +95,12 @@ module tb_csr;
   logic             qcfg_sched_ready = 1'b0;
   logic             barrier_valid;
   enq_t             barrier;
+  logic             shaper_cfg_valid;
+  shaper_cfg_t      shaper_cfg;
+  logic [NUM_WINDOWS-1:0] win_valid;
+  win_req_t         win_req;
+  logic [NUM_WINDOWS-1:0] win_ready = '0;
+  win_rsp_t [NUM_WINDOWS-1:0] win_rsp = '0;
 
   gtm_csr #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -125,8 +131,56 @@ module tb_csr;
       .i_qcfg_sched_ready(qcfg_sched_ready),
       .o_barrier_valid   (barrier_valid),
       .o_barrier         (barrier),
-      .i_barrier_ready   (1'b1)
+      .i_barrier_ready   (1'b1),
+      .o_shaper_cfg_valid(shaper_cfg_valid),
+      .o_shaper_cfg      (shaper_cfg),
+      .i_shaper_cfg_ready(1'b1),
+      .o_win_valid       (win_valid),
+      .o_win_req         (win_req),
+      .i_win_ready       (win_ready),
+      .i_win_rsp         (win_rsp)
   );
+
+  // Register windows: a store per address that answers after 0 to 4 cycles
+  function automatic int window_of(logic [15:0] addr);
+    if (addr >= 16'h0140 && addr <= 16'h017F) return WIN_PORT_SPEED;
+    if (addr >= 16'h0600 && addr <= 16'h06FF) return WIN_WRED;
+    if (addr >= 16'h0800 && addr <= 16'h09FF) return WIN_MCAST_QUEUE;
+    if (addr >= 16'h0A00 && addr <= 16'h0A3F) return WIN_GROUP;
+    if (addr >= 16'h0C00 && addr <= 16'h0C3F) return WIN_STATS;
+    if (addr >= 16'h1000 && addr <= 16'h1FFF) return WIN_SHAPER;
+    return -1;
+  endfunction
+
+  logic [31:0] win_store[logic [15:0]];
+  int win_delay = -1;
+  int win_index;
+  win_req_t win_held;
+
+  always @(negedge clk) begin
+    win_ready = '0;
+    win_rsp   = '0;
+    if (!rst_n) begin
+      win_store.delete();
+      win_delay = -1;
+    end else begin
+      if (win_valid != '0) begin
+        if (!$onehot(win_valid) || win_delay >= 0) fail("window request not one-hot or overlapping");
+        win_index = $clog2(win_valid);
+        if (window_of(win_req.addr) != win_index)
+          fail($sformatf("access to %h went to window %0d", win_req.addr, win_index));
+        win_held  = win_req;
+        win_delay = $urandom_range(4, 0);
+      end
+      if (win_delay == 0) begin
+        win_ready[win_index] = 1'b1;
+        win_rsp[win_index].error = 1'b0;
+        win_rsp[win_index].rdata = win_store.exists(win_held.addr) ? win_store[win_held.addr] : 0;
+        if (win_held.write) win_store[win_held.addr] = win_held.wdata;
+      end
+      if (win_delay >= 0) win_delay--;
+    end
+  end
 
   // Bookkeeping
   int errors = 0;
@@ -172,10 +226,9 @@ module tb_csr;
     r.mask  = '0;
     r.reset = '0;
     if (addr[1:0] != 0) return r;
-    if ((addr >= 16'h0088 && addr <= 16'h008F) || (addr >= 16'h0140 && addr <= 16'h017F)
-        || (addr >= 16'h0600 && addr <= 16'h06FF) || (addr >= 16'h0800 && addr <= 16'h0A3F)
-        || (addr >= 16'h0C00 && addr <= 16'h0C3F) || (addr >= 16'h1000 && addr <= 16'h1FFF)) begin
-      r.kind = K_RESERVED;
+    if (window_of(addr) >= 0) begin
+      r.kind = K_WINDOW;
+      r.mask = 32'hFFFF_FFFF;
       return r;
     end
     case (addr)
@@ -209,7 +262,15 @@ module tb_csr;
       end
       A_CMD_ARG1: begin
         r.kind = K_RW;
-        r.mask = 32'h00FF_FFFF;
+        r.mask = 32'h03FF_FFFF;
+      end
+      16'h0088: begin
+        r.kind = K_RW;
+        r.mask = 32'h3FFF_FFFF;
+      end
+      16'h008C: begin
+        r.kind = K_RW;
+        r.mask = 32'h01FF_FFFF;
       end
       A_STATUS, A_IRQ_STATUS, A_LEN_ERROR_COUNT, A_HEADROOM_FAULT_COUNT, A_DROP_COUNT, A_CMD,
           A_CMD_STATUS, A_CMD_CPL:
@@ -268,7 +329,11 @@ module tb_csr;
     events = pulse_phase == 2 ? '1 : '0;
     rdata = prdata;
     err = pslverr;
-    if (waits != 1) fail($sformatf("access to %h took %0d wait states", addr, waits));
+    if (window_of(addr) >= 0 && addr[1:0] == 2'b00 && !(write && strb != 4'hF)) begin
+      if (waits < 2) fail($sformatf("window access to %h took %0d wait states", addr, waits));
+    end else if (waits != 1) begin
+      fail($sformatf("access to %h took %0d wait states", addr, waits));
+    end
     accesses++;
     access_cycles += waits + 2;
     if (err) slverrs++;
@@ -340,7 +405,7 @@ module tb_csr;
   task automatic sweep();
     for (int a = 0; a < 16'h0600; a += 4) begin
       reg_info_t r = info(16'(a));
-      if (r.kind == K_RW) expect_read(16'(a), model[16'(a)]);
+      if (r.kind inside {K_RW, K_WINDOW}) expect_read(16'(a), model[16'(a)]);
       else if (r.kind == K_CONST) expect_read(16'(a), r.reset);
     end
   endtask
@@ -427,7 +492,7 @@ module tb_csr;
     write_ok(A_CMD_ARG0, c.arg0);
     write_ok(A_CMD_ARG1, c.arg1);
     model[A_CMD_ARG0] = c.arg0;
-    model[A_CMD_ARG1] = c.arg1 & 32'h00FF_FFFF;
+    model[A_CMD_ARG1] = c.arg1 & 32'h03FF_FFFF;
     apb(1'b1, A_CMD, {$urandom} & 32'hFFFF_00F0 | (c.tag << 8) | c.opcode, 4'hF, rdata, err);
     if (err != expect_refused)
       fail($sformatf(
@@ -520,7 +585,7 @@ module tb_csr;
     // Model at reset
     for (int a = 0; a < 16'h2000; a += 4) begin
       r = info(16'(a));
-      if (r.kind == K_RW) model[16'(a)] = r.reset;
+      if (r.kind inside {K_RW, K_WINDOW}) model[16'(a)] = r.reset;
     end
 
     // Access in the first cycle after reset, during initialization
@@ -604,10 +669,10 @@ module tb_csr;
       if (!write && !err) begin
         automatic
         logic [31:0]
-        expected = r.kind == K_RW ? model[addr] : r.kind == K_CONST ? r.reset : 0;
+        expected = r.kind inside {K_RW, K_WINDOW} ? model[addr] : r.kind == K_CONST ? r.reset : 0;
         if (data !== expected) fail($sformatf("read %h = %h, expected %h", addr, data, expected));
       end
-      if (write && !err && r.kind == K_RW) model[addr] = wdata & r.mask;
+      if (write && !err && r.kind inside {K_RW, K_WINDOW}) model[addr] = wdata & r.mask;
       if (write) check_cfg();
     end
     sweep();
@@ -769,7 +834,7 @@ module tb_csr;
     rst_n = 1'b1;
     for (int a = 0; a < 16'h2000; a += 4) begin
       r = info(16'(a));
-      if (r.kind == K_RW) model[16'(a)] = r.reset;
+      if (r.kind inside {K_RW, K_WINDOW}) model[16'(a)] = r.reset;
     end
     live.delete();
     node_port.delete();
