@@ -462,6 +462,135 @@ A change to a class quantum applies from that class's next charge.
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
 
+Flow control
+------------
+
+Flow control works in both directions. PFC frames received by a port's MAC
+pause classes of that egress port, and the block asks the MACs to send XOFF
+for the (ingress port, priority) pairs that hold too much of the buffer.
+Priority ``c`` of a PFC frame on port ``p`` pauses class ``c`` of port ``p``.
+
+Received pause
+~~~~~~~~~~~~~~
+
+A frame received on port ``p`` is one cycle with ``i_pfc_rx_valid[p]``
+high. It acts on each priority ``c`` whose bit is set both in
+``i_pfc_rx_enable[p]`` and in ``PAUSE_EN`` of ``PORT_PFC[p]``, and leaves the
+other priorities as they were. A quanta ``Q`` of zero resumes the priority at
+once. A non-zero ``Q`` pauses it for ``Q`` x 512 bit times at the port's
+speed, counted from this frame, and replaces any pause in progress. So a
+second frame reloads the timer, and can shorten a pause as well as lengthen
+it.
+
+The timers count bit times through one accumulator per port, which adds the
+port's ``SPEED`` (in Mb/s) in every cycle. At 425 MHz a port of ``S`` Mb/s
+sends ``S``/425 bits per cycle, so one quantum of 512 bit times is exactly
+217,600 accumulator units and no rounding is needed. For a frame received in
+cycle *t* the pause state of the priority is set from cycle *t+2*. A pause of
+``Q`` quanta lasts until cycle *t+n+1*, where *n* is the least number of
+cycles such that the ``SPEED`` values in force in cycles *t+1* to *t+n* add up
+to at least ``Q`` x 217,600. The pause state is clear from cycle *t+n+2*,
+which is exactly when a zero-quanta frame received in cycle *t+n* would clear
+it. At a constant speed ``n = ceil(Q x 217,600 / SPEED)``, which is the exact
+quanta time rounded up to a whole cycle, with no drift however long the
+pause.
+
+.. list-table:: Pause length examples
+   :header-rows: 1
+
+   * - ``SPEED``
+     - ``Q``
+     - Exact time (cycles)
+     - *n*
+   * - 25,000
+     - 1
+     - 8.704
+     - 9
+   * - 100,000
+     - 1
+     - 2.176
+     - 3
+   * - 200,000
+     - 1
+     - 1.088
+     - 2
+   * - 50,000
+     - 100
+     - 435.2
+     - 436
+   * - 25,000
+     - 65,535
+     - 570,416.64
+     - 570,417
+
+A change of ``SPEED`` applies to the rest of a pause in progress, so the bit
+times still owed are counted at the new speed. A ``SPEED`` of zero stops the
+port's timers, and its pauses then end only by a frame or by ``PAUSE_EN``.
+For a clock other than 425 MHz, software writes the speed scaled by 425 over
+the clock frequency in MHz, rounded.
+
+While a class is paused, the scheduler dequeues none of its packets, the
+start gate commits none, and no first beat of one of its packets leaves the
+port. A packet whose first beat has left is finished. A packet that was
+fetched but has not started is cancelled: its beats are discarded, it stays
+pending as the oldest packet of its class, and it is fetched again once the
+pause ends. No packet is lost or reordered by a pause. A paused class does
+not count against its port's limit of eight pending packets (see Queues and
+scheduling), so the other classes of the port carry on.
+
+No first beat of a paused class leaves on port ``p`` later than cycle
+*t+12*, for a frame received in cycle *t*, whatever the port's ready and
+speed. When the pause state clears, by expiry, by a zero-quanta frame or by
+``PAUSE_EN``, the class is served again by the same path, so its first packet
+leaves after an expiry exactly as it would after a zero-quanta frame received
+in cycle *t+n*.
+
+Clearing a bit of ``PAUSE_EN`` ends that priority's pause and makes the port
+ignore its quanta from then on.
+
+XOFF generation
+~~~~~~~~~~~~~~~
+
+``o_pfc_xoff[i][p]`` asks the MAC of ingress port ``i`` to send XOFF for
+priority ``p`` while it is high, and XON when it falls. It is a level with
+hysteresis, driven from the admission counts ``S[i][p]`` and ``H[i][p]`` (see
+Admission) and the priority's ``XOFF``, ``XON`` and ``LOSSLESS`` settings:
+
+* For a lossy priority it is low.
+* For a lossless priority it rises when ``H[i][p] > 0`` or
+  ``S[i][p] >= XOFF[p]``.
+* It falls when ``H[i][p] = 0`` and ``S[i][p] <= XON[p]``.
+* Otherwise it keeps its level. When both the rise and the fall hold
+  (``XON`` at or above ``XOFF`` is a setting fault), it is high.
+
+For example, with ``XOFF`` at 100 and ``XON`` at 80, the level rises when the
+pair's shared cells reach 100, stays high while they drain from 99 to 81, and
+falls when they reach 80 with no headroom held. The headroom term matters
+when the pool runs out first. If eight pairs share a lossless pool of 400
+cells and each has an ``XOFF`` of 100, the pool is full at about 50 cells
+each. The next packet of each pair goes to headroom, and its XOFF rises with
+that packet, so the headroom only has to cover the pause response.
+
+The level follows the counts with a fixed delay. A model that, in each
+cycle, first applies the release reported in that cycle, then evaluates the
+rule to get the level of the next cycle, and then applies the decision
+reported in that cycle, gives ``o_pfc_xoff`` exactly. A write of ``XOFF``,
+``XON`` or ``LOSSLESS`` acts on the level from the second cycle after its
+access phase.
+
+Reset and builds without flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reset ends every pause at once, clears every timer and accumulator and
+drops every XOFF request. Frames are taken from the first cycle after reset,
+also during the initialization walk, with the reset values of ``PORT_PFC``
+(100 Gb/s and every priority enabled).
+
+Where ``PFC_EN`` is 0 the flow control is not built. Received frames are
+ignored, ``o_pfc_xoff`` is always low, the ``PORT_PFC`` registers read as
+zero and ignore writes, and ``BUILD_FEATURES.PFC`` reads 0. Admission keeps
+its headroom rules in that build.
+
 Where requests meet
 -------------------
 
@@ -489,26 +618,24 @@ Where requests meet
        disabled queue.
    * - Pause and a packet being committed on the same port
      - The packet's first beat does not leave later than 12 cycles after the
-       pause frame (where flow control is built).
+       pause frame. If it has not left by then, it is cancelled and fetched
+       again after the pause.
+   * - A frame for a priority that is already paused
+     - The new frame decides: its quanta reload the timer, or zero resumes.
+   * - A frame in the cycle in which the priority's pause would expire
+     - The frame decides, as above.
+   * - A write of ``PORT_PFC[p]`` and a frame on port ``p`` during its
+       access phase
+     - The frame is handled with the old or the new setting. Frames after
+       the access phase use the new one.
 
 Parts not yet built
 -------------------
 
 The following parts are specified by the architecture but are not in the
-block yet. Their ports exist and are held idle: ``o_pfc_xoff`` is all zero,
-received PFC frames are ignored, and no packet is marked. The rules below
-are settled, and the block will follow them when the parts land.
+block yet. No packet is marked. The rules below are settled, and the block
+will follow them when the parts land.
 
-* **Flow control.** A received PFC frame pauses each enabled priority with
-  non-zero quanta on that port, and zero quanta resumes it at once. No packet
-  of a paused priority starts on the port later than 12 cycles after the
-  frame, and expiry is exact to one cycle of the quanta time at the port's
-  speed. For a lossless priority ``p``, ``o_pfc_xoff[i][p]`` rises when
-  ``H[i][p] > 0`` or
-  ``S[i][p] >= XOFF[p]``, and falls when ``H[i][p] = 0`` and
-  ``S[i][p] <= XON[p]``. The headroom term makes XOFF rise even when the
-  pool fills while every pair is below its XOFF point. Lossy priorities
-  never request XOFF.
 * **WRED and ECN.** Lossy packets only, on the queue's instantaneous length
   against a per-profile ramp, with a 32-bit LFSR that advances once per
   evaluation and whose seed software writes. An ECN-capable packet that WRED
@@ -560,6 +687,7 @@ effect at all:
 * a write with ``i_pstrb`` other than ``4'b1111``;
 * a write to a read-only register;
 * a write of an alpha code above 9 to ``PROFILE_ALPHA``;
+* a write of a ``SPEED`` above 217,599 to ``PORT_PFC``;
 * a write to ``CMD`` while 16 commands are pending.
 
 ``o_prdata`` is zero whenever ``o_pslverr`` is high. Bits that a register
@@ -685,6 +813,10 @@ Reset values use ``NUM_QUEUES`` and ``NUM_CELLS`` of the build.
      - ``PORT_CFG[p]``, p = 0 to 15
      - RW
      - 0x00001400
+   * - 0x0140 + 4p
+     - ``PORT_PFC[p]``, p = 0 to 15
+     - RW
+     - 0xFF0186A0
    * - 0x0200 + 32p + 4c
      - ``NODE_CFG[p][c]``, port p, class c
      - RW
@@ -828,6 +960,15 @@ The words 0x0414 to 0x041C in each priority's block of 32 bytes are unmapped.
      - 16
      - ``STRICT``
      - The class is strict priority (0: weighted)
+   * - ``PORT_PFC``
+     - 17:0
+     - ``SPEED``
+     - Port speed in Mb/s for the pause timers, 0 to 217,599, 100,000 after
+       reset (see Flow control)
+   * - ``PORT_PFC``
+     - 31:24
+     - ``PAUSE_EN``
+     - Priorities whose received pause the port obeys, all after reset
    * - ``PRIO_MAP``
      - 1:0, 8
      - ``POOL``, ``LOSSLESS``

@@ -133,6 +133,16 @@
 #define GTM_PORT_CFG_OVERHEAD_MASK   0x0000FF00u
 #define GTM_PORT_CFG_RESET           0x00001400u
 
+/* Flow control per port, p = 0..15; speed in Mb/s at a 425 MHz clock */
+#define GTM_PORT_PFC(p)              (0x0140u + 4u * (uint32_t)(p))
+#define GTM_PORT_PFC_SPEED_SHIFT     0u
+#define GTM_PORT_PFC_SPEED_MASK      0x0003FFFFu
+#define GTM_PORT_PFC_SPEED_MAX       217599u
+#define GTM_PORT_PFC_PAUSE_EN_SHIFT  24u
+#define GTM_PORT_PFC_PAUSE_EN_MASK   0xFF000000u
+#define GTM_PORT_PFC_RESET           0xFF0186A0u
+#define GTM_PFC_QUANTUM_UNITS        217600u
+
 /* Class nodes, p = 0..15, c = 0..7 */
 #define GTM_NODE_CFG(p, c)           (0x0200u + 32u * (uint32_t)(p) + 4u * (uint32_t)(c))
 #define GTM_NODE_CFG_QUANTUM_SHIFT   0u
