@@ -92,6 +92,16 @@ egress_SEED := 1
 egress_ARGS := +cycles=60000 +pause=1
 egress_SIMS := verilator sim
 
+# Flow control: pause timers at every accumulator phase, XOFF, reset
+TESTS += pfc pfc_seed2
+pfc_TOP := tb_pfc
+pfc_FILES := dv/unit/pfc/tb_pfc.f
+pfc_SEED := 1
+pfc_SIMS := verilator sim
+pfc_seed2_TOP := tb_pfc
+pfc_seed2_FILES := dv/unit/pfc/tb_pfc.f
+pfc_seed2_SEED := 2
+
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)

@@ -43,6 +43,9 @@ module gtm_admission
     output logic     o_occ_rel_valid,
     output occ_rel_t o_occ_rel,
 
+    // Counts of every (ingress port, priority) for flow control
+    output pg_occ_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] o_pg_occ,
+
     output logic o_init_done
 );
 
@@ -777,6 +780,11 @@ module gtm_admission
       desc_r <= desc_nxt;
       head_sum_r <= head_sum_nxt;
     end
+  end
+
+  // Counts of every (ingress port, priority) for flow control
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pg_occ
+    assign o_pg_occ[pair/NUM_CLASSES][pair%NUM_CLASSES] = '{shared: share_r[pair], headroom: head_r[pair]};
   end
 
   // Settings that admission does not read, and the WRED stage that is not

@@ -60,14 +60,11 @@ module gtm_top
   logic [NUM_NODES-1:0] eir_ok;
   logic [NUM_PORTS-1:0] port_ok;
 
-  assign pause = '0;
-
   // Without the class shaper no class has a committed rate. The committed
   // tier stays empty, and strict priority and the class quanta decide.
   assign cir_ok = '0;
   assign eir_ok = '1;
   assign port_ok = '1;
-  assign o_pfc_xoff = '0;
 
   // Configuration and control
   cfg_t cfg;
@@ -145,8 +142,16 @@ module gtm_top
   // are ignored
   logic unused_window_inputs;
 
-  assign win_ready = win_valid;
-  assign win_rsp = '0;
+  assign win_ready[WIN_WRED] = win_valid[WIN_WRED];
+  assign win_rsp[WIN_WRED] = '0;
+  assign win_ready[WIN_MCAST_QUEUE] = win_valid[WIN_MCAST_QUEUE];
+  assign win_rsp[WIN_MCAST_QUEUE] = '0;
+  assign win_ready[WIN_GROUP] = win_valid[WIN_GROUP];
+  assign win_rsp[WIN_GROUP] = '0;
+  assign win_ready[WIN_STATS] = win_valid[WIN_STATS];
+  assign win_rsp[WIN_STATS] = '0;
+  assign win_ready[WIN_SHAPER] = win_valid[WIN_SHAPER];
+  assign win_rsp[WIN_SHAPER] = '0;
   assign shaper_cfg_ready = 1'b1;
   assign unused_window_inputs = ^{win_req, shaper_cfg_valid, shaper_cfg};
 
@@ -209,6 +214,7 @@ module gtm_top
 
   logic rel_egr_valid;
   rel_t rel_egr;
+  pg_occ_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pg_occ;
 
   gtm_admission #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -235,8 +241,41 @@ module gtm_top
       .o_occ_adm(o_occ_adm),
       .o_occ_rel_valid(o_occ_rel_valid),
       .o_occ_rel(o_occ_rel),
+      .o_pg_occ(pg_occ),
       .o_init_done(adm_init_done)
   );
+
+  // Flow control, or without it no pause, no XOFF and a window of zeros
+  cell_cnt_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pg_desc;
+
+  assign pg_desc = '0;
+
+  if (PFC_EN) begin : g_pfc
+    gtm_pfc u_pfc (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_cfg          (cfg),
+        .i_pfc_rx_valid (i_pfc_rx_valid),
+        .i_pfc_rx_enable(i_pfc_rx_enable),
+        .i_pfc_rx_quanta(i_pfc_rx_quanta),
+        .o_pause        (pause),
+        .i_pg_occ       (pg_occ),
+        .i_pg_desc      (pg_desc),
+        .o_pfc_xoff     (o_pfc_xoff),
+        .i_win_valid    (win_valid[WIN_PORT_SPEED]),
+        .i_win_req      (win_req),
+        .o_win_ready    (win_ready[WIN_PORT_SPEED]),
+        .o_win_rsp      (win_rsp[WIN_PORT_SPEED])
+    );
+  end else begin : g_no_pfc
+    logic unused_pfc_inputs;
+
+    assign pause = '0;
+    assign o_pfc_xoff = '0;
+    assign win_ready[WIN_PORT_SPEED] = win_valid[WIN_PORT_SPEED];
+    assign win_rsp[WIN_PORT_SPEED] = '0;
+    assign unused_pfc_inputs = ^{i_pfc_rx_valid, i_pfc_rx_enable, i_pfc_rx_quanta, pg_occ, pg_desc};
+  end
 
   logic  rd_bank_nxt_valid;
   bank_t rd_bank_nxt;
