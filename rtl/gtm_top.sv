@@ -413,4 +413,21 @@ module gtm_top
       .o_init_done(egr_init_done)
   );
 
+`ifndef SYNTHESIS
+  // The egress holds back a first beat whose class was paused two cycles
+  // before it would leave. With the pause set two cycles after its frame, no
+  // paused first beat leaves later than three cycles after the frame.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_d1_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    pause_d1_r <= pause;
+    pause_d2_r <= pause_d1_r;
+  end
+
+  a_pause_start_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_free_valid |-> !pause_d2_r[pend_free_node[NODE_W-1:CLASS_W]][pend_free_node[CLASS_W-1:0]]);
+`endif
+
 endmodule

@@ -334,6 +334,7 @@ module tb_pfc;
   task automatic directed_frames();
     int q[NUM_CLASSES];
     longint n;
+    win_rsp_t rsp;
     write_port(8, 25000, '1);
 
     send_one(8, 0, 1000);
@@ -362,6 +363,15 @@ module tb_pfc;
     step(3);
     if (pause[8][2]) fail("a frame paused a priority whose PAUSE_EN is clear");
     write_port(8, 25000, '1);
+
+    // Speed limits: the top speed is taken, one above it is refused
+    write_port(9, SPEED_MAX, '1);
+    check_read(9);
+    measure_pause(9, 4, 1000, n);
+    if (n != exact_ceiling(1000, SPEED_MAX)) fail($sformatf("pause at the top speed lasted %0d cycles", n));
+    win_access(1, 9, {8'hFF, 6'b0, 18'(SPEED_MAX + 1)}, rsp);
+    if (!rsp.error) fail("a speed above the top was taken");
+    check_read(9);
   endtask
 
   // Random frames, speed and enable writes, counts and thresholds
