@@ -563,6 +563,10 @@ Admission) and the priority's ``XOFF``, ``XON`` and ``LOSSLESS`` settings:
 * Otherwise it keeps its level. When both the rise and the fall hold
   (``XON`` at or above ``XOFF`` is a setting fault), it is high.
 
+Where multicast is built, the pair's lossless descriptor count ``L[i][p]``
+(see Admission) takes part in the same way: the level also rises when
+``L[i][p] >= XOFF[p]``, and it falls only when ``L[i][p] <= XON[p]`` as well.
+
 For example, with ``XOFF`` at 100 and ``XON`` at 80, the level rises when the
 pair's shared cells reach 100, stays high while they drain from 99 to 81, and
 falls when they reach 80 with no headroom held. The headroom term matters

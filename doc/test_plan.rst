@@ -39,9 +39,6 @@ Flow control
    * - Zero quanta arriving while a packet of that priority is mid-way out
      - The packet finishes and the class resumes at once
      - none
-   * - Pause expiry at every phase of the port's bits-per-cycle accumulator
-     - Expiry within one cycle of the exact quanta time
-     - none
 
 Shaping
 -------
