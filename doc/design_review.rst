@@ -90,13 +90,8 @@ part it needs is named.
      - Cells are freed when their beat leaves. The beat arbiter never sends
        the first beat of a paused class and cancels that packet so it is
        fetched again.
-     - Flow control unit test ``pfc`` (the pause is set two cycles after
-       its frame) and egress unit test ``egress`` (no first beat of a class
-       that was paused two cycles before), so no paused first beat leaves
-       later than three cycles after the frame. An assertion of the top level
-       checks the egress half in every top-level test. The top-level test
-       with a pause in every cycle around a commit on 25, 50 and 100 Gb/s
-       ports is planned.
+     - Planned with flow control (pause in every cycle around a commit on
+       25, 50 and 100 Gb/s ports).
    * - R10
      - Two paused lossless classes fill the port's pending entries and a
        lossy class on the same port starves.
@@ -131,9 +126,8 @@ part it needs is named.
      - high
      - XOFF also rises while a pair holds any headroom cells and falls only
        when its headroom is empty and its shared count is at or below XON.
-     - Flow control unit test ``pfc`` (the XOFF rule with its headroom term
-       on random counts and settings). The top-level test of eight pairs
-       congested at once with zero lossless drops is planned.
+     - Planned with flow control (eight pairs congested at once, zero
+       lossless drops).
    * - R15
      - With four pending entries per class and eight per port, two strict
        classes settle at four each and share the port equally.
