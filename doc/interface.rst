@@ -243,6 +243,36 @@ it arrived. ``o_m_tkeep`` is all ones on every beat but the last, and the low
 change ever made to the data is the ECN mark (see below). A packet leaves
 by the port of its queue at the time the packet was dequeued.
 
+Cell buffer
+-----------
+
+The buffer holds ``NUM_CELLS`` cells in four banks of single-port memory, and
+each bank has its own free cells. A cell whose beat leaves on the egress is
+free again in that cycle. The cells of a packet that is discarded after some
+of its beats were written (a malformed packet, and later a flushed one) are
+handed back as one chain, and the free engine walks that chain one cell per
+read of the next-cell link. ``FREE_CELLS`` counts a cell as free once it is
+back, so software and tests see the return at that register.
+
+The free engine reads a link in any cycle in which the egress does not read
+the buffer. When the egress reads in every cycle, the engine is given a
+cycle of its own after it has waited 14 cycles, at the cost of one egress
+read cycle. A walked cell is free in the cycle its link is read, and never
+waits behind the cells that the egress frees in the same bank, because the
+engine returns its cells to a free list of its own in each bank. The engine
+walks at most one cell every second cycle. So once the engine starts on a
+chain of ``n`` cells, all of them are free within ``16n`` cycles, and up to
+four chains wait in turn ahead of it.
+
+Every memory of more than 4,096 bits is made of the PDK's memory macros. The
+memories with one read and one write port whose words are narrow (the
+next-cell links, the free lists and several queue tables) keep several
+entries in each macro word and write one entry under the write mask. The
+16,384 links of 14 bits then take 32 register-file macros instead of 128,
+which keeps the floorplan of the reduced build from filling up with small
+macros. A read and a write of one entry in one cycle still return the old
+entry.
+
 Admission
 ---------
 
