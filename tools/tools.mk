@@ -18,3 +18,13 @@ SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 
 # Lines of a simulator log that mean an $error, $fatal or failed assertion
 SIM_ERROR_RE := ^(ERROR|FATAL):
+
+# Synthesis of the build of file list $(2) under constraints $(3), into folder
+# $(1), with Liberty files $(4) (macros last). The run's log stays in the
+# folder, and the ten worst endpoints are added to its summary as lines
+# "path SLACK START END". A constraint that synthesis could not apply fails
+# the run.
+SYNTH_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(3) $(2) $(JOBS) $(4) >$(1)/synth.log 2>&1 \
+  && { ! grep -m5 'SDC-002' $(1)/synth.log || { echo "constraints not applied, see $(1)/synth.log"; false; }; } \
+  && sed -n '/^SYNTH-PATHS-BEGIN$$/,/^SYNTH-PATHS-END$$/p' $(1)/synth.log \
+     | sed -n 's/^Endpoint \(.*\), slack \([^,]*\), from \(.*\)$$/path \2 \3 \1/p' >>$(1)/summary.txt
