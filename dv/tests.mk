@@ -115,3 +115,11 @@ $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
   $(eval top_$(test)_C := dv/model/gtm_model.c)\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
+
+# RAM wrappers, as flip-flop arrays and tiled onto the macros' models
+TESTS += ram ram_macros
+ram_TOP := tb_ram
+ram_FILES := dv/unit/ram/tb_ram.f
+ram_macros_TOP := tb_ram
+ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
+ram_macros_SIMS := verilator sim

@@ -2,7 +2,9 @@
 // of up to 4,096 bits are flip-flops. Larger ones are a plain array in
 // simulation and, when the synthesis flow defines GTM_MACROS, are tiled in
 // depth and width onto the PDK's register file macros of the shape that wastes
-// least. The read data is valid only in the cycle after a read.
+// least. An entry of at most half a macro word shares the word with others and
+// is written under the macro's write mask. The read data is valid only in the
+// cycle after a read.
 module gtm_ram_1r1w #(
     parameter  int DEPTH  = 256,
     parameter  int WIDTH  = 32,
@@ -51,6 +53,16 @@ module gtm_ram_1r1w #(
   // large tiles beat many small ones of the same density.
   localparam int MACRO_HALO = 2000;
 
+  // Entries per macro word, a power of two so that the slot is the low
+  // address bits
+  function automatic int macro_pack(int index);
+    int pack = 1;
+    while (pack * 2 * WIDTH <= macro_field(index, MACRO_WIDTH) && pack * 2 <= DEPTH) begin
+      pack = pack * 2;
+    end
+    return pack;
+  endfunction
+
   // Tile shape of least placed area, fewer tiles on a tie
   function automatic int best_macro();
     longint best_area = 0;
@@ -66,8 +78,8 @@ module gtm_ram_1r1w #(
       longint area;
       tile_depth = macro_field(index, MACRO_DEPTH);
       tile_width = macro_field(index, MACRO_WIDTH);
-      rows = (DEPTH + tile_depth - 1) / tile_depth;
-      cols = (WIDTH + tile_width - 1) / tile_width;
+      rows = ((DEPTH + macro_pack(index) - 1) / macro_pack(index) + tile_depth - 1) / tile_depth;
+      cols = (WIDTH * macro_pack(index) + tile_width - 1) / tile_width;
       outline_x = macro_field(index, MACRO_SIZE_X) + 2 * MACRO_HALO;
       outline_y = macro_field(index, MACRO_SIZE_Y) + 2 * MACRO_HALO;
       area = longint'(rows * cols) * longint'(outline_x) * longint'(outline_y);
@@ -89,111 +101,161 @@ module gtm_ram_1r1w #(
     localparam int TILE_DEPTH = macro_field(MACRO, MACRO_DEPTH);
     localparam int TILE_WIDTH = macro_field(MACRO, MACRO_WIDTH);
     localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int PACK = macro_pack(MACRO);
+    localparam int SLOT_W = PACK > 1 ? $clog2(PACK) : 1;
+    localparam int WORD_W = WIDTH * PACK;
+    localparam int WORDS = (DEPTH + PACK - 1) / PACK;
+    localparam int WORD_ADDR_W = ADDR_W - (PACK > 1 ? SLOT_W : 0);
+    localparam int ROWS = (WORDS + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COLS = (WORD_W + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
     localparam int WIDE_W = COLS * TILE_WIDTH;
 
+    logic [WORD_ADDR_W-1:0] word_raddr;
+    logic [WORD_ADDR_W-1:0] word_waddr;
+    logic [SLOT_W-1:0] read_slot;
+    logic [SLOT_W-1:0] write_slot;
+    logic [SLOT_W-1:0] read_slot_r;
     logic [TILE_ADDR_W-1:0] tile_raddr;
     logic [TILE_ADDR_W-1:0] tile_waddr;
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row_r;
     logic [WIDE_W-1:0] wdata_wide;
-    logic [WIDE_W-1:0] rdata_wide[ROWS];
+    logic [WIDE_W-1:0] wmask_wide;
+    logic [WIDE_W-1:0] rdata_wide[2**ROW_W];
 
-    // Address split
+    // Address split into word and slot
+    if (PACK > 1) begin : g_packed
+      assign word_raddr = i_raddr[ADDR_W-1:SLOT_W];
+      assign word_waddr = i_waddr[ADDR_W-1:SLOT_W];
+      assign read_slot  = i_raddr[SLOT_W-1:0];
+      assign write_slot = i_waddr[SLOT_W-1:0];
+    end else begin : g_unpacked
+      assign word_raddr = i_raddr;
+      assign word_waddr = i_waddr;
+      assign read_slot  = '0;
+      assign write_slot = '0;
+    end
+
+    // Word address split into tile row and tile address
     if (ROWS > 1) begin : g_rows
-      assign tile_raddr = i_raddr[TILE_ADDR_W-1:0];
-      assign tile_waddr = i_waddr[TILE_ADDR_W-1:0];
-      assign read_row   = i_raddr[ADDR_W-1:TILE_ADDR_W];
-      assign write_row  = i_waddr[ADDR_W-1:TILE_ADDR_W];
+      assign tile_raddr = word_raddr[TILE_ADDR_W-1:0];
+      assign tile_waddr = word_waddr[TILE_ADDR_W-1:0];
+      assign read_row   = word_raddr[WORD_ADDR_W-1:TILE_ADDR_W];
+      assign write_row  = word_waddr[WORD_ADDR_W-1:TILE_ADDR_W];
     end else begin : g_one_row
-      assign tile_raddr = TILE_ADDR_W'(i_raddr);
-      assign tile_waddr = TILE_ADDR_W'(i_waddr);
+      assign tile_raddr = TILE_ADDR_W'(word_raddr);
+      assign tile_waddr = TILE_ADDR_W'(word_waddr);
       assign read_row   = '0;
       assign write_row  = '0;
     end
 
-    assign wdata_wide = WIDE_W'(i_wdata);
-
-    // Tiles
-    for (genvar tile_row = 0; tile_row < ROWS; tile_row++) begin : g_row
-      localparam logic [ROW_W-1:0] ROW_INDEX = ROW_W'(tile_row);
-
-      logic row_re;
-      logic row_we;
-
-      assign row_re = i_re && read_row == ROW_INDEX;
-      assign row_we = i_we && write_row == ROW_INDEX;
-
-      for (genvar col = 0; col < COLS; col++) begin : g_col
-        logic [TILE_WIDTH-1:0] tile_wdata;
-        logic [TILE_WIDTH-1:0] tile_rdata;
-
-        assign tile_wdata = wdata_wide[col*TILE_WIDTH+:TILE_WIDTH];
-        assign rdata_wide[tile_row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
-
-        case (MACRO)
-          0: begin : g_128x64
-            fakeregfile_128x64 u_macro (
-                .rclk     (i_clk),
-                .wclk     (i_clk),
-                .ren_in   (row_re),
-                .raddr_in (tile_raddr),
-                .rdata_out(tile_rdata),
-                .wen_in   (row_we),
-                .waddr_in (tile_waddr),
-                .wdata_in (tile_wdata),
-                .wmask_in ('1)
-            );
-          end
-          1: begin : g_64x64
-            fakeregfile_64x64 u_macro (
-                .rclk     (i_clk),
-                .wclk     (i_clk),
-                .ren_in   (row_re),
-                .raddr_in (tile_raddr),
-                .rdata_out(tile_rdata),
-                .wen_in   (row_we),
-                .waddr_in (tile_waddr),
-                .wdata_in (tile_wdata),
-                .wmask_in ('1)
-            );
-          end
-          2: begin : g_32x46
-            fakeregfile_32x46 u_macro (
-                .rclk     (i_clk),
-                .wclk     (i_clk),
-                .ren_in   (row_re),
-                .raddr_in (tile_raddr),
-                .rdata_out(tile_rdata),
-                .wen_in   (row_we),
-                .waddr_in (tile_waddr),
-                .wdata_in (tile_wdata),
-                .wmask_in ('1)
-            );
-          end
-        endcase
+    // The write data goes to every slot and the mask picks one
+    always_comb begin
+      wdata_wide = '0;
+      wmask_wide = '0;
+      for (int slot = 0; slot < PACK; slot++) begin
+        wdata_wide[slot*WIDTH+:WIDTH] = i_wdata;
+        wmask_wide[slot*WIDTH+:WIDTH] = {WIDTH{write_slot == SLOT_W'(slot)}};
       end
     end
 
-    // Read row, registered with the read
+    // Tiles
+    for (genvar tile_row = 0; tile_row < 2 ** ROW_W; tile_row++) begin : g_row
+      localparam logic [ROW_W-1:0] ROW_INDEX = ROW_W'(tile_row);
+
+      if (tile_row >= ROWS) begin : g_absent
+        assign rdata_wide[tile_row] = '0;
+      end else begin : g_present
+        logic row_re;
+        logic row_we;
+
+        assign row_re = i_re && read_row == ROW_INDEX;
+        assign row_we = i_we && write_row == ROW_INDEX;
+
+        for (genvar col = 0; col < COLS; col++) begin : g_col
+          logic [TILE_WIDTH-1:0] tile_wdata;
+          logic [TILE_WIDTH-1:0] tile_wmask;
+          logic [TILE_WIDTH-1:0] tile_rdata;
+
+          assign tile_wdata = wdata_wide[col*TILE_WIDTH+:TILE_WIDTH];
+          assign tile_wmask = wmask_wide[col*TILE_WIDTH+:TILE_WIDTH];
+          assign rdata_wide[tile_row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
+
+          case (MACRO)
+            0: begin : g_128x64
+              fakeregfile_128x64 u_macro (
+                  .rclk     (i_clk),
+                  .wclk     (i_clk),
+                  .ren_in   (row_re),
+                  .raddr_in (tile_raddr),
+                  .rdata_out(tile_rdata),
+                  .wen_in   (row_we),
+                  .waddr_in (tile_waddr),
+                  .wdata_in (tile_wdata),
+                  .wmask_in (tile_wmask)
+              );
+            end
+            1: begin : g_64x64
+              fakeregfile_64x64 u_macro (
+                  .rclk     (i_clk),
+                  .wclk     (i_clk),
+                  .ren_in   (row_re),
+                  .raddr_in (tile_raddr),
+                  .rdata_out(tile_rdata),
+                  .wen_in   (row_we),
+                  .waddr_in (tile_waddr),
+                  .wdata_in (tile_wdata),
+                  .wmask_in (tile_wmask)
+              );
+            end
+            2: begin : g_32x46
+              fakeregfile_32x46 u_macro (
+                  .rclk     (i_clk),
+                  .wclk     (i_clk),
+                  .ren_in   (row_re),
+                  .raddr_in (tile_raddr),
+                  .rdata_out(tile_rdata),
+                  .wen_in   (row_we),
+                  .waddr_in (tile_waddr),
+                  .wdata_in (tile_wdata),
+                  .wmask_in (tile_wmask)
+              );
+            end
+          endcase
+        end
+      end
+    end
+
+    // Read row and slot, registered with the read
     always_ff @(posedge i_clk) begin
       if (i_re) begin
-        read_row_r <= read_row;
+        read_row_r  <= read_row;
+        read_slot_r <= read_slot;
       end
     end
 
     logic [WIDE_W-1:0] rdata_row;
 
     assign rdata_row = rdata_wide[read_row_r];
-    assign o_rdata   = rdata_row[WIDTH-1:0];
 
-    if (WIDE_W > WIDTH) begin : g_pad
-      logic [WIDE_W-WIDTH-1:0] unused_rdata;
+    if (PACK > 1) begin : g_read_slot
+      logic [PACK-1:0][WIDTH-1:0] rdata_slots;
 
-      assign unused_rdata = rdata_row[WIDE_W-1:WIDTH];
+      assign rdata_slots = rdata_row[WORD_W-1:0];
+      assign o_rdata = rdata_slots[read_slot_r];
+    end else begin : g_read_word
+      logic unused_slot;
+
+      assign o_rdata = rdata_row[WIDTH-1:0];
+      assign unused_slot = read_slot_r;
+    end
+
+    if (WIDE_W > WORD_W) begin : g_pad
+      logic [WIDE_W-WORD_W-1:0] unused_rdata;
+
+      assign unused_rdata = rdata_row[WIDE_W-1:WORD_W];
     end
 
   end else begin : g_array

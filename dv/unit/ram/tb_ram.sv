@@ -12,11 +12,11 @@ module tb_ram;
   localparam int SP_WIDTH[NUM_SP] = '{256, 12, 256, 70, 34, 21, 25, 28, 512, 48};
   localparam int SP_MACRO[NUM_SP] = '{0, 1, 2, 3, 4, 5, 6, 7, 7, -1};
 
-  // One-read one-write shapes, likewise
-  localparam int NUM_RF = 5;
-  localparam int RF_DEPTH[NUM_RF] = '{4096, 200, 64, 32, 100};
-  localparam int RF_WIDTH[NUM_RF] = '{12, 100, 128, 200, 30};
-  localparam int RF_MACRO[NUM_RF] = '{0, 0, 1, 2, -1};
+  // One-read one-write shapes, likewise. The narrow ones share macro words.
+  localparam int NUM_RF = 7;
+  localparam int RF_DEPTH[NUM_RF] = '{4096, 200, 64, 32, 100, 16384, 1000};
+  localparam int RF_WIDTH[NUM_RF] = '{12, 100, 128, 200, 30, 14, 9};
+  localparam int RF_MACRO[NUM_RF] = '{0, 0, 1, 2, -1, 0, 0};
 
   logic clk;
   int cycle;
@@ -178,6 +178,7 @@ module tb_ram;
     logic [ WIDTH-1:0] expect_r;
     int                checks;
     int                collisions;
+    int                neighbours;
     logic              traffic_failed;
     logic              macro_failed;
 
@@ -212,6 +213,7 @@ module tb_ram;
       checks = 0;
       traffic_failed = 1'b0;
       collisions = 0;
+      neighbours = 0;
     end
 
     always @(posedge clk) begin
@@ -233,6 +235,9 @@ module tb_ram;
       if (re && we && raddr == waddr && cycle > DEPTH) begin
         collisions <= collisions + 1;
       end
+      if (re && we && raddr == (waddr ^ ADDR_W'(1)) && cycle > DEPTH) begin
+        neighbours <= neighbours + 1;
+      end
 
       // Fill every word first, then random traffic with frequent collisions
       if (cycle < DEPTH) begin
@@ -245,18 +250,23 @@ module tb_ram;
         re <= $urandom_range(0, 9) < 7;
         we <= $urandom_range(0, 9) < 6;
         waddr <= address;
-        raddr <= $urandom_range(0, 9) < 3 ? address : ADDR_W'($urandom_range(0, DEPTH - 1));
+        // Reads of the written entry and of its neighbour, which may share its macro word
+        case ($urandom_range(0, 9))
+          0, 1, 2: raddr <= address;
+          3, 4:    raddr <= (32'(address) ^ 1) < DEPTH ? address ^ ADDR_W'(1) : address;
+          default: raddr <= ADDR_W'($urandom_range(0, DEPTH - 1));
+        endcase
       end
       wdata <= random_data();
 
       if (cycle == CYCLES) begin
-        $display("1r1w %0dx%0d (macro %0d): %0d reads checked, %0d collisions", DEPTH, WIDTH,
-                 RF_MACRO[shape], checks, collisions);
-        assert (checks >= MIN_CHECKS && collisions >= MIN_COLLISIONS)
+        $display("1r1w %0dx%0d (macro %0d): %0d reads checked, %0d collisions, %0d next to a write",
+                 DEPTH, WIDTH, RF_MACRO[shape], checks, collisions, neighbours);
+        assert (checks >= MIN_CHECKS && collisions >= MIN_COLLISIONS && neighbours >= MIN_COLLISIONS)
         else begin
           traffic_failed <= 1'b1;
-          $error("1r1w %0dx%0d: only %0d reads and %0d collisions checked", DEPTH, WIDTH, checks,
-                 collisions);
+          $error("1r1w %0dx%0d: only %0d reads, %0d collisions and %0d neighbours checked", DEPTH,
+                 WIDTH, checks, collisions, neighbours);
         end
       end
     end
