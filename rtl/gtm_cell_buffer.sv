@@ -3,7 +3,8 @@
 // freest bank other than the one the egress reads in that cycle and links it
 // behind the previous cell of its packet. The free engine walks returned
 // chains on the link read port in the cycles the egress leaves idle, and
-// forces one such cycle when it has waited too long.
+// forces one such cycle when it has waited too long. Each bank keeps a second
+// free list for the engine, so a walked cell never waits for a push port.
 module gtm_cell_buffer
   import gtm_pkg::*;
 #(
@@ -93,7 +94,7 @@ module gtm_cell_buffer
   // Free lists
   logic      [NUM_BANKS-1:0] free_push;
   row_t      [NUM_BANKS-1:0] free_push_row;
-  logic      [NUM_BANKS-1:0] free_pop;
+  logic      [NUM_BANKS-1:0] engine_push_bank;
   row_t      [NUM_BANKS-1:0] free_head;
   logic      [NUM_BANKS-1:0] free_head_valid;
   bank_cnt_t [NUM_BANKS-1:0] free_count;
@@ -138,12 +139,7 @@ module gtm_cell_buffer
   logic engine_want;
   logic engine_slot;
   logic engine_read;
-  logic engine_push_want;
-  cell_t engine_push_cell;
-  logic engine_blocked;
   logic engine_push;
-  logic park_valid_r;
-  cell_t park_cell_r;
   logic [STARVE_W-1:0] starve_r;
   logic [STARVE_W-1:0] starve_nxt;
   logic stall_r;
@@ -314,18 +310,12 @@ module gtm_cell_buffer
 
   assign unused_chain_count = ^chain_fifo_count;
 
-  // Free engine walk. A cell is pushed to its free list in the cycle its link
-  // is read. That is safe because the link of a reallocated cell is written
-  // no earlier than the cycle after the cell leaves its free list again.
-  // A single free to the same bank takes the push port first. The engine
-  // still reads in that slot, because the egress leaves it only one, and the
-  // cell waits in the park register while the walk pauses.
-  assign engine_want = walk_active_r && !walk_read_r && !park_valid_r;
+  // Free engine walk. A cell is pushed to its bank's engine list in the cycle
+  // its link is read. That is safe because the link of a reallocated cell is
+  // written no earlier than the cycle after the cell leaves its free list again.
+  assign engine_want = walk_active_r && !walk_read_r;
   assign engine_read = engine_want && engine_slot;
-  assign engine_push_want = park_valid_r || engine_read;
-  assign engine_push_cell = park_valid_r ? park_cell_r : walk_cell_r;
-  assign engine_blocked = i_free_valid && cell_bank(i_free_cell) == cell_bank(engine_push_cell);
-  assign engine_push = engine_push_want && !engine_blocked;
+  assign engine_push = engine_read;
   assign chain_pop = !walk_active_r && !chain_fifo_empty;
 
   always_comb begin
@@ -364,7 +354,6 @@ module gtm_cell_buffer
       walk_active_r <= 1'b0;
       walk_left_r   <= '0;
       walk_read_r   <= 1'b0;
-      park_valid_r  <= 1'b0;
       starve_r      <= '0;
       stall_r       <= 1'b0;
       stall_prev_r  <= 1'b0;
@@ -372,7 +361,6 @@ module gtm_cell_buffer
       walk_active_r <= walk_active_nxt;
       walk_left_r   <= walk_left_nxt;
       walk_read_r   <= engine_read;
-      park_valid_r  <= engine_push_want && engine_blocked;
       starve_r      <= starve_nxt;
       stall_r       <= stall_nxt;
       stall_prev_r  <= stall_r;
@@ -381,23 +369,33 @@ module gtm_cell_buffer
 
   always_ff @(posedge i_clk) begin
     walk_cell_r <= walk_cell_nxt;
-    if (engine_push_want) begin
-      park_cell_r <= engine_push_cell;
-    end
   end
 
   assign o_rd_stall_nxt = stall_r;
 
-  // Free lists, single frees before the engine
+  // Free lists, one for single frees and one for the engine per bank. A write
+  // takes from the single list first.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_free
     logic single_hit;
-    logic engine_hit;
+    logic bank_pop;
+    logic single_pop;
+    logic engine_pop;
+    row_t single_head;
+    row_t engine_head;
+    logic single_valid;
+    logic engine_valid;
+    bank_cnt_t single_count;
+    bank_cnt_t engine_count;
+    logic single_init_done;
+    logic engine_init_done;
 
     assign single_hit = i_free_valid && cell_bank(i_free_cell) == bank_t'(bank);
-    assign engine_hit = engine_push && cell_bank(engine_push_cell) == bank_t'(bank);
-    assign free_push[bank] = single_hit || engine_hit;
-    assign free_push_row[bank] = single_hit ? cell_row(i_free_cell) : cell_row(engine_push_cell);
-    assign free_pop[bank] = cw_fire && write_pick[bank];
+    assign free_push[bank] = single_hit;
+    assign free_push_row[bank] = cell_row(i_free_cell);
+    assign engine_push_bank[bank] = engine_push && cell_bank(walk_cell_r) == bank_t'(bank);
+    assign bank_pop = cw_fire && write_pick[bank];
+    assign single_pop = bank_pop && single_valid;
+    assign engine_pop = bank_pop && !single_valid;
 
     gtm_cell_free_fifo #(
         .DEPTH(BANK_CELLS),
@@ -407,12 +405,33 @@ module gtm_cell_buffer
         .i_rst_n     (i_rst_n),
         .i_push      (free_push[bank]),
         .i_push_data (free_push_row[bank]),
-        .i_pop       (free_pop[bank]),
-        .o_head      (free_head[bank]),
-        .o_head_valid(free_head_valid[bank]),
-        .o_count     (free_count[bank]),
-        .o_init_done (free_init_done[bank])
+        .i_pop       (single_pop),
+        .o_head      (single_head),
+        .o_head_valid(single_valid),
+        .o_count     (single_count),
+        .o_init_done (single_init_done)
     );
+
+    gtm_cell_free_fifo #(
+        .DEPTH      (BANK_CELLS),
+        .WIDTH      (ROW_W),
+        .START_EMPTY(1'b1)
+    ) u_engine_free (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push      (engine_push_bank[bank]),
+        .i_push_data (cell_row(walk_cell_r)),
+        .i_pop       (engine_pop),
+        .o_head      (engine_head),
+        .o_head_valid(engine_valid),
+        .o_count     (engine_count),
+        .o_init_done (engine_init_done)
+    );
+
+    assign free_head[bank] = single_valid ? single_head : engine_head;
+    assign free_head_valid[bank] = single_valid || engine_valid;
+    assign free_count[bank] = single_count + engine_count;
+    assign free_init_done[bank] = single_init_done && engine_init_done;
   end
 
   // Free count
@@ -491,6 +510,24 @@ module gtm_cell_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       starve_r < STARVE_W'(ENGINE_SLOT_PERIOD - 1));
 
+  // A walking engine frees a cell at least once in every ENGINE_SLOT_PERIOD
+  // cycles, so a chain of n cells is free within n periods of its start
+  int walk_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !walk_active_r || engine_push) begin
+      walk_wait_r <= 0;
+    end else begin
+      walk_wait_r <= walk_wait_r + 1;
+    end
+  end
+
+  a_walk_frees_in_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_wait_r < ENGINE_SLOT_PERIOD);
+
+  a_walk_frees_at_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_read |-> engine_push);
+
   a_read_cell_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid |-> 32'(i_rd_cell) < NUM_CELLS);
@@ -535,11 +572,11 @@ module gtm_cell_buffer
         held_r[cell_addr(i_free_cell)] <= 1'b0;
       end
       if (engine_push) begin
-        a_walk_held_cell : assert (held_r[cell_addr(engine_push_cell)]);
-        held_r[cell_addr(engine_push_cell)] <= 1'b0;
+        a_walk_held_cell : assert (held_r[cell_addr(walk_cell_r)]);
+        held_r[cell_addr(walk_cell_r)] <= 1'b0;
       end
       if (i_free_valid && engine_push) begin
-        a_two_frees_differ : assert (i_free_cell != engine_push_cell);
+        a_two_frees_differ : assert (i_free_cell != walk_cell_r);
       end
     end
   end

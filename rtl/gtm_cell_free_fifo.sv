@@ -2,12 +2,14 @@
 // that the head can be taken in the cycle it is needed. It takes one push and
 // one pop per cycle. After reset the list holds every index from 0 to DEPTH-1,
 // written by a walk of DEPTH cycles or, with LAZY_FILL, handed out from a
-// counter before any freed index is taken from the RAM.
+// counter before any freed index is taken from the RAM. With START_EMPTY it
+// holds nothing after reset.
 module gtm_cell_free_fifo #(
-    parameter  int DEPTH     = 4096,
-    parameter  int WIDTH     = $clog2(DEPTH),
-    parameter  bit LAZY_FILL = 1'b0,
-    localparam int COUNT_W   = $clog2(DEPTH + 1)
+    parameter  int DEPTH       = 4096,
+    parameter  int WIDTH       = $clog2(DEPTH),
+    parameter  bit LAZY_FILL   = 1'b0,
+    parameter  bit START_EMPTY = 1'b0,
+    localparam int COUNT_W     = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -31,6 +33,10 @@ module gtm_cell_free_fifo #(
 
   if (WIDTH < ADDR_W) begin : g_bad_width
     $error("gtm_cell_free_fifo needs WIDTH of at least $clog2(DEPTH)");
+  end
+
+  if (LAZY_FILL && START_EMPTY) begin : g_bad_fill
+    $error("gtm_cell_free_fifo takes LAZY_FILL or START_EMPTY, not both");
   end
 
   logic                      fill_r;
@@ -160,7 +166,7 @@ module gtm_cell_free_fifo #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_r       <= !LAZY_FILL;
+      fill_r       <= !LAZY_FILL && !START_EMPTY;
       fill_index_r <= '0;
       ram_count_r  <= '0;
       wr_ptr_r     <= '0;
