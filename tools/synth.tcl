@@ -52,10 +52,10 @@ read_sdc $sdc
 # Buffer trees for nets that reach many macro tiles, which are otherwise left
 # to layout and would be timed unbuffered
 set_layout_estimate -figures {pin_trees 16}
-synthesize -effort 2
+synthesize -effort 2 -goal speed
 write_netlist [file join $out_dir gtm_top.v]
 
-# Summary in plain words; the ten worst endpoints are printed below it
+# Summary in plain words; the worst thousand endpoints are printed below it
 set summary [open [file join $out_dir summary.txt] w]
 puts $summary "worst_slack [worst_slack -max]"
 puts $summary "total_negative_slack [total_negative_slack -max]"
@@ -72,7 +72,7 @@ foreach cell [get_cells -filter "is_memory == true || is_macro == true" *] {
 close $summary
 
 puts "SYNTH-PATHS-BEGIN"
-report_checks -path_count 10 -format end
+report_checks -path_count 1000 -format end
 puts "SYNTH-PATHS-END"
 report_checks -path_count 3
 report_estimate -path_count 4
