@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 600
 include tools/tools.mk
 include dv/tests.mk
 
-.PHONY: all ci lint elab test mutants check-tools clean FORCE
+.PHONY: all ci lint elab test mutants synth check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -106,6 +106,24 @@ $(RESULTS)/mutant.%: FORCE
 mutants: $(MUTANT_CHECKS:%=$(RESULTS)/%)
 	@dv/mutants/run.sh --status
 	@dv/summary.sh $^
+
+# Synthesis of the full build at the slow corner, outside CI
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_CELL_LIBS := $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_LIBS := $(wildcard $(LIB_DIR)/fakeram7_*.lib $(LIB_DIR)/fakeregfile_*.lib)
+
+synth:
+	@test -n "$(SYNTH_MACRO_LIBS)" || { echo "no macro libraries in $(LIB_DIR)"; exit 1; }
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@echo "synthesizing the full build, log in $(SYNTH_DIR)/synth.log"
+	@$(call SYNTH_RUN,$(SYNTH_DIR),rtl/gtm_full.f,syn/gtm.sdc,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
+	@set -o pipefail; python3 syn/report.py $(SYNTH_DIR)/summary.txt | tee $(SYNTH_DIR)/report.txt
 
 # Everything that CI runs, with one closing count
 CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(MUTANT_CHECKS)

@@ -1,0 +1,25 @@
+# Gunma-TM timing constraints, in the time unit of the standard cells (ps)
+
+set period 2353
+create_clock -name core_clk -period $period [get_ports i_clk]
+
+# Port budgets
+# The neighbours register both sides of every port, and we leave them a
+# quarter of the cycle for their clock-to-output or setup and the wire.
+set port_max [expr {0.25 * $period}]
+set port_min 20
+
+# The reset is left out because it has no buffer tree before placement.
+set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+
+set_input_delay -clock core_clk -max $port_max $data_inputs
+set_input_delay -clock core_clk -min $port_min $data_inputs
+set_output_delay -clock core_clk -max $port_max [all_outputs]
+set_output_delay -clock core_clk -min $port_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 [all_outputs]
+
+# Limits that make synthesis buffer the nets that fan out to many macro tiles
+set_max_fanout 24 [current_design]
+set_max_transition 250 [current_design]
