@@ -97,12 +97,12 @@ module gtm_egress_gate
   logic [NUM_PORTS-1:0] stage_grant;
   logic stage_fire;
   port_t stage_port;
-  class_t stage_cls;
-  node_t stage_node;
   logic s1_valid_r;
   port_t s1_port_r;
   deq_t pend_rdata;
   egr_pkt_t pend_packet;
+  logic [PEND_IDX_W-1:0] cand_fetch[NUM_PORTS];
+  logic [NODE_W+PEND_IDX_W-1:0] stage_raddr;
 
   node_t arrive_node;
 
@@ -115,7 +115,7 @@ module gtm_egress_gate
   ) u_pend_ram (
       .i_clk  (i_clk),
       .i_re   (stage_fire),
-      .i_raddr({stage_node, fetch_r[stage_node][PEND_IDX_W-1:0]}),
+      .i_raddr(stage_raddr),
       .o_rdata(pend_rdata),
       .i_we   (i_deq_valid),
       .i_waddr({arrive_node, tail_r[arrive_node][PEND_IDX_W-1:0]}),
@@ -137,7 +137,7 @@ module gtm_egress_gate
     assign started = i_started_valid && i_started_node == node_t'(node);
     assign cancel  = i_cancel[PORT] && i_cancel_cls[PORT] == class_t'(CLS);
     assign unstage = drop[PORT] && staged_cls_r[PORT] == class_t'(CLS);
-    assign stage   = stage_fire && stage_node == node_t'(node);
+    assign stage   = stage_grant[PORT] && cand_cls[PORT] == class_t'(CLS);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -354,8 +354,18 @@ module gtm_egress_gate
       .o_grant_idx(stage_port)
   );
 
-  assign stage_cls  = cand_cls[stage_port];
-  assign stage_node = node_of(stage_port, stage_cls);
+  // Read address of each port's candidate, chosen by the one-hot grant. The
+  // fetch pointers are picked per port while the arbiter decides, which keeps
+  // the wide pointer mux off the path through the arbiter.
+  always_comb begin
+    stage_raddr = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cand_fetch[port] = fetch_r[node_of(port_t'(port), cand_cls[port])][PEND_IDX_W-1:0];
+      if (stage_grant[port]) begin
+        stage_raddr = stage_raddr | {node_of(port_t'(port), cand_cls[port]), cand_fetch[port]};
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -399,9 +409,17 @@ module gtm_egress_gate
   a_no_mcast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> !i_deq.desc.mcast);
 
+  node_t stage_node;
+
+  assign stage_node = node_of(stage_port, cand_cls[stage_port]);
+
   a_stage_unfetched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_fire |-> fetch_r[stage_node] != tail_r[stage_node]);
+
+  a_stage_raddr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_fire |-> stage_raddr == {stage_node, fetch_r[stage_node][PEND_IDX_W-1:0]});
 
   a_started_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
