@@ -108,6 +108,7 @@ module gtm_class_port_sched
   class_t                      port_cls             [NUM_PORTS];
   logic        [NUM_PORTS-1:0] port_weighted;
   logic        [NUM_PORTS-1:0] port_refill;
+  logic        [NUM_PORTS-1:0] port_serve;
   cdef_t                       port_cdef            [NUM_PORTS];
   cdef_t                       port_quantum         [NUM_PORTS];
   logic        [NUM_PORTS-1:0] port_req;
@@ -221,6 +222,11 @@ module gtm_class_port_sched
         && port_ok_r[port] && port_room && port_has[port];
     assign o_port_cls[port] = port_cls[port];
 
+    // A refill pick serves only if its class turns positive. We look that up
+    // per port, beside the arbiter, so the pick's read enable does not wait
+    // for a node mux behind the grant.
+    assign port_serve[port] = !port_refill[port] || cqpos_r[node_of(port_t'(port), port_cls[port])];
+
     // Deficit and quantum of the chosen class, muxed per port like the head
     assign port_cdef[port] = cdef_r[node_of(port_t'(port), port_cls[port])];
     assign port_quantum[port] = cdef_t'(i_cfg.node[node_of(port_t'(port), port_cls[port])].quantum);
@@ -245,7 +251,7 @@ module gtm_class_port_sched
   assign pick_node = node_of(pick_port, pick_cls);
   assign pick_weighted = port_weighted[pick_port];
   assign pick_refill = port_refill[pick_port];
-  assign pick_serve = !pick_refill || cqpos_r[pick_node];
+  assign pick_serve = |(pick_port_onehot & port_serve);
 
   assign o_pick_valid = pick_any && pick_serve;
 
@@ -444,6 +450,10 @@ module gtm_class_port_sched
   a_pick_port_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_any && pick_serve |-> pick_port_pending < PEND_PER_PORT);
+
+  a_pick_serve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_any |-> pick_serve == (!pick_refill || cqpos_r[pick_node]));
 
   a_class_not_picked_twice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_any |-> !last_node_r[pick_node]);
