@@ -60,6 +60,12 @@ $(foreach test,$(TESTS),$(eval BENCH_$(test) := $(call bench,$(test)))\
 VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
+
+# Optimization of the model's C++ (Verilator's own when empty). Mutant runs
+# set -O0, which compiles about five times faster, because each of their
+# models runs once and its run is short beside the build.
+SIM_CXX_OPT ?=
+sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
 DPI_CFLAGS := -std=gnu11 -O2 -Idv/model \
   -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
@@ -76,7 +82,7 @@ $(VERILATOR_DIR)/%/status: FORCE
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
 	  done; \
-	  verilator $(VERILATOR_SIM_FLAGS) --top-module $($(BENCH_TEST_$*)_TOP) \
+	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) --top-module $($(BENCH_TEST_$*)_TOP) \
 	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
 	) >$(@D)/build.log 2>&1; echo $$? >$@
 
