@@ -247,12 +247,12 @@ Cell buffer
 -----------
 
 The buffer holds ``NUM_CELLS`` cells in four banks of single-port memory, and
-each bank has its own free cells. A cell whose beat leaves on the egress is
-free again in that cycle. The cells of a packet that is discarded after some
-of its beats were written (a malformed packet, and later a flushed one) are
-handed back as one chain, and the free engine walks that chain one cell per
-read of the next-cell link. ``FREE_CELLS`` counts a cell as free once it is
-back, so software and tests see the return at that register.
+each bank has its own free cells. A cell goes back to its bank's free cells
+as its beat leaves on the egress. The cells of a packet that is discarded
+after some of its beats were written (a malformed packet, and later a flushed
+one) are handed back as one chain, and the free engine walks that chain one
+cell per read of the next-cell link. ``FREE_CELLS`` counts a cell as free
+once it is back, so software and tests see the return at that register.
 
 The free engine reads a link in any cycle in which the egress does not read
 the buffer. When the egress reads in every cycle, the engine is given a
@@ -261,8 +261,9 @@ read cycle. A walked cell is free in the cycle its link is read, and never
 waits behind the cells that the egress frees in the same bank, because the
 engine returns its cells to a free list of its own in each bank. The engine
 walks at most one cell every second cycle. So once the engine starts on a
-chain of ``n`` cells, all of them are free within ``16n`` cycles, and up to
-four chains wait in turn ahead of it.
+chain of ``n`` cells, all of them are free within ``16n`` cycles. Up to four
+more chains wait in a queue ahead of the engine, and a fifth waits at its
+source until there is room.
 
 Every memory of more than 4,096 bits is made of the PDK's memory macros. The
 memories with one read and one write port whose words are narrow (the
