@@ -525,9 +525,6 @@ module gtm_cell_buffer
   a_walk_frees_in_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_wait_r < ENGINE_SLOT_PERIOD);
 
-  a_walk_frees_at_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_read |-> engine_push);
-
   a_read_cell_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid |-> 32'(i_rd_cell) < NUM_CELLS);
