@@ -243,6 +243,35 @@ it arrived. ``o_m_tkeep`` is all ones on every beat but the last, and the low
 change ever made to the data is the ECN mark (see below). A packet leaves
 by the port of its queue at the time the packet was dequeued.
 
+ECN mark
+~~~~~~~~
+
+A packet copy admitted with ``ADM_MARK`` leaves with its ECN field set to
+Congestion Experienced (binary 11). The IP header starts at byte ``h`` of the
+packet, where ``h`` is the sideband's ``hdr_offset``, and bytes are numbered
+from 0 across beats (byte ``k`` is byte ``k mod 128`` of beat ``k / 128``).
+
+* **IPv4** (``ipv6`` = 0). The ECN field is bits 1:0 of byte ``h + 1`` (the
+  type-of-service byte). If it is not already 11, the egress sets it to 11
+  and updates the header checksum in bytes ``h + 10`` (upper byte) and
+  ``h + 11`` as in RFC 1624, equation 3. Because only the ECN bits change,
+  the new checksum is ``~(~HC + (3 - ECN))`` in 16-bit ones' complement
+  arithmetic, with ``HC`` the old checksum and ``ECN`` the old field. A
+  header that already carries 11 leaves unchanged. The packet must hold the
+  bytes up to ``h + 11`` (``h + 12 <= L``), or it leaves unchanged.
+* **IPv6** (``ipv6`` = 1). The ECN field is the low two bits of the traffic
+  class, which are bits 5:4 of byte ``h + 1``. The egress sets them to 11.
+  The packet must hold byte ``h + 1`` (``h + 2 <= L``), or it leaves
+  unchanged.
+
+The offset can be as large as 127, so a marked byte can fall in the second
+beat. For example with ``h`` = 120 the type-of-service byte is byte 121 of
+the first beat and the checksum is bytes 2 and 3 of the second, and with
+``h`` = 127 every marked byte is in the second beat. The mark never reaches a
+third beat. No other byte is changed, and the ``ecn_capable`` flag is trusted,
+so the egress does not look at the old field beyond the checksum update.
+Where ``WRED_EN`` is 0 the data always leaves as it came.
+
 Admission
 ---------
 
@@ -308,7 +337,8 @@ A request for queue ``q`` from ingress port ``i`` at priority ``p`` with
    c. ``S[i][p] + c > PG_LIMIT[p]``: drop, ``ADM_DROP_PG``.
    d. ``NUM_CELLS - D <= LLR``: drop, ``ADM_DROP_DESC``. So lossy copies can
       never take the descriptors that lossless traffic may still need.
-   e. WRED, where built (see below).
+   e. WRED, where built: drop or mark by the queue's ramp (see WRED and
+      ECN marking).
    f. Otherwise admit, ``ADM_ADMIT``.
 
 An admitted packet adds ``c`` to ``Q[q]`` and 1 to ``D``, and adds ``c`` to
@@ -316,6 +346,116 @@ either ``S[i][p]`` and ``P[k]`` (headroom 0) or ``H[i][p]`` (headroom 1). The
 headroom bit travels with the packet, and its release returns the cells to
 the same count. A lossless packet is never dropped by a queue threshold or by
 WRED.
+
+WRED and ECN marking
+~~~~~~~~~~~~~~~~~~~~
+
+Where ``WRED_EN`` is 1, rule 4e applies a WRED ramp to lossy traffic. Each of
+the eight threshold profiles has its own ramp, and a queue uses the profile
+that ``CREATE`` or ``MODIFY`` gave it, as for the alpha code. The ramp is
+taken on ``Q``, the cells the queue holds before the decision, which is the
+same ``Q[q]`` as in rule 4b. The packet's own cells are not added.
+
+The random number comes from a 32-bit linear feedback shift register with
+the polynomial x^32 + x^22 + x^2 + x + 1, kept in Galois form. One step shifts
+the register right by one bit and, when the bit shifted out is 1, XORs the
+result with 0x80200003. Every admission decision of a request whose priority
+is lossy at that decision is an evaluation, whatever its verdict and whether
+or not its profile has WRED enabled. An evaluation takes ``R`` = bits 19:0 of
+the register and then advances the register by 32 steps. Lossless decisions
+neither use nor advance it. In C, with ``lfsr`` a ``uint32_t``:
+
+.. code-block:: c
+
+   uint32_t r = lfsr & 0xFFFFF;
+   for (int i = 0; i < 32; i++)
+       lfsr = (lfsr >> 1) ^ ((lfsr & 1) ? 0x80200003u : 0);
+
+A decision that reaches rule 4e for a queue whose profile has ``ENABLE`` set
+is then decided by the first case that applies. ``MIN``, ``MAX``, ``SLOPE``
+and ``MARK_MAX`` are the fields of the profile, and ``ecn_capable`` is the
+sideband flag of the packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``ecn_capable`` = 0
+     - ``ecn_capable`` = 1
+   * - ``Q >= MAX``
+     - drop, ``ADM_DROP_WRED_MAX``
+     - ``ADM_MARK`` if ``MARK_MAX`` is 1, else drop, ``ADM_DROP_WRED_MAX``
+   * - ``Q > MIN`` and ``(Q - MIN) * SLOPE > R``
+     - drop, ``ADM_DROP_WRED``
+     - ``ADM_MARK``
+   * - otherwise
+     - ``ADM_ADMIT``
+     - ``ADM_ADMIT``
+
+So the drop (or mark) probability rises linearly from 0 at ``MIN`` by
+``SLOPE / 2^20`` per cell, and reaches 1 where ``(Q - MIN) * SLOPE`` reaches
+2^20. For a ramp from ``MIN`` to ``MAX`` that ends at probability ``p``,
+software writes ``SLOPE`` = ``p * 2^20 / (MAX - MIN)``, rounded. For example
+a ramp from 100 to 1,100 cells ending at 10% has ``SLOPE`` = 105. The product
+is exact, with no overflow, for every value of the fields. A profile with
+``MIN >= MAX`` gives no ramp, only the case ``Q >= MAX``. A profile with
+``ENABLE`` clear never drops or marks by WRED.
+
+``ADM_MARK`` admits the packet exactly like ``ADM_ADMIT``, and in addition
+the packet leaves the egress with ECN set to Congestion Experienced (see ECN
+mark). A marked multicast copy is marked on its own, and the other copies of
+its packet are not changed.
+
+.. list-table:: WRED registers, in the window at 0x0600 (``r`` = 0 to 7)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Reset
+   * - 0x0600 + 16r
+     - ``WRED_MIN[r]``
+     - 14:0
+     - ``MIN``, cells
+     - 0
+   * - 0x0604 + 16r
+     - ``WRED_MAX[r]``
+     - 14:0
+     - ``MAX``, cells
+     - 0
+   * - 0x0608 + 16r
+     - ``WRED_SLOPE[r]``
+     - 15:0
+     - ``SLOPE``, probability per cell in units of 2^-20
+     - 0
+   * - 0x060C + 16r
+     - ``WRED_CTRL[r]``
+     - 0, 1
+     - ``ENABLE``, ``MARK_MAX``
+     - 0
+   * - 0x0680
+     - ``WRED_LFSR``
+     - 31:0
+     - ``STATE``, the register of the random number
+     - 0x00000001
+
+Every WRED register is RW. A read of ``WRED_LFSR`` returns the state in the
+cycle the unit answers, which is the value the next evaluation takes ``R``
+from when no traffic is arriving. A write loads the seed. A write of zero
+would lock the register, so it completes with ``o_pslverr`` and has no
+effect. Any other address in the window completes with ``o_pslverr``.
+
+The WRED settings and the seed apply to the decisions reported from the second
+cycle after the access phase that writes them, and the decisions reported
+before that use the old ones. The load of a seed replaces the advance of any
+evaluation in the same cycle. A model that replays the event port follows the
+register exactly when software writes the seed and the ramps while no packets
+arrive, and reads back the state after a reset or a seed write.
+
+Where ``WRED_EN`` is 0, rule 4e never applies, no packet is marked, the
+register is absent and the window reads as zero, ignores writes and completes
+without error.
 
 Releases
 ~~~~~~~~
@@ -462,6 +602,114 @@ A change to a class quantum applies from that class's next charge.
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
 
+Statistics
+----------
+
+The block keeps four 64-bit counters for every queue below ``NUM_QUEUES``.
+They count packet copies, so a multicast packet counts once on the queue of
+each copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Code
+     - Adds
+     - When
+   * - ``TX_PACKETS``
+     - 0
+     - 1
+     - A copy is dequeued from the queue
+   * - ``TX_BYTES``
+     - 1
+     - ``L``
+     - A copy is dequeued from the queue
+   * - ``DROPS``
+     - 2
+     - 1
+     - A decision for the queue is a drop (codes 2 to 10), or a flush or
+       delete discards a copy held by the queue
+   * - ``MARKS``
+     - 3
+     - 1
+     - A decision for the queue is ``ADM_MARK``
+
+A copy is dequeued some cycles before its first beat leaves, and every
+dequeued copy leaves, so at idle ``TX_PACKETS`` and ``TX_BYTES`` count the
+copies that have left. A malformed packet is not counted on its queue (it is
+counted in ``LEN_ERROR_COUNT``). A decision for a queue number of
+``NUM_QUEUES`` or above counts nowhere. The counters wrap at 2^64. The
+initialization walk clears every counter, and a counter takes an event within
+64 cycles of the event (the decision on the event port, the first beat of a
+transmitted copy, or the discard), so a testbench compares them at idle.
+
+Software reads a counter through the window at 0x0C00. It writes the queue
+and the counter code to ``STATS_SELECT`` and reads ``STATS_LOW``, which takes
+the counter, returns its bits 31:0 and keeps bits 63:32 in ``STATS_HIGH`` for
+the next read. With ``CLEAR`` set the same read also sets the counter to
+zero. For example, to read and clear the drops of queue 5, software writes
+0x01020005 to ``STATS_SELECT`` and reads ``STATS_LOW`` and then
+``STATS_HIGH``.
+
+.. list-table:: Statistics registers, in the window at 0x0C00
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Bits
+     - Field
+     - Reset
+   * - 0x0C00
+     - ``STATS_SELECT``
+     - RW
+     - 15:0, 17:16, 24
+     - ``QID``, ``COUNTER``, ``CLEAR``
+     - 0
+   * - 0x0C04
+     - ``STATS_LOW``
+     - RO
+     - 31:0
+     - Bits 31:0 of the selected counter, taken by the read
+     - 0
+   * - 0x0C08
+     - ``STATS_HIGH``
+     - RO
+     - 31:0
+     - Bits 63:32 of the counter taken by the last read of ``STATS_LOW``
+     - 0
+
+A write of a ``QID`` of ``NUM_QUEUES`` or above to ``STATS_SELECT``, a write to
+``STATS_LOW`` or ``STATS_HIGH``, and any other address in the window complete
+with ``o_pslverr`` and have no effect. ``STATS_SELECT`` and ``STATS_HIGH``
+answer after one wait state more than a plain register. During the
+initialization walk a read of ``STATS_LOW`` returns zero, sets
+``STATS_HIGH`` to zero and clears nothing.
+
+A read of ``STATS_LOW`` is an operation in the same read-modify-write
+pipeline as the counter's updates, so it holds ``o_pready`` low until the
+pipeline has served it. Every event is counted exactly once, either in the
+value the read returns or in the counter that the read leaves behind. An
+event more than 64 cycles before the access phase is in the value returned,
+and an event after the access phase is in the counter left behind. Between
+the two either outcome can happen. So with ``CLEAR`` set, the values returned
+by all reads of a counter plus its final value add up to every event, under
+any traffic. Two reads of one counter in consecutive transfers are two
+operations in order, so the second returns exactly the events counted between
+them, zero at idle. A read without ``CLEAR`` changes nothing.
+
+Updates of each pair of counters (``TX_PACKETS`` with ``TX_BYTES``, and
+``DROPS`` with ``MARKS``) take one pipeline slot each, one per cycle, and
+wait in a FIFO of 16 events when a read takes the slot. A read takes the
+next slot unless more than 8 events of its pair are waiting, and then it
+waits for the FIFO to drain to 8. Events arrive at most once per cycle in
+each pair, except that a discard by a flush or delete waits while a decision
+needs the slot, so no event is ever lost. A read therefore waits only while
+events arrive in almost every cycle, which the rated 200 Gb/s never needs
+(64-byte packets at 200 Gb/s are 0.7 events per cycle). Under an event in
+every cycle for longer than the window's limit of 1,000 cycles, a read can
+wait beyond that limit.
+
 Where requests meet
 -------------------
 
@@ -487,6 +735,14 @@ Where requests meet
      - A create completes before the queue accepts packets; packets that
        arrive before the create's completion may be dropped as arrivals to a
        disabled queue.
+   * - Read of a counter and an update of that counter
+     - Each event is counted once, in the value returned or in the counter
+       left behind (see Statistics).
+   * - Seed write and a lossy decision in one cycle
+     - The load wins, and the decision's advance is lost. Decisions reported
+       from the second cycle after the access phase use the new sequence.
+   * - Mark of a multicast copy
+     - Only that copy leaves with CE. The shared cells are not changed.
    * - Pause and a packet being committed on the same port
      - The packet's first beat does not leave later than 12 cycles after the
        pause frame (where flow control is built).
@@ -495,8 +751,8 @@ Parts not yet built
 -------------------
 
 The following parts are specified by the architecture but are not in the
-block yet. Their ports exist and are held idle: ``o_pfc_xoff`` is all zero,
-received PFC frames are ignored, and no packet is marked. The rules below
+block yet. Their ports exist and are held idle: ``o_pfc_xoff`` is all zero
+and received PFC frames are ignored. The rules below
 are settled, and the block will follow them when the parts land.
 
 * **Flow control.** A received PFC frame pauses each enabled priority with
@@ -509,10 +765,6 @@ are settled, and the block will follow them when the parts land.
   ``S[i][p] <= XON[p]``. The headroom term makes XOFF rise even when the
   pool fills while every pair is below its XOFF point. Lossy priorities
   never request XOFF.
-* **WRED and ECN.** Lossy packets only, on the queue's instantaneous length
-  against a per-profile ramp, with a 32-bit LFSR that advances once per
-  evaluation and whose seed software writes. An ECN-capable packet that WRED
-  selects is marked instead of dropped.
 * **Multicast.** One admission request per member port. Lossless
   descriptors are counted per (ingress port, priority) like cells and raise
   XOFF in the same way, so lossless fan-out cannot use up the descriptors.
@@ -522,8 +774,7 @@ are settled, and the block will follow them when the parts land.
   visit. A queue whose bucket is cold leaves the head while its refill is
   computed, so its class goes on with the next queue, and returns to the
   front of its class list (not the tail) when the result is non-negative.
-* **Commands** to delete, flush and move a queue and to set a shaper, and
-  the statistics counters.
+* **Commands** to delete, flush and move a queue and to set a shaper.
 
 Until multicast is built, a packet with the ``mcast`` sideband flag is
 treated as malformed: it makes no admission request and no event, is
@@ -585,13 +836,13 @@ state more than a plain register.
    * - 0x0140 to 0x017F
      - Flow control: port speed and pause settings
    * - 0x0600 to 0x06FF
-     - WRED profiles and the LFSR seed
+     - WRED ramps and the random number register (see WRED and ECN marking)
    * - 0x0800 to 0x09FF
      - Multicast queue of each (port, priority)
    * - 0x0A00 to 0x0A3F
      - Multicast group table window
    * - 0x0C00 to 0x0C3F
-     - Statistics windows
+     - Per-queue counters (see Statistics)
    * - 0x1000 to 0x1FFF
      - Class and port shapers
 

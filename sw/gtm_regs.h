@@ -174,4 +174,33 @@
 #define GTM_WIN_SHAPER_BASE          0x1000u
 #define GTM_WIN_SHAPER_END           0x1FFFu
 
+/* WRED ramps, r = 0..7, probability per cell in units of 2^-20 */
+#define GTM_WRED_MIN(r)              (0x0600u + 16u * (uint32_t)(r))
+#define GTM_WRED_MAX(r)              (0x0604u + 16u * (uint32_t)(r))
+#define GTM_WRED_SLOPE(r)            (0x0608u + 16u * (uint32_t)(r))
+#define GTM_WRED_SLOPE_MASK          0x0000FFFFu
+#define GTM_WRED_CTRL(r)             (0x060Cu + 16u * (uint32_t)(r))
+#define GTM_WRED_CTRL_ENABLE         0x00000001u
+#define GTM_WRED_CTRL_MARK_MAX       0x00000002u
+#define GTM_WRED_LFSR                0x0680u
+#define GTM_WRED_LFSR_RESET          0x00000001u
+#define GTM_WRED_LFSR_TAPS           0x80200003u
+#define GTM_WRED_LFSR_STEPS          32u
+#define GTM_WRED_RANDOM_MASK         0x000FFFFFu
+#define GTM_WRED_SLOPE_FRAC_BITS     20u
+
+/* Per-queue counters */
+#define GTM_STATS_SELECT             0x0C00u
+#define GTM_STATS_SELECT_QID_SHIFT   0u
+#define GTM_STATS_SELECT_QID_MASK    0x0000FFFFu
+#define GTM_STATS_SELECT_CNT_SHIFT   16u
+#define GTM_STATS_SELECT_CNT_MASK    0x00030000u
+#define GTM_STATS_SELECT_CLEAR       0x01000000u
+#define GTM_STATS_LOW                0x0C04u
+#define GTM_STATS_HIGH               0x0C08u
+#define GTM_STATS_TX_PACKETS         0u
+#define GTM_STATS_TX_BYTES           1u
+#define GTM_STATS_DROPS              2u
+#define GTM_STATS_MARKS              3u
+
 #endif
