@@ -84,6 +84,16 @@ admission_full_FILES := dv/unit/admission/tb_admission_full.f
 admission_full_SEED := 3
 admission_full_SIMS := verilator sim
 
+# WRED ramps and the random number register, against the admission model
+TESTS += admission_wred admission_wred_seed2
+admission_wred_TOP := tb_admission
+admission_wred_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_SEED := 4
+admission_wred_SIMS := verilator sim
+admission_wred_seed2_TOP := tb_admission
+admission_wred_seed2_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_seed2_SEED := 5
+
 # Egress with random ready, pause and cell buffer stalls
 TESTS += egress
 egress_TOP := tb_egress

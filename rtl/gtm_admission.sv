@@ -37,6 +37,12 @@ module gtm_admission
     input  qcfg_t i_qcfg,
     output logic  o_qcfg_ready,
 
+    // WRED register window
+    input  logic     i_wred_win_valid,
+    input  win_req_t i_wred_win_req,
+    output logic     o_wred_win_ready,
+    output win_rsp_t o_wred_win_rsp,
+
     // Occupancy event port
     output logic     o_occ_adm_valid,
     output occ_adm_t o_occ_adm,
@@ -408,6 +414,7 @@ module gtm_admission
   count_t                     r1_adm;
   count_t                     r1_rel_base;
   count_t                     r1_rel_now;
+  count_t                     r1_held;
 
   assign r1_qstate = qcfg_wr_valid_r && qcfg_wr_qid_r == r1_req_r.qid ? qcfg_wr_state_r : qstate_rdata;
   assign r1_live = r1_in_range_r && r1_qstate.live;
@@ -423,6 +430,7 @@ module gtm_admission
 
   assign r1_rel_base = rel_prev_valid_r && rel_prev_qid_r == r1_req_r.qid ? rel_prev_count_r : rel_dec_rdata;
   assign r1_rel_now = rel_queue && rel_r.qid == r1_req_r.qid ? rel_cells : '0;
+  assign r1_held = r1_adm - r1_rel_base - r1_rel_now;
 
   // R1: settings of this request, sampled now
   prio_cfg_t r1_prio_cfg;
@@ -625,6 +633,38 @@ module gtm_admission
   // NUM_CELLS - D <= LLR, rearranged so that only this add is left for D
   assign llr_excess = d_llr_r[w_adds] + reserve_cfg_r;
 
+  // WRED ramps
+  logic wred_hit;
+  adm_code_e wred_code;
+
+  if (WRED_EN) begin : g_wred
+    gtm_wred u_wred (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_win_valid    (i_wred_win_valid),
+        .i_win_req      (i_wred_win_req),
+        .o_win_ready    (o_wred_win_ready),
+        .o_win_rsp      (o_wred_win_rsp),
+        .i_r1_valid     (r1_valid_r),
+        .i_r1_lossy     (!r1_prio_cfg.lossless),
+        .i_r1_profile   (r1_qstate.profile),
+        .i_r1_held      (r1_held),
+        .i_r1_prev_cells(prev_cells),
+        .i_d_prev_added (sel_queue),
+        .i_d_ecn_capable(d_req_r.ecn_capable),
+        .o_d_hit        (wred_hit),
+        .o_d_code       (wred_code)
+    );
+  end else begin : g_no_wred
+    logic unused_wred;
+
+    assign wred_hit = 1'b0;
+    assign wred_code = ADM_ADMIT;
+    assign o_wred_win_ready = i_wred_win_valid;
+    assign o_wred_win_rsp = '0;
+    assign unused_wred = ^{i_wred_win_req, r1_held, d_req_r.ecn_capable};
+  end
+
   // D: verdict, first rule that applies
   adm_verdict_t verdict;
   logic admit;
@@ -654,6 +694,8 @@ module gtm_admission
         verdict.code = ADM_DROP_PG;
       end else if (llr_excess >= 0) begin
         verdict.code = ADM_DROP_DESC;
+      end else if (wred_hit) begin
+        verdict.code = wred_code;
       end
     end
   end
@@ -779,8 +821,7 @@ module gtm_admission
     end
   end
 
-  // Settings that admission does not read, and the WRED stage that is not
-  // built yet: it would sit between the descriptor check and the lossy admit.
+  // Settings that admission does not read
   logic unused_inputs;
 
   assign unused_inputs = ^{
@@ -790,9 +831,7 @@ module gtm_admission
     i_qcfg.port,
     i_qcfg.cls,
     i_qcfg.quantum,
-    r1_prio_cfg.xon,
-    WRED_EN,
-    d_req_r.ecn_capable
+    r1_prio_cfg.xon
   };
 
 `ifndef SYNTHESIS

@@ -145,8 +145,16 @@ module gtm_top
   // are ignored
   logic unused_window_inputs;
 
-  assign win_ready = win_valid;
-  assign win_rsp = '0;
+  assign win_ready[WIN_PORT_SPEED] = win_valid[WIN_PORT_SPEED];
+  assign win_rsp[WIN_PORT_SPEED] = '0;
+  assign win_ready[WIN_MCAST_QUEUE] = win_valid[WIN_MCAST_QUEUE];
+  assign win_rsp[WIN_MCAST_QUEUE] = '0;
+  assign win_ready[WIN_GROUP] = win_valid[WIN_GROUP];
+  assign win_rsp[WIN_GROUP] = '0;
+  assign win_ready[WIN_STATS] = win_valid[WIN_STATS];
+  assign win_rsp[WIN_STATS] = '0;
+  assign win_ready[WIN_SHAPER] = win_valid[WIN_SHAPER];
+  assign win_rsp[WIN_SHAPER] = '0;
   assign shaper_cfg_ready = 1'b1;
   assign unused_window_inputs = ^{win_req, shaper_cfg_valid, shaper_cfg};
 
@@ -231,6 +239,10 @@ module gtm_top
       .i_qcfg_valid(qcfg_adm_valid),
       .i_qcfg(qcfg_adm),
       .o_qcfg_ready(qcfg_adm_ready),
+      .i_wred_win_valid(win_valid[WIN_WRED]),
+      .i_wred_win_req(win_req),
+      .o_wred_win_ready(win_ready[WIN_WRED]),
+      .o_wred_win_rsp(win_rsp[WIN_WRED]),
       .o_occ_adm_valid(o_occ_adm_valid),
       .o_occ_adm(o_occ_adm),
       .o_occ_rel_valid(o_occ_rel_valid),

@@ -1,4 +1,5 @@
 rtl/gtm_pkg.sv
 rtl/lib/gtm_ram_1r1w.sv
+rtl/gtm_wred.sv
 rtl/gtm_admission.sv
 dv/unit/admission/tb_admission.sv

@@ -3,7 +3,8 @@ module tb_admission
   import gtm_pkg::*;
 #(
     parameter int NUM_QUEUES = 512,
-    parameter int NUM_CELLS  = 2048
+    parameter int NUM_CELLS  = 2048,
+    parameter bit WRED_EN    = 1'b0
 );
 
   // Limits are drawn for a 2,048-cell buffer and scaled to the one built
@@ -40,11 +41,15 @@ module tb_admission
   logic         occ_rel_valid;
   occ_rel_t     occ_rel;
   logic         init_done;
+  logic         wred_win_valid;
+  win_req_t     wred_win_req;
+  logic         wred_win_ready;
+  win_rsp_t     wred_win_rsp;
 
   gtm_admission #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_CELLS (NUM_CELLS),
-      .WRED_EN   (1'b0)
+      .WRED_EN   (WRED_EN)
   ) dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -62,6 +67,10 @@ module tb_admission
       .i_qcfg_valid   (qcfg_valid),
       .i_qcfg         (qcfg),
       .o_qcfg_ready   (qcfg_ready),
+      .i_wred_win_valid(wred_win_valid),
+      .i_wred_win_req (wred_win_req),
+      .o_wred_win_ready(wred_win_ready),
+      .o_wred_win_rsp (wred_win_rsp),
       .o_occ_adm_valid(occ_adm_valid),
       .o_occ_adm      (occ_adm),
       .o_occ_rel_valid(occ_rel_valid),
@@ -77,6 +86,19 @@ module tb_admission
   longint descs;
   bit queue_live[NUM_QUEUES];
   int queue_profile[NUM_QUEUES];
+
+  // Model of the WRED ramps and the random number register
+  typedef struct {
+    bit enable;
+    bit mark_max;
+    longint min;
+    longint max;
+    longint slope;
+  } ramp_t;
+
+  ramp_t ramp[NUM_PROFILES];
+  bit [31:0] lfsr;
+  longint ramp_decisions;
 
   // Packets held, and traffic in flight
   typedef struct {
@@ -169,7 +191,13 @@ module tb_admission
   endfunction
 
   // Model: the decision rules in their order
-  function automatic adm_verdict_t model_decide(adm_req_t request, cfg_t setting);
+  function automatic bit [31:0] lfsr_advance(bit [31:0] state);
+    for (int step = 0; step < 32; step++) state = (state >> 1) ^ (state[0] ? 32'h80200003 : 32'h0);
+    return state;
+  endfunction
+
+  function automatic adm_verdict_t model_decide(adm_req_t request, cfg_t setting,
+                                                longint random);
     adm_verdict_t result;
     int queue = int'(request.qid);
     int port = int'(request.iport);
@@ -221,6 +249,16 @@ module tb_admission
       result.code = ADM_DROP_PG;
     end else if (NUM_CELLS - descs <= model_reserve(setting)) begin
       result.code = ADM_DROP_DESC;
+    end else if (WRED_EN && ramp[queue_profile[queue]].enable) begin
+      ramp_t  profile_ramp = ramp[queue_profile[queue]];
+      longint held_cells = queue_cells[queue];
+      ramp_decisions++;
+      if (held_cells >= profile_ramp.max) begin
+        result.code = request.ecn_capable && profile_ramp.mark_max ? ADM_MARK : ADM_DROP_WRED_MAX;
+      end else if (held_cells > profile_ramp.min &&
+                   (held_cells - profile_ramp.min) * profile_ramp.slope > random) begin
+        result.code = request.ecn_capable ? ADM_MARK : ADM_DROP_WRED;
+      end
     end
     return result;
   endfunction
@@ -298,6 +336,7 @@ module tb_admission
     if (occ_adm_valid) begin
       adm_req_t expected_req;
       adm_verdict_t expected;
+      longint random;
       if (req_sent.size() == 0) begin
         fail("decision without a request");
       end else begin
@@ -307,7 +346,9 @@ module tb_admission
         end
       end
       if (verdict !== occ_adm.verdict) fail("verdict differs from the admission event");
-      expected = model_decide(occ_adm.req, setting);
+      random = lfsr & 32'hFFFFF;
+      if (WRED_EN && !setting.prio[occ_adm.req.prio].lossless) lfsr = lfsr_advance(lfsr);
+      expected = model_decide(occ_adm.req, setting, random);
       if (occ_adm.verdict !== expected) begin
         fail($sformatf(
              "queue %0d port %0d prio %0d cells %0d: verdict %s/%0d, model %s/%0d",
@@ -548,8 +589,71 @@ module tb_admission
     if (!model_empty()) fail("counts not zero after every packet was released");
   endtask
 
+  // One access to the WRED window, answered in its own cycle
+  task automatic wred_access(input bit write, input int offset, input logic [31:0] data,
+                             input bit expect_error, output logic [31:0] rdata);
+    wred_win_valid = 1'b1;
+    wred_win_req = '{write: write, addr: 16'(16'h0600 + offset), wdata: data};
+    #1;
+    if (wred_win_ready !== 1'b1) fail($sformatf("WRED window 0x%0h not answered", offset));
+    if (wred_win_rsp.error !== expect_error) begin
+      fail($sformatf("WRED window 0x%0h error %b, expected %b", offset, wred_win_rsp.error,
+                     expect_error));
+    end
+    rdata = wred_win_rsp.rdata;
+    step();
+    wred_win_valid = 1'b0;
+  endtask
+
+  task automatic wred_expect(int offset, logic [31:0] expected);
+    logic [31:0] rdata;
+    wred_access(1'b0, offset, '0, 1'b0, rdata);
+    if (rdata !== expected) begin
+      fail($sformatf("WRED register 0x%0h reads 0x%0h, expected 0x%0h", offset, rdata, expected));
+    end
+  endtask
+
+  // New ramps and seed while no decisions are in flight
+  task automatic program_wred(int phase);
+    logic [31:0] rdata;
+    int span;
+    wred_expect(16'h80, lfsr);
+    for (int profile = 0; profile < NUM_PROFILES; profile++) begin
+      ramp[profile].enable = $urandom_range(0, 99) < 80;
+      ramp[profile].mark_max = $urandom_range(0, 1);
+      ramp[profile].min = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 150 * SCALE);
+      span = $urandom_range(0, 9) == 0 ? $urandom_range(0, 3) : $urandom_range(1, 300 * SCALE);
+      ramp[profile].max = ramp[profile].min + span - ($urandom_range(0, 9) == 0 ? 5 : 0);
+      if (ramp[profile].max < 0) ramp[profile].max = 0;
+      case ($urandom_range(0, 3))
+        0: ramp[profile].slope = $urandom_range(0, 255);
+        1: ramp[profile].slope = $urandom_range(0, 8191);
+        2: ramp[profile].slope = $urandom_range(0, 65535);
+        default: ramp[profile].slope = 65535;
+      endcase
+      wred_access(1'b1, 16 * profile, 32'(ramp[profile].min), 1'b0, rdata);
+      wred_access(1'b1, 16 * profile + 4, 32'(ramp[profile].max), 1'b0, rdata);
+      wred_access(1'b1, 16 * profile + 8, 32'(ramp[profile].slope), 1'b0, rdata);
+      wred_access(1'b1, 16 * profile + 12, {30'b0, ramp[profile].mark_max, ramp[profile].enable},
+                  1'b0, rdata);
+    end
+    wred_expect(16 * (phase % NUM_PROFILES) + 4, 32'(ramp[phase%NUM_PROFILES].max));
+    wred_expect(16 * (phase % NUM_PROFILES) + 12,
+                {30'b0, ramp[phase%NUM_PROFILES].mark_max, ramp[phase%NUM_PROFILES].enable});
+    // A zero seed and an unmapped word are refused
+    wred_access(1'b1, 16'h80, 32'h0, 1'b1, rdata);
+    wred_access(1'b0, 16'h84 + 4 * (phase % 8), 32'h0, 1'b1, rdata);
+    wred_expect(16'h80, lfsr);
+    if (phase % 2 == 0) begin
+      lfsr = $urandom();
+      if (lfsr == 0) lfsr = 1;
+      wred_access(1'b1, 16'h80, lfsr, 1'b0, rdata);
+    end
+  endtask
+
   task automatic run_phase(int phase);
     quiesce();
+    if (WRED_EN) program_wred(phase);
     randomize_limits(cfg, 1'b1, phase % 5 == 4 ? 0 : $urandom_range(10, 40));
     few_queues = phase % 3 != 0;
     for (int index = 0; index < 4; index++) begin
@@ -611,6 +715,11 @@ module tb_admission
     rel_aux = '0;
     qcfg_valid = 1'b0;
     qcfg = '0;
+    wred_win_valid = 1'b0;
+    wred_win_req = '0;
+    lfsr = 32'h1;
+    ramp_decisions = 0;
+    foreach (ramp[profile]) ramp[profile] = '{0, 0, 0, 0, 0};
     cfg = '0;
     randomize_limits(cfg, 1'b1, 30);
     for (int index = 0; index < HISTORY; index++) cfg_history[index] = cfg;
@@ -646,10 +755,19 @@ module tb_admission
       qcfg_queue.push_back(setting);
     end
     while (qcfg_queue.size() > 0 || qcfg_valid) step();
+    // Without WRED the window reads as zero and ignores writes
+    if (!WRED_EN) begin
+      logic [31:0] rdata;
+      wred_access(1'b1, 16'h04, 32'h1234, 1'b0, rdata);
+      wred_expect(16'h04, 32'h0);
+      wred_expect(16'h80, 32'h0);
+    end
+
     for (int phase = 0; phase < NUM_PHASES; phase++) begin
       run_phase(phase);
     end
     quiesce();
+    if (WRED_EN) wred_expect(16'h80, lfsr);
 
     // Results
     $display(
@@ -662,6 +780,7 @@ module tb_admission
       $display("MEASURED verdicts %s: %0d", name.name(), code_count[code]);
     end
     $display("MEASURED admits to headroom: %0d", headroom_admits);
+    if (WRED_EN) $display("MEASURED decisions on an enabled WRED ramp: %0d", ramp_decisions);
     for (int gap = 0; gap < 4; gap++) begin
       $display(
           "MEASURED decisions %0d cycles after a release of their queue: %0d, of their pair: %0d",
@@ -671,8 +790,8 @@ module tb_admission
     // The run must reach every verdict that unicast traffic can produce
     if (b2b_cycles == 0 || b2b_decisions != b2b_cycles)
       fail("back-to-back requests were not taken every cycle");
-    for (int code = 0; code <= int'(ADM_DROP_HEADROOM); code++) begin
-      if (code != int'(ADM_MARK) && code_count[code] == 0) begin
+    for (int code = 0; code <= int'(WRED_EN ? ADM_DROP_WRED_MAX : ADM_DROP_HEADROOM); code++) begin
+      if ((WRED_EN || code != int'(ADM_MARK)) && code_count[code] == 0) begin
         fail($sformatf("verdict %s never produced", adm_code_e'(code)));
       end
     end

@@ -1,0 +1,2 @@
+-GWRED_EN=1
+-f dv/unit/admission/tb_admission.f
