@@ -257,19 +257,26 @@ from 0 across beats (byte ``k`` is byte ``k mod 128`` of beat ``k / 128``).
   ``h + 11`` as in RFC 1624, equation 3. Because only the ECN bits change,
   the new checksum is ``~(~HC + (3 - ECN))`` in 16-bit ones' complement
   arithmetic, with ``HC`` the old checksum and ``ECN`` the old field. A
-  header that already carries 11 leaves unchanged. The packet must hold the
-  bytes up to ``h + 11`` (``h + 12 <= L``), or it leaves unchanged.
+  header that already carries 11 leaves unchanged.
 * **IPv6** (``ipv6`` = 1). The ECN field is the low two bits of the traffic
   class, which are bits 5:4 of byte ``h + 1``. The egress sets them to 11.
-  The packet must hold byte ``h + 1`` (``h + 2 <= L``), or it leaves
-  unchanged.
 
 The offset can be as large as 127, so a marked byte can fall in the second
 beat. For example with ``h`` = 120 the type-of-service byte is byte 121 of
 the first beat and the checksum is bytes 2 and 3 of the second, and with
 ``h`` = 127 every marked byte is in the second beat. The mark never reaches a
-third beat. No other byte is changed, and the ``ecn_capable`` flag is trusted,
-so the egress does not look at the old field beyond the checksum update.
+third beat. No other byte is changed, and the egress trusts the mark, so it
+does not check that the old field was ECN capable.
+
+Some copies cannot be marked, and they leave unchanged although their
+decision was ``ADM_MARK`` (and they count in ``MARKS``). These are:
+
+* an IPv4 copy with ``h + 12 > L`` or an IPv6 copy with ``h + 2 > L``, whose
+  marked bytes would lie beyond its end;
+* an IPv4 copy with ``h`` = 117, whose checksum would straddle the two beats.
+  Its upper byte (byte 127 of the first beat) depends on the carry out of the
+  lower byte, and the first beat can leave before the second is read.
+
 Where ``WRED_EN`` is 0 the data always leaves as it came.
 
 Admission

@@ -11,6 +11,7 @@ rtl/gtm_cell_free_fifo.sv
 rtl/gtm_class_port_sched.sv
 rtl/gtm_cmd.sv
 rtl/gtm_csr.sv
+rtl/gtm_egress_mark.sv
 rtl/gtm_egress.sv
 rtl/gtm_egress_beats.sv
 rtl/gtm_egress_fetch.sv

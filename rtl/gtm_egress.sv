@@ -6,7 +6,9 @@
 module gtm_egress
   import gtm_pkg::*;
   import gtm_egress_pkg::*;
-(
+#(
+    parameter bit WRED_EN = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
@@ -61,6 +63,8 @@ module gtm_egress
   port_t wr_port;
   beat_tag_t wr_tag;
   beat_info_t wr_info;
+  ecn_mark_t wr_mark;
+  data_t wr_data;
 
   // Beats to gate and fetch
   logic [NUM_PORTS-1:0] cancel;
@@ -116,8 +120,28 @@ module gtm_egress
       .o_wr_valid         (wr_valid),
       .o_wr_port          (wr_port),
       .o_wr_tag           (wr_tag),
-      .o_wr_info          (wr_info)
+      .o_wr_info          (wr_info),
+      .o_wr_mark          (wr_mark)
   );
+
+  // ECN mark
+  if (WRED_EN) begin : g_mark
+    gtm_egress_mark u_mark (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_valid(wr_valid),
+        .i_wr_port (wr_port),
+        .i_wr_first(wr_tag.first),
+        .i_wr_mark (wr_mark),
+        .i_wr_data (i_rd_data),
+        .o_wr_data (wr_data)
+    );
+  end else begin : g_no_mark
+    logic unused_mark;
+
+    assign wr_data = i_rd_data;
+    assign unused_mark = ^wr_mark;
+  end
 
   gtm_egress_beats u_beats (
       .i_clk          (i_clk),
@@ -130,7 +154,7 @@ module gtm_egress
       .i_wr_port      (wr_port),
       .i_wr_tag       (wr_tag),
       .i_wr_info      (wr_info),
-      .i_wr_data      (i_rd_data),
+      .i_wr_data      (wr_data),
       .o_cancel       (cancel),
       .o_cancel_cls   (cancel_cls),
       .o_epoch        (epoch),

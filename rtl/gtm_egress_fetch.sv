@@ -38,7 +38,8 @@ module gtm_egress_fetch
     output logic       o_wr_valid,
     output port_t      o_wr_port,
     output beat_tag_t  o_wr_tag,
-    output beat_info_t o_wr_info
+    output beat_info_t o_wr_info,
+    output ecn_mark_t  o_wr_mark
 );
 
   // Packet being read on each port
@@ -68,6 +69,8 @@ module gtm_egress_fetch
   cell_t rd_cell_r;
   beat_tag_t rd_tag_r;
   beat_info_t rd_info_r;
+  ecn_mark_t rd_mark_r;
+  ecn_mark_t wr_mark_r;
   logic wr_valid_r;
   port_t wr_port_r;
   beat_tag_t wr_tag_r;
@@ -175,9 +178,11 @@ module gtm_egress_fetch
     rd_info_r.prio <= packet_r[issue_port].prio;
     rd_info_r.cells <= packet_r[issue_port].cells;
     rd_info_r.headroom <= packet_r[issue_port].headroom;
+    rd_mark_r <= packet_r[issue_port].ecn;
     wr_port_r <= rd_port_r;
     wr_tag_r <= rd_tag_r;
     wr_info_r <= rd_info_r;
+    wr_mark_r <= rd_mark_r;
   end
 
   assign o_rd_valid = rd_valid_r;
@@ -186,6 +191,7 @@ module gtm_egress_fetch
   assign o_wr_port  = wr_port_r;
   assign o_wr_tag   = wr_tag_r;
   assign o_wr_info  = wr_info_r;
+  assign o_wr_mark  = wr_mark_r;
 
 `ifndef SYNTHESIS
   // A read follows its announcement by one cycle and is never stalled

@@ -377,6 +377,13 @@ module gtm_egress_gate
     pend_packet.iport = pend_rdata.desc.iport;
     pend_packet.prio = pend_rdata.desc.prio;
     pend_packet.headroom = pend_rdata.desc.headroom;
+    pend_packet.ecn = '{
+        mark: pend_rdata.desc.mark && ecn_markable(
+            pend_rdata.desc.ipv6, pend_rdata.desc.hdr_offset, pend_rdata.desc.length
+        ),
+        ipv6: pend_rdata.desc.ipv6,
+        hdr_offset: pend_rdata.desc.hdr_offset
+    };
   end
 
   // Fields of the descriptor that the egress does not use yet
@@ -384,10 +391,7 @@ module gtm_egress_gate
 
   assign unused_deq = ^{
     pend_rdata.port,
-    pend_rdata.desc.mark,
-    pend_rdata.desc.mcast,
-    pend_rdata.desc.ipv6,
-    pend_rdata.desc.hdr_offset
+    pend_rdata.desc.mcast
   };
 
 `ifndef SYNTHESIS

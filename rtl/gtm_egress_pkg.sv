@@ -11,6 +11,13 @@ package gtm_egress_pkg;
   // Bytes used in the last cell of a packet, 0 standing for a full cell
   typedef logic [CELL_BYTES_W-1:0] tail_bytes_t;
 
+  // ECN mark of a copy and where its IP header starts
+  typedef struct packed {
+    logic                    mark;
+    logic                    ipv6;
+    logic [HDR_OFFSET_W-1:0] hdr_offset;
+  } ecn_mark_t;
+
   // Packet handed from the start gate to the fetch engine
   typedef struct packed {
     class_t      cls;
@@ -21,6 +28,7 @@ package gtm_egress_pkg;
     port_t       iport;
     prio_t       prio;
     logic        headroom;
+    ecn_mark_t   ecn;
   } egr_pkt_t;
 
   // Beat fields kept in the beat RAM beside the data

@@ -315,6 +315,24 @@ package gtm_pkg;
     len_t length;
   } stats_tx_t;
 
+  // ECN marking. The IPv4 mark writes the type-of-service byte and the header
+  // checksum, the IPv6 mark the traffic class. An IPv4 header at the split
+  // offset has its checksum across two beats, and the upper byte can leave
+  // before the lower one is read, so such a copy leaves unmarked.
+  localparam int IPV4_MARK_BYTES = 12;
+  localparam int IPV6_MARK_BYTES = 2;
+  localparam int IPV4_SPLIT_OFFSET = CELL_BYTES - IPV4_MARK_BYTES + 1;
+
+  function automatic logic ecn_markable(logic ipv6, logic [HDR_OFFSET_W-1:0] hdr_offset,
+                                        len_t length);
+    int reach;
+    reach = int'(hdr_offset) + (ipv6 ? IPV6_MARK_BYTES : IPV4_MARK_BYTES);
+    if (reach > int'(length)) begin
+      return 1'b0;
+    end
+    return ipv6 || int'(hdr_offset) != IPV4_SPLIT_OFFSET;
+  endfunction
+
   function automatic node_t node_of(port_t port, class_t cls);
     return {port, cls};
   endfunction

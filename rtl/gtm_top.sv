@@ -357,7 +357,9 @@ module gtm_top
       .o_init_done(sched_init_done)
   );
 
-  gtm_egress u_egress (
+  gtm_egress #(
+      .WRED_EN(WRED_EN)
+  ) u_egress (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg(cfg),

@@ -90,7 +90,77 @@ module tb_egress;
     deq_t deq;
     int   ncells;
     cell_t cells[$];
+    data_t expect_beat[2];
   } pkt_s;
+
+  // ECN marks: packets marked, and how many had the mark in their second beat
+  int n_marked;
+  int n_marked_second;
+  int n_unmarkable;
+
+  function automatic logic [7:0] pkt_byte(pkt_s pk, int index);
+    return mem_data[pk.cells[index/128]][8*(index%128)+:8];
+  endfunction
+
+  function automatic void set_pkt_byte(ref data_t beats[2], input int index, input logic [7:0] value);
+    beats[index/128][8*(index%128)+:8] = value;
+  endfunction
+
+  // IPv4 header checksum over 20 bytes, recomputed in full
+  function automatic logic [15:0] ipv4_checksum(logic [7:0] header[20]);
+    logic [31:0] sum = 0;
+    for (int word = 0; word < 10; word++) begin
+      if (word != 5) sum += {header[2*word], header[2*word+1]};
+    end
+    while (sum[31:16] != 0) sum = sum[15:0] + sum[31:16];
+    return ~sum[15:0];
+  endfunction
+
+  // Give a marked packet an IP header and work out its first two beats as they
+  // must leave: CE set and, for IPv4, the checksum recomputed over the header.
+  function automatic void mark_packet(ref pkt_s pk);
+    int h = int'(pk.deq.desc.hdr_offset);
+    logic [7:0] header[20];
+    logic [15:0] checksum;
+    for (int b = 0; b < 2; b++) begin
+      pk.expect_beat[b] = b < pk.ncells ? mem_data[pk.cells[b]] : '0;
+    end
+    if (!pk.deq.desc.mark) return;
+    // A header the packet does not hold, or an IPv4 checksum across the beats
+    if (h + (pk.deq.desc.ipv6 ? 2 : 12) > int'(pk.deq.desc.length) ||
+        (!pk.deq.desc.ipv6 && h == 117)) begin
+      n_unmarkable++;
+      return;
+    end
+    n_marked++;
+    if (h + 1 >= 128 || (!pk.deq.desc.ipv6 && h + 10 >= 128)) n_marked_second++;
+    if (pk.deq.desc.ipv6) begin
+      set_pkt_byte(pk.expect_beat, h + 1, pkt_byte(pk, h + 1) | 8'h30);
+      return;
+    end
+    for (int k = 0; k < 20; k++) header[k] = pkt_byte(pk, h + k);
+    header[0] = 8'h45;
+    header[10] = 8'h00;
+    header[11] = 8'h00;
+    checksum = ipv4_checksum(header);
+    header[10] = checksum[15:8];
+    header[11] = checksum[7:0];
+    for (int k = 0; k < 20; k++) begin
+      mem_data[pk.cells[(h+k)/128]][8*((h+k)%128)+:8] = header[k];
+    end
+    for (int b = 0; b < 2; b++) begin
+      pk.expect_beat[b] = b < pk.ncells ? mem_data[pk.cells[b]] : '0;
+    end
+    header[1] = header[1] | 8'h03;
+    checksum = ipv4_checksum(header);
+    set_pkt_byte(pk.expect_beat, h + 1, header[1]);
+    set_pkt_byte(pk.expect_beat, h + 10, checksum[15:8]);
+    set_pkt_byte(pk.expect_beat, h + 11, checksum[7:0]);
+  endfunction
+
+  function automatic data_t beat_out(pkt_s pk, int beat);
+    return beat < 2 ? pk.expect_beat[beat] : mem_data[pk.cells[beat]];
+  endfunction
 
   pkt_s pkts[int];
   int node_q[NUM_NODES][$];  // packet ids pending per node, dequeue order
@@ -249,7 +319,7 @@ module tb_egress;
             automatic int n = p * NUM_CLASSES + c;
             if (node_q[n].size() > 0) begin
               automatic int hid = node_q[n][0];
-              if (m_tdata === mem_data[pkts[hid].cells[0]])
+              if (m_tdata === beat_out(pkts[hid], 0))
                 found = hid;
             end
           end
@@ -292,7 +362,7 @@ module tb_egress;
           automatic keep_t keep_exp;
           automatic int tail = pk.deq.desc.length - 128 * (pk.ncells - 1);
           for (int k = 0; k < KEEP_W; k++) keep_exp[k] = !last || k < tail;
-          if (m_tdata !== mem_data[pk.cells[b]])
+          if (m_tdata !== beat_out(pk, b))
             fail($sformatf("data mismatch port %0d pkt %0d beat %0d", p, id, b));
           if (m_tlast !== last) fail($sformatf("tlast wrong port %0d pkt %0d beat %0d", p, id, b));
           if (m_tkeep !== keep_exp) fail($sformatf("tkeep wrong port %0d pkt %0d beat %0d", p, id, b));
@@ -385,6 +455,10 @@ module tb_egress;
              sent_pkts, sent_beats, rels, frees, cycles_total, real'(sent_beats) / cycles_total);
     $display("order checks %0d take checks %0d cancels with retire %0d resets %0d", n_order_checks, n_take_checks, n_cancel_started, n_resets);
     $display("cancels %0d dead beats %0d staged drops %0d aborts %0d stalls %0d", n_cancel, n_dead, n_drop, n_abort, n_stall);
+    $display("MEASURED egress packets marked: %0d, with the mark in the second beat: %0d, left unmarked: %0d",
+             n_marked, n_marked_second, n_unmarkable);
+    if (n_marked == 0 || n_marked_second == 0 || n_unmarkable == 0)
+      fail("no marked packet, none marked in its second beat, or none left unmarked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors, the first %s", errors, first_error);
     $finish;
@@ -480,6 +554,15 @@ module tb_egress;
           pk.deq.desc.iport = port_t'($urandom());
           pk.deq.desc.prio = prio_t'($urandom());
           pk.deq.desc.headroom = $urandom_range(0, 1);
+          // Half the packets are marked, with headers often near the end of a
+          // beat. An IPv4 header that the packet holds only in part is left
+          // out, because the check recomputes the checksum over 20 bytes.
+          pk.deq.desc.ipv6 = $urandom_range(0, 1);
+          pk.deq.desc.hdr_offset = $urandom_range(0, 1) ? $urandom_range(100, 127) :
+              $urandom_range(0, 127);
+          pk.deq.desc.mark = $urandom_range(0, 1) && (pk.deq.desc.ipv6 ||
+              !(int'(pk.deq.desc.hdr_offset) + 12 <= len && int'(pk.deq.desc.hdr_offset) + 20 > len));
+          mark_packet(pk);
           pkts[pk.id] = pk;
           node_q[n].push_back(pk.id);
           port_order[p].push_back(pk.id);
