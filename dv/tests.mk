@@ -94,6 +94,13 @@ admission_wred_seed2_TOP := tb_admission
 admission_wred_seed2_FILES := dv/unit/admission/tb_admission_wred.f
 admission_wred_seed2_SEED := 5
 
+# Per-queue counters with reads under traffic
+TESTS += stats
+stats_TOP := tb_stats
+stats_FILES := dv/unit/stats/tb_stats.f
+stats_SEED := 1
+stats_SIMS := verilator sim
+
 # Egress with random ready, pause and cell buffer stalls
 TESTS += egress
 egress_TOP := tb_egress

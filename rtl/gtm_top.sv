@@ -77,6 +77,7 @@ module gtm_top
   logic qm_init_done;
   logic sched_init_done;
   logic egr_init_done;
+  logic stats_init_done;
   events_t ingress_events;
   cell_cnt_t free_cells;
 
@@ -97,7 +98,8 @@ module gtm_top
   logic [NUM_WINDOWS-1:0] win_ready;
   win_rsp_t [NUM_WINDOWS-1:0] win_rsp;
 
-  assign init_done = adm_init_done & cb_init_done & qm_init_done & sched_init_done & egr_init_done;
+  assign init_done = adm_init_done & cb_init_done & qm_init_done & sched_init_done & egr_init_done
+      & stats_init_done;
 
   gtm_csr #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -151,8 +153,6 @@ module gtm_top
   assign win_rsp[WIN_MCAST_QUEUE] = '0;
   assign win_ready[WIN_GROUP] = win_valid[WIN_GROUP];
   assign win_rsp[WIN_GROUP] = '0;
-  assign win_ready[WIN_STATS] = win_valid[WIN_STATS];
-  assign win_rsp[WIN_STATS] = '0;
   assign win_ready[WIN_SHAPER] = win_valid[WIN_SHAPER];
   assign win_rsp[WIN_SHAPER] = '0;
   assign shaper_cfg_ready = 1'b1;
@@ -386,6 +386,37 @@ module gtm_top
       .o_m_tlast(o_m_tlast),
       .i_m_tready(i_m_tready),
       .o_init_done(egr_init_done)
+  );
+
+  // Per-queue counters. Flush drops stay idle until the flush command lands.
+  logic flush_drop_valid;
+  qid_t flush_drop_qid;
+  logic flush_drop_ready;
+  stats_tx_t stats_tx;
+  logic unused_flush_drop_ready;
+
+  assign flush_drop_valid = 1'b0;
+  assign flush_drop_qid = '0;
+  assign unused_flush_drop_ready = flush_drop_ready;
+  assign stats_tx = '{qid: deq.qid, length: deq.desc.length};
+
+  gtm_stats #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_stats (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tx_valid(deq_valid),
+      .i_tx(stats_tx),
+      .i_adm_valid(o_occ_adm_valid),
+      .i_adm(o_occ_adm),
+      .i_flush_drop_valid(flush_drop_valid),
+      .i_flush_drop_qid(flush_drop_qid),
+      .o_flush_drop_ready(flush_drop_ready),
+      .i_win_valid(win_valid[WIN_STATS]),
+      .i_win_req(win_req),
+      .o_win_ready(win_ready[WIN_STATS]),
+      .o_win_rsp(win_rsp[WIN_STATS]),
+      .o_init_done(stats_init_done)
   );
 
 endmodule
