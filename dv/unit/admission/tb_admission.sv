@@ -100,6 +100,17 @@ module tb_admission
   bit [31:0] lfsr;
   longint ramp_decisions;
 
+  // WRED writes under traffic, applied to the decisions from their cycle on
+  typedef struct {
+    longint cycle;
+    int offset;
+    logic [31:0] data;
+  } wred_write_t;
+
+  wred_write_t wred_writes[$];
+  int wred_per_mille;
+  int wred_traffic_writes;
+
   // Packets held, and traffic in flight
   typedef struct {
     qid_t  qid;
@@ -323,6 +334,13 @@ module tb_admission
   task automatic check_events();
     cfg_t setting;
     setting = cfg_history[(cycle-2)%HISTORY];
+
+    // A window write in cycle w reaches R1 in w+1 and the decisions from w+3
+    while (wred_writes.size() > 0 && wred_writes[0].cycle <= cycle - 3) begin
+      wred_write_t write_event;
+      write_event = wred_writes.pop_front();
+      apply_wred_write(write_event.offset, write_event.data);
+    end
 
     while (qcfg_sent.size() > 0 && qcfg_sent[0].cycle <= cycle - 3) begin
       qcfg_t setting_write;
@@ -582,12 +600,30 @@ module tb_admission
     aux_percent = 20;
     split_percent = 0;
     while (req_sent.size() > 0 || held.size() > 0 || rel_sent.size() > 0 || rel_aux_valid
+           || wred_writes.size() > 0
            || qcfg_valid || qcfg_sent.size() > 0 || qcfg_queue.size() > 0) begin
       step();
     end
     repeat (4) step();
     if (!model_empty()) fail("counts not zero after every packet was released");
   endtask
+
+  function automatic void apply_wred_write(int offset, logic [31:0] data);
+    int profile = offset / 16;
+    if (offset == 16'h80) begin
+      lfsr = data;
+      return;
+    end
+    case (offset % 16)
+      0: ramp[profile].min = longint'(data[14:0]);
+      4: ramp[profile].max = longint'(data[14:0]);
+      8: ramp[profile].slope = longint'(data[15:0]);
+      default: begin
+        ramp[profile].enable   = data[0];
+        ramp[profile].mark_max = data[1];
+      end
+    endcase
+  endfunction
 
   // One access to the WRED window, answered in its own cycle
   task automatic wred_access(input bit write, input int offset, input logic [31:0] data,
@@ -651,6 +687,24 @@ module tb_admission
     end
   endtask
 
+  // A seed or one ramp field written while decisions go on
+  task automatic wred_write_under_traffic();
+    wred_write_t write_event;
+    logic [31:0] rdata;
+    if ($urandom_range(0, 3) == 0) begin
+      write_event.offset = 16'h80;
+      write_event.data = $urandom_range(1, 32'hFFFF_FFFF);
+    end else begin
+      write_event.offset = 16 * $urandom_range(0, NUM_PROFILES - 1) + 4 * $urandom_range(0, 3);
+      write_event.data = $urandom_range(0, 300 * SCALE);
+      if (write_event.offset % 16 == 12) write_event.data = $urandom_range(0, 3);
+    end
+    write_event.cycle = cycle;
+    wred_writes.push_back(write_event);
+    wred_traffic_writes++;
+    wred_access(1'b1, write_event.offset, write_event.data, 1'b0, rdata);
+  endtask
+
   task automatic run_phase(int phase);
     quiesce();
     if (WRED_EN) program_wred(phase);
@@ -694,7 +748,11 @@ module tb_admission
     end
 
     traffic_on = 1'b1;
-    repeat (PHASE_CYCLES) step();
+    wred_per_mille = WRED_EN && phase % 3 == 1 ? $urandom_range(5, 40) : 0;
+    repeat (PHASE_CYCLES) begin
+      step();
+      if ($urandom_range(0, 999) < wred_per_mille) wred_write_under_traffic();
+    end
   endtask
 
   // Sequence
@@ -719,6 +777,8 @@ module tb_admission
     wred_win_req = '0;
     lfsr = 32'h1;
     ramp_decisions = 0;
+    wred_per_mille = 0;
+    wred_traffic_writes = 0;
     foreach (ramp[profile]) ramp[profile] = '{0, 0, 0, 0, 0};
     cfg = '0;
     randomize_limits(cfg, 1'b1, 30);
@@ -780,7 +840,11 @@ module tb_admission
       $display("MEASURED verdicts %s: %0d", name.name(), code_count[code]);
     end
     $display("MEASURED admits to headroom: %0d", headroom_admits);
-    if (WRED_EN) $display("MEASURED decisions on an enabled WRED ramp: %0d", ramp_decisions);
+    if (WRED_EN) begin
+      $display("MEASURED decisions on an enabled WRED ramp: %0d, WRED writes under traffic: %0d",
+               ramp_decisions, wred_traffic_writes);
+      if (wred_traffic_writes == 0) fail("no WRED write under traffic");
+    end
     for (int gap = 0; gap < 4; gap++) begin
       $display(
           "MEASURED decisions %0d cycles after a release of their queue: %0d, of their pair: %0d",
