@@ -305,6 +305,8 @@ static int command_status(const struct command *command)
 
   if (command->opcode >= 7)
     return CPL_BAD_OPCODE;
+  if (command->opcode == OP_SET_SHAPER)
+    return gm_shape_command_status(gm.num_queues, gm.arg0, gm.arg1);
   if (command->opcode >= OP_DELETE)
     return CPL_UNSUPPORTED;
   if (command->opcode == OP_NOP)
@@ -346,7 +348,7 @@ static void push_command(long long cycle, int data)
   command->quantum = gm.arg1 & 0xFFFF;
   command->profile = (gm.arg1 >> 16) & 0xFF;
   command->status = command_status(command);
-  if (command->status != CPL_OK || command->opcode == OP_NOP)
+  if (command->status != CPL_OK || command->opcode == OP_NOP || command->opcode == OP_SET_SHAPER)
     return;
 
   /* The queue is not live yet, so its settings can be taken now */
@@ -639,7 +641,7 @@ int gm_apb_write(long long cycle, int addr, int data, int strb, int slverr)
   apply_due_settings(cycle);
   addr &= 0xFFFF;
   if (register_reserved(addr) && (addr & 3) == 0)
-    expect_error = strb != 0xF;
+    expect_error = strb != 0xF || gm_pfc_write_refused(addr, data) || gm_shape_write_refused(addr);
   else
     expect_error = (addr & 3) != 0 || !register_known(addr) || strb != 0xF ||
                    register_read_only(addr) ||
@@ -659,6 +661,8 @@ int gm_apb_write(long long cycle, int addr, int data, int strb, int slverr)
   if (slverr)
     return 1;
 
+  gm_pfc_apb_write(cycle, addr, data);
+  gm_shape_apb_write(addr, data);
   if (is_setting(addr)) {
     struct setting_write *write;
 
@@ -1225,4 +1229,53 @@ int gm_fair_check(long long cycle)
          "%.2f quanta\n", gm.window_cycle, cycle, count, kind, -worst);
   fflush(stdout);
   return violations;
+}
+
+/* Hooks for the flow-control and shaping references */
+
+void gm_report_error(long long cycle, const char *format, ...)
+{
+  va_list args;
+
+  gm.errors++;
+  if (gm.errors <= PRINT_LIMIT) {
+    printf("gm error at cycle %lld: ", cycle);
+    va_start(args, format);
+    vprintf(format, args);
+    va_end(args);
+    printf("\n");
+  } else if (gm.errors == PRINT_LIMIT + 1) {
+    printf("gm: further errors are counted and not printed\n");
+  }
+  fflush(stdout);
+}
+
+void gm_apply_settings(long long cycle)
+{
+  apply_due_settings(cycle);
+}
+
+int gm_shared_cells(int port, int prio)
+{
+  return gm.shared[port & 0xF][prio & 7];
+}
+
+int gm_headroom_cells(int port, int prio)
+{
+  return gm.headroom[port & 0xF][prio & 7];
+}
+
+int gm_prio_lossless(int prio)
+{
+  return gm.cfg.lossless[prio & 7];
+}
+
+int gm_prio_xoff(int prio)
+{
+  return gm.cfg.xoff[prio & 7];
+}
+
+int gm_prio_xon(int prio)
+{
+  return gm.cfg.xon[prio & 7];
 }

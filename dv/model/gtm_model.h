@@ -79,6 +79,66 @@ void gm_fair_add(int qid);
 void gm_fair_add_class(int port, int cls);
 int gm_fair_check(long long cycle);
 
+/* Flow control and shaping */
+
+/* Counts and settings of the admission replay, and errors counted with the
+ * model's own. gm_apply_settings brings admission settings up to the cycle. */
+void gm_report_error(long long cycle, const char *format, ...);
+void gm_apply_settings(long long cycle);
+int gm_shared_cells(int port, int prio);
+int gm_headroom_cells(int port, int prio);
+int gm_prio_lossless(int prio);
+int gm_prio_xoff(int prio);
+int gm_prio_xon(int prio);
+
+/* Pause state per (port, priority) from the frames the testbench sends, with
+ * PORT_PFC mirrored from the register writes. gm_pfc_frame is called for
+ * every priority set in a frame's enable vector, in the cycle of the frame,
+ * and gm_pfc_start for the first beat of every packet, with the class of its
+ * queue. A first beat of a class paused for more than 12 cycles is an error.
+ * gm_pfc_adm follows every gm_adm, and gm_pfc_xoff is called in every cycle
+ * out of reset after the events of the cycle, and checks o_pfc_xoff exactly
+ * against the level the model evaluated one cycle before. */
+void gm_pfc_init(int built, int xoff_check);
+void gm_pfc_reset(long long cycle);
+int gm_pfc_write_refused(int addr, int data);
+void gm_pfc_apb_write(long long cycle, int addr, int data);
+long long gm_pfc_pause_cycles(int speed, int quanta);
+double gm_pfc_exact_cycles(int speed, int quanta);
+void gm_pfc_frame(long long cycle, int port, int prio, int quanta);
+int gm_pfc_paused(long long cycle, int port, int prio);
+int gm_pfc_start(long long cycle, int port, int prio, int seq);
+long long gm_pfc_stop_worst(void);
+int gm_pfc_stop_count(void);
+int gm_pfc_late_starts(void);
+int gm_pfc_lift_count(int port, int kind);
+double gm_pfc_lift_latency(int port, int kind, int which);
+void gm_pfc_lift_clear(void);
+void gm_pfc_adm(long long cycle, long long adm);
+int gm_pfc_xoff(long long cycle, long long xoff_low, long long xoff_high);
+int gm_pfc_xoff_level(int port, int prio);
+int gm_pfc_xoff_rises(void);
+int gm_pfc_xoff_mismatches(void);
+void gm_pfc_report(void);
+
+/* Token buckets in bytes with 24 fraction bits, and the ideal departures of
+ * a lone backlogged shaped queue. gm_shape_track starts following a queue,
+ * gm_shape_departure takes the first beat of each of its packets. */
+long long gm_shape_rate_code(double bits_per_second);
+double gm_shape_rate_bps(long long rate_code);
+long long gm_shape_refill(long long level, long long rate, long long elapsed, long long burst_bytes);
+long long gm_shape_wait(long long level, long long rate);
+long long gm_shape_elapsed(long long now, long long then, int time_bits);
+void gm_shape_track(int qid, long long rate, int burst, int overhead, long long start_level);
+long long gm_shape_departure(long long cycle, int qid, int length, int tolerance);
+int gm_shape_departures(int qid);
+int gm_shape_bound_departures(int qid);
+double gm_shape_measured_bps(int qid);
+long long gm_shape_worst(int qid, int which);
+int gm_shape_write_refused(int addr);
+void gm_shape_apb_write(int addr, int data);
+int gm_shape_command_status(int num_queues, unsigned arg0, unsigned arg1);
+
 #ifdef __cplusplus
 }
 #endif

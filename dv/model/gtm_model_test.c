@@ -5,8 +5,10 @@
 
 #ifdef __cplusplus
 extern "C" int gm_selftest(void);
+extern "C" int gm_selftest_shaping(void);
 #else
 int gm_selftest(void);
+int gm_selftest_shaping(void);
 #endif
 
 enum { CELLS = 2048, QUEUES = 512 };
@@ -252,5 +254,5 @@ int gm_selftest(void)
 
   gm_report();
   printf("gm self-test: %d passed, %d failed\n", passed, failed);
-  return failed;
+  return failed + gm_selftest_shaping();
 }
