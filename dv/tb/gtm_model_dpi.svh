@@ -68,3 +68,88 @@ import "DPI-C" function void gm_fair_add_class(
   input int cls
 );
 import "DPI-C" function int gm_fair_check(input longint cycle);
+
+// Flow control and shaping
+import "DPI-C" function int gm_shared_cells(
+  input int port,
+  input int prio
+);
+import "DPI-C" function int gm_headroom_cells(
+  input int port,
+  input int prio
+);
+import "DPI-C" function void gm_pfc_init(
+  input int built,
+  input int xoff_check
+);
+import "DPI-C" function void gm_pfc_reset(input longint cycle);
+import "DPI-C" function longint gm_pfc_pause_cycles(
+  input int speed,
+  input int quanta
+);
+import "DPI-C" function void gm_pfc_frame(
+  input longint cycle,
+  input int port,
+  input int prio,
+  input int quanta
+);
+import "DPI-C" function int gm_pfc_paused(
+  input longint cycle,
+  input int port,
+  input int prio
+);
+import "DPI-C" function int gm_pfc_start(
+  input longint cycle,
+  input int port,
+  input int prio,
+  input int seq
+);
+import "DPI-C" function longint gm_pfc_stop_worst();
+import "DPI-C" function int gm_pfc_stop_count();
+import "DPI-C" function int gm_pfc_late_starts();
+import "DPI-C" function int gm_pfc_lift_count(
+  input int port,
+  input int kind
+);
+import "DPI-C" function real gm_pfc_lift_latency(
+  input int port,
+  input int kind,
+  input int which
+);
+import "DPI-C" function void gm_pfc_lift_clear();
+import "DPI-C" function void gm_pfc_adm(
+  input longint cycle,
+  input longint adm
+);
+import "DPI-C" function int gm_pfc_xoff(
+  input longint cycle,
+  input longint xoff_low,
+  input longint xoff_high
+);
+import "DPI-C" function int gm_pfc_xoff_rises();
+import "DPI-C" function void gm_pfc_report();
+
+import "DPI-C" function longint gm_shape_rate_code(input real bits_per_second);
+import "DPI-C" function longint gm_shape_wait(
+  input longint level,
+  input longint rate
+);
+import "DPI-C" function void gm_shape_track(
+  input int qid,
+  input longint rate,
+  input int burst,
+  input int overhead,
+  input longint start_level
+);
+import "DPI-C" function longint gm_shape_departure(
+  input longint cycle,
+  input int qid,
+  input int length,
+  input int tolerance
+);
+import "DPI-C" function int gm_shape_bound_departures(input int qid);
+import "DPI-C" function real gm_shape_measured_bps(input int qid);
+import "DPI-C" function longint gm_shape_worst(
+  input int qid,
+  input int which
+);

@@ -4,6 +4,7 @@ module tb
 #(
     parameter int NUM_QUEUES = 4096,
     parameter int NUM_CELLS = 16384,
+    parameter int TIME_W = 32,
     parameter bit PFC_EN = 1'b1,
     parameter bit WRED_EN = 1'b1,
     parameter bit MCAST_EN = 1'b1
@@ -29,6 +30,9 @@ module tb
   logic [NUM_PORTS-1:0] m_tready = '0;
 
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pfc_xoff;
+  logic [NUM_PORTS-1:0] pfc_rx_valid = '0;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pfc_rx_enable = '0;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][QUANTA_W-1:0] pfc_rx_quanta = '0;
 
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -50,6 +54,7 @@ module tb
   gtm_top #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_CELLS(NUM_CELLS),
+      .TIME_W(TIME_W),
       .PFC_EN(PFC_EN),
       .WRED_EN(WRED_EN),
       .MCAST_EN(MCAST_EN)
@@ -68,9 +73,9 @@ module tb
       .o_m_tkeep(m_tkeep),
       .o_m_tlast(m_tlast),
       .i_m_tready(m_tready),
-      .i_pfc_rx_valid('0),
-      .i_pfc_rx_enable('0),
-      .i_pfc_rx_quanta('0),
+      .i_pfc_rx_valid(pfc_rx_valid),
+      .i_pfc_rx_enable(pfc_rx_enable),
+      .i_pfc_rx_quanta(pfc_rx_quanta),
       .o_pfc_xoff(pfc_xoff),
       .i_psel(psel),
       .i_penable(penable),
@@ -95,6 +100,7 @@ module tb
 `include "gtm_tb_ingress.svh"
 `include "gtm_tb_egress.svh"
 `include "gtm_tb_apb.svh"
+`include "gtm_tb_pfc.svh"
 
   // Reset control
   int reset_request;
@@ -174,6 +180,7 @@ module tb
       check_reset_outputs();
       if (rst_n_prev) gm_reset(cycle);
     end
+    monitor_flow_control();
     monitor_egress();
     rst_n_prev = rst_n;
     if (cycle == reset_end_cycle + 1) begin
@@ -184,10 +191,13 @@ module tb
     reset_step(in_reset);
     drive_ingress(in_reset);
     drive_ready();
+    drive_pfc(in_reset);
 
     if (tb_errors + gm_errors() > MAX_ERRORS) fail("too many errors");
   end
 
 `include "gtm_tb_tests.svh"
+`include "gtm_tb_tests_pfc.svh"
+`include "gtm_tb_tests_shaper.svh"
 
 endmodule

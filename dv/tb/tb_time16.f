@@ -1,0 +1,4 @@
+-f rtl/gtm.f
+-GTIME_W=16
++incdir+dv/tb
+dv/tb/tb.sv
