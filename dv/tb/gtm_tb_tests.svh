@@ -637,7 +637,7 @@ initial begin
     "fair_queues": test_fair(1'b0);
     "fair_classes": test_fair(1'b1);
     "pfc_stop", "pfc_resume", "pfc_lossless", "pfc_unstarted", "pfc_lossy", "pfc_reset", "shape_rates",
-        "shape_port", "shape_classes", "shape_idle", "shape_fair": run_flow_shaping_test(test_name);
+        "shape_port", "shape_classes", "shape_idle", "shape_fair", "shape_commands": run_flow_shaping_test(test_name);
     default: fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

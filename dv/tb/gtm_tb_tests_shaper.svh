@@ -347,6 +347,47 @@ task automatic test_shape_fair();
                      real'(queue_bytes[62]) / quanta[2]));
 endtask
 
+// SET_SHAPER checks in their order, the settings read back in the shaper
+// window, and transfers the window refuses
+task automatic test_shape_commands();
+  int node = 8 * 5 + 6;
+  int data;
+  bit slverr;
+
+  enable_ports(16'h0008);
+  set_shaper(SHAPER_QUEUE, NUM_QUEUES, 0, 0, 5000, 100);
+  set_shaper(SHAPER_CIR, 0, 16, 0, 5000, 100);
+  set_shaper(SHAPER_EIR, 0, 3, 8, 5000, 100);
+  set_shaper(SHAPER_PORT, 0, 3, 9, 4095, 100);
+  set_shaper(SHAPER_PORT, 0, 3, 0, 4096, 0);
+  set_shaper(SHAPER_PORT, 0, 3, 0, 4095, 0, 1'b0);
+  set_shaper(SHAPER_CIR, NUM_QUEUES + 5, 5, 6, 123456, 777);
+  set_shaper(SHAPER_EIR, 0, 5, 6, 4096, 'hFFFFFF);
+  set_shaper(SHAPER_QUEUE, 17, 16, 8, 30000, 5000);
+  set_shaper(SHAPER_PORT, 0, 15, 0, (1 << 30) - 1, 1);
+  cmd_collect(0);
+  if (cmd_failures != 5) tb_error($sformatf("%0d set-shaper commands failed, expected 5", cmd_failures));
+
+  reg_expect('h1000 + 4 * node, 123456 | 1 << 31, "CIR_RATE");
+  reg_expect('h1200 + 4 * node, 777, "CIR_BURST");
+  reg_expect('h1400 + 4 * node, 777, "CIR_LEVEL of a full bucket");
+  reg_expect('h1600 + 4 * node, 4096 | 1 << 31, "EIR_RATE");
+  reg_expect('h1800 + 4 * node, 'hFFFFFF, "EIR_BURST");
+  reg_expect('h1A00 + 4 * node, 'hFFFFFF, "EIR_LEVEL of a full bucket");
+  reg_expect('h1C00 + 4 * 15, (1 << 30) - 1 | 1 << 31, "PORT_RATE");
+  reg_expect('h1C40 + 4 * 15, 1, "PORT_BURST");
+  reg_expect(reg_port_level(15), 1, "PORT_LEVEL of a full bucket");
+  reg_expect(reg_port_level(3), 0, "PORT_LEVEL of an unshaped bucket");
+  reg_expect('h1400 + 4 * 7, 0, "CIR_LEVEL after reset");
+
+  apb_transfer(1'b1, 'h1000 + 4 * node, 1, 4'hF, data, slverr);
+  if (!slverr) tb_error("a write to the shaper window completed without o_pslverr");
+  reg_expect('h1000 + 4 * node, 123456 | 1 << 31, "CIR_RATE after a refused write");
+  apb_transfer(1'b0, 'h1CC0, 0, 4'h0, data, slverr);
+  if (!slverr) tb_error("a read of an unlisted shaper address completed without o_pslverr");
+  measured($sformatf("%0d set-shaper commands, %0d failed as the checks order, settings read back", cmd_completions, cmd_failures));
+endtask
+
 task automatic run_flow_shaping_test(string name);
   case (name)
     "pfc_stop": test_pfc_stop();
@@ -360,6 +401,7 @@ task automatic run_flow_shaping_test(string name);
     "shape_classes": test_shape_classes();
     "shape_idle": test_shape_idle();
     "shape_fair": test_shape_fair();
+    "shape_commands": test_shape_commands();
     default: fail($sformatf("unknown test %s", name));
   endcase
   gm_pfc_report();
