@@ -129,3 +129,16 @@ $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
   $(eval top_$(test)_C := dv/model/gtm_model.c $(SHAPING_MODEL_C))\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
+
+# Flow control at the top level, and the lossless test on the build without
+# flow control, where no XOFF may rise
+PFC_TOP_TESTS := pfc_stop pfc_resume pfc_lossless pfc_lossless_slow pfc_unstarted pfc_lossy pfc_reset
+TESTS += $(PFC_TOP_TESTS:%=top_%) top_pfc_lossless_lite
+$(foreach test,$(PFC_TOP_TESTS) pfc_lossless_lite,$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := dv/model/gtm_model.c $(SHAPING_MODEL_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
+top_pfc_lossless_ARGS += +packets=2000
+top_pfc_lossless_slow_ARGS := +TEST=pfc_lossless +packets=2000 +answer=400
+top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
+top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000

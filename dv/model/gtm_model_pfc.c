@@ -129,13 +129,14 @@ static void lift(struct pause *pause, enum lift_kind kind, double time)
   pause->uncertain = 0;
 }
 
-/* An expired pause ends as a zero-quanta frame of cycle clear - 2 would */
+/* An expired pause is timed from its exact end, so that the latency to the
+   next start, less that of a zero-quanta frame, is the expiry's error */
 static struct pause *pause_at(long long cycle, int port, int prio)
 {
   struct pause *pause = &pfc.pause[port][prio];
 
   if (pause->paused && cycle >= pause->clear)
-    lift(pause, LIFT_EXPIRY, (double)(pause->clear - STATE_DELAY));
+    lift(pause, LIFT_EXPIRY, pause->exact_end);
   return pause;
 }
 
@@ -278,8 +279,8 @@ int gm_pfc_late_starts(void)
 }
 
 /* Cycles from the end of a pause to the next first beat of its class. Kind 1
-   is an expiry, timed as the zero-quanta frame it equals, and kind 2 a
-   zero-quanta frame. Which 0 gives the lowest, 1 the highest. */
+   is an expiry, timed from the exact quanta time, and kind 2 a zero-quanta
+   frame, timed from the frame. Which 0 gives the lowest, 1 the highest. */
 int gm_pfc_lift_count(int port, int kind)
 {
   return port >= 0 && port < PFC_PORTS && kind > 0 && kind < 3 ? pfc.lifts[port][kind].count : 0;

@@ -151,7 +151,8 @@ static void pauses(void)
   errors = gm_errors();
   gm_pfc_start(130, 3, 5, 5);
   expect(gm_errors() == errors && gm_pfc_lift_count(3, 1) == 1 &&
-         gm_pfc_lift_latency(3, 1, 0) == 8.0, "start 8 cycles after the expiry's frame time 122");
+         gm_pfc_lift_latency(3, 1, 0) > 8.23 && gm_pfc_lift_latency(3, 1, 0) < 8.25,
+         "start 8.24 cycles after the exact end at 121.76");
 
   /* Zero quanta resume, and a refresh that extends the pause */
   gm_pfc_frame(200, 3, 2, 1000);

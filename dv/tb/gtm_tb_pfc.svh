@@ -34,7 +34,7 @@ longint last_tlast_cycle[NUM_PORTS];
 // Shaped queues followed by the model, and the bound on their departures
 int shape_tolerance = 8;
 
-initial gm_pfc_init(int'(PFC_EN), int'($test$plusargs("pfc_check")));
+initial gm_pfc_init(int'(PFC_EN), int'(!$test$plusargs("no_pfc_check")));
 
 task automatic pfc_send(int port, logic [NUM_CLASSES-1:0] enable, int quanta);
   pfc_frame_t frame;

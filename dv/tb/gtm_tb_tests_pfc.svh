@@ -187,16 +187,22 @@ task automatic test_pfc_resume();
       // Reload: a second frame replaces the timer, longer or shorter
       phase = "pause reloaded";
       gm_pfc_lift_clear();
+      // Every pause ends at least 300 cycles after the packet under way
+      // started, so that the start after it takes the same path whether
+      // the pause expired or was ended by a frame. 400 quanta are 870.4
+      // cycles, so a reload of 150 to 600 quanta after 30 to 300 cycles
+      // shortens some pauses and lengthens others.
       repeat (rounds) begin
-        pfc_send(PORT, 1 << CLASS, 200);
+        pfc_send(PORT, 1 << CLASS, 400);
         wait_cycles(random_range(RNG_TEST, 30, 300));
-        pfc_send(PORT, 1 << CLASS, random_range(RNG_TEST, 10, 600));
+        pfc_send(PORT, 1 << CLASS, random_range(RNG_TEST, 150, 600));
         wait_first_beat(PORT, CLASS, 5000, seen);
         if (!seen) tb_error("no start after a reloaded pause");
-        pfc_send(PORT, 1 << CLASS, 300);
-        wait_cycles(random_range(RNG_TEST, 100, 400));
+        pfc_send(PORT, 1 << CLASS, 1000);
+        wait_cycles(random_range(RNG_TEST, 300, 400));
         pfc_send(PORT, 1 << CLASS, 0);
         wait_first_beat(PORT, CLASS, 5000, seen);
+        if (!seen) tb_error("no start after a zero-quanta frame");
       end
       report_expiry(PORT, 100000);
       stop_traffic = 1'b1;
