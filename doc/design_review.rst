@@ -90,15 +90,18 @@ part it needs is named.
      - Cells are freed when their beat leaves. The beat arbiter never sends
        the first beat of a paused class and cancels that packet so it is
        fetched again.
-     - Planned with flow control (pause in every cycle around a commit on
-       25, 50 and 100 Gb/s ports).
+     - Top-level test ``pfc_stop`` (pauses at random points around commits
+       on ports of 25, 50 and 100 Gb/s, every first beat checked against the
+       bound of 12 cycles).
    * - R10
      - Two paused lossless classes fill the port's pending entries and a
        lossy class on the same port starves.
      - high
      - Pending entries per class, and the port limit counts only unpaused
        classes.
-     - Planned with flow control.
+     - Top-level tests ``pfc_lossy`` (a lossy class keeps its rate beside two
+       paused lossless classes that filled their entries) and
+       ``pfc_unstarted``.
    * - R11
      - Lossy multicast fan-out takes every descriptor, and a lossless packet
        far below XOFF is dropped.
@@ -118,7 +121,8 @@ part it needs is named.
        beat.
      - medium
      - The bound is stated at the first beat.
-     - As R9.
+     - Top-level test ``pfc_stop``, which checks the bound at every first
+       beat.
    * - R14
      - Eight pairs share a lossless pool that fills while each pair is below
        its XOFF point. No XOFF is sent, the headroom fills and a lossless
@@ -126,8 +130,10 @@ part it needs is named.
      - high
      - XOFF also rises while a pair holds any headroom cells and falls only
        when its headroom is empty and its shared count is at or below XON.
-     - Planned with flow control (eight pairs congested at once, zero
-       lossless drops).
+     - Top-level tests ``pfc_lossless`` and ``pfc_lossless_slow`` (eight
+       pairs congested at once with the pause answered after 20 and 400
+       cycles, zero drops, every pair in headroom, XOFF checked exactly in
+       every cycle).
    * - R15
      - With four pending entries per class and eight per port, two strict
        classes settle at four each and share the port equally.
@@ -144,8 +150,8 @@ part it needs is named.
      - A descriptor stays in its pending entry, counted against the limits,
        until its first beat leaves. A cancel only moves the class's fetch
        pointer back.
-     - Planned with flow control (ready held low, pause with eight short
-       packets buffered).
+     - Top-level test ``pfc_unstarted`` (ready held low, twelve short packets
+       fetched, then a pause, in six rounds).
    * - R17
      - A shaped queue within its rate is sent to the tail after one packet
        because its bucket is cold, and falls far below its fair share.

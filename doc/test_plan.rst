@@ -7,42 +7,6 @@ cases that the parts still to be built must be tested with, so that each
 fault found in review has its test waiting. Each case names the finding of
 the design review that it covers (see ``doc/design_review.rst``).
 
-Flow control
-------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Check
-     - Finding
-   * - A pause frame arrives in every cycle around a packet commit, on ports
-       running at 25, 50 and 100 Gb/s
-     - No first beat of the paused priority later than 12 cycles after the
-       frame
-     - R9, R13
-   * - A port's ready held low while a lossless class sends 64-byte packets,
-       so eight single-beat packets wait in its beat buffer with four more
-       pending, then a pause for that class
-     - Every packet leaves once after the pause, no descriptor is lost and
-       cells are conserved
-     - R16
-   * - Two lossless classes paused with refreshed pauses while a lossy class
-       on the same port is backlogged
-     - The lossy class keeps its rate
-     - R10
-   * - Eight (ingress port, priority) pairs congested at once in one lossless
-       pool whose shared cells run out below every XOFF point
-     - XOFF rises for every pair that takes headroom, and no lossless packet
-       is dropped
-     - R14
-   * - Zero quanta arriving while a packet of that priority is mid-way out
-     - The packet finishes and the class resumes at once
-     - none
-   * - Pause expiry at every phase of the port's bits-per-cycle accumulator
-     - Expiry within one cycle of the exact quanta time
-     - none
-
 Shaping
 -------
 
