@@ -96,7 +96,8 @@ int gm_prio_xon(int prio);
  * every priority set in a frame's enable vector, in the cycle of the frame,
  * and gm_pfc_start for the first beat of every packet, with the class of its
  * queue. A first beat of a class paused for more than 12 cycles is an error.
- * gm_pfc_adm follows every gm_adm, and gm_pfc_xoff is called in every cycle
+ * gm_pfc_adm and gm_pfc_rel follow every gm_adm and gm_rel, and count the
+ * lossless descriptors of each pair. gm_pfc_xoff is called in every cycle
  * out of reset after the events of the cycle, and checks o_pfc_xoff exactly
  * against the level the model evaluated one cycle before. */
 void gm_pfc_init(int built, int xoff_check);
@@ -115,6 +116,7 @@ int gm_pfc_lift_count(int port, int kind);
 double gm_pfc_lift_latency(int port, int kind, int which);
 void gm_pfc_lift_clear(void);
 void gm_pfc_adm(long long cycle, long long adm);
+void gm_pfc_rel(long long cycle, int rel);
 int gm_pfc_xoff(long long cycle, long long xoff_low, long long xoff_high);
 int gm_pfc_xoff_level(int port, int prio);
 int gm_pfc_xoff_rises(void);

@@ -66,6 +66,8 @@ struct pfc_model {
 
   int xoff_check;
   int level[PFC_PORTS][PFC_PRIOS];
+  int descriptors[PFC_PORTS][PFC_PRIOS];
+  int adm_lossless;
   long long evaluated;
   int adm_cells;
   int adm_port;
@@ -84,6 +86,7 @@ void gm_pfc_reset(long long cycle)
 
   memset(pfc.pause, 0, sizeof pfc.pause);
   memset(pfc.level, 0, sizeof pfc.level);
+  memset(pfc.descriptors, 0, sizeof pfc.descriptors);
   for (port = 0; port < PFC_PORTS; port++) {
     pfc.speed[port] = SPEED_RESET;
     pfc.pause_enable[port] = 0xFF;
@@ -315,6 +318,20 @@ void gm_pfc_adm(long long cycle, long long adm)
   pfc.adm_prio = (int)((adm >> 16) & 7);
   pfc.adm_port = (int)((adm >> 19) & 0xF);
   pfc.adm_headroom = gm_expected_verdict() & 1;
+  pfc.adm_lossless = gm_prio_lossless(pfc.adm_prio);
+  pfc.descriptors[pfc.adm_port][pfc.adm_prio] += pfc.adm_lossless;
+}
+
+/* Release of this cycle: a queue share of a lossless priority gives back
+   its descriptor */
+void gm_pfc_rel(long long cycle, int rel)
+{
+  int prio = (rel >> 10) & 7;
+  int port = (rel >> 13) & 0xF;
+
+  (void)cycle;
+  if (((rel >> 1) & 1) && gm_prio_lossless(prio) && pfc.descriptors[port][prio] > 0)
+    pfc.descriptors[port][prio]--;
 }
 
 static void apply_settings(long long cycle)
@@ -344,6 +361,7 @@ static void evaluate(long long cycle)
     for (prio = 0; prio < PFC_PRIOS; prio++) {
       int shared = gm_shared_cells(port, prio);
       int headroom = gm_headroom_cells(port, prio);
+      int descriptors = pfc.descriptors[port][prio];
       int level = pfc.level[port][prio];
 
       if (pfc.adm_cycle == cycle && pfc.adm_port == port && pfc.adm_prio == prio) {
@@ -351,12 +369,16 @@ static void evaluate(long long cycle)
           headroom -= pfc.adm_cells;
         else
           shared -= pfc.adm_cells;
+        descriptors -= pfc.adm_lossless;
       }
+
+      /* Lossless descriptors only matter for multicast copies, which hold
+         descriptors without cells of their own */
       if (!pfc.built || !pfc.lossless[prio])
         level = 0;
-      else if (headroom > 0 || shared >= pfc.xoff[prio])
+      else if (headroom > 0 || shared >= pfc.xoff[prio] || descriptors >= pfc.xoff[prio])
         level = 1;
-      else if (headroom == 0 && shared <= pfc.xon[prio])
+      else if (headroom == 0 && shared <= pfc.xon[prio] && descriptors <= pfc.xon[prio])
         level = 0;
       pfc.xoff_rises += level && !pfc.level[port][prio];
       pfc.level[port][prio] = level;

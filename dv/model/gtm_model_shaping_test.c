@@ -56,7 +56,10 @@ static void admit(int qid, int iport, int prio, int cells, int headroom)
 
 static void release(int qid, int iport, int prio, int cells, int headroom)
 {
-  gm_rel(now, (qid << 17) | (iport << 13) | (prio << 10) | (cells << 3) | (headroom << 2) | 3);
+  int rel = (qid << 17) | (iport << 13) | (prio << 10) | (cells << 3) | (headroom << 2) | 3;
+
+  gm_rel(now, rel);
+  gm_pfc_rel(now, rel);
 }
 
 /* End of a cycle with o_pfc_xoff of port 4 as given and every other port as the model has it */

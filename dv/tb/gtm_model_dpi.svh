@@ -121,6 +121,10 @@ import "DPI-C" function void gm_pfc_adm(
   input longint cycle,
   input longint adm
 );
+import "DPI-C" function void gm_pfc_rel(
+  input longint cycle,
+  input int rel
+);
 import "DPI-C" function int gm_pfc_xoff(
   input longint cycle,
   input longint xoff_low,

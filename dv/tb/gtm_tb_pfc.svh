@@ -84,6 +84,7 @@ task automatic monitor_flow_control();
 
   if ($isunknown(pfc_xoff)) tb_error("o_pfc_xoff is unknown");
   if (occ_adm_valid === 1'b1) gm_pfc_adm(cycle, longint'(occ_adm));
+  if (occ_rel_valid === 1'b1) gm_pfc_rel(cycle, int'(occ_rel));
   void'(gm_pfc_xoff(cycle, longint'(pfc_xoff[7:0]), longint'(pfc_xoff[15:8])));
   xoff_history[int'(cycle % XOFF_HISTORY)] = pfc_xoff;
   for (int port = 0; port < NUM_PORTS; port++)

@@ -266,8 +266,12 @@ task automatic test_pfc_lossless();
     if (peak[index] > 0) took_headroom++;
     if (peak[index] > peak_max) peak_max = peak[index];
   end
-  measured($sformatf("8 pairs, pool 400, XOFF 100, answer after %0d cycles: %0d packets, %0d pairs took headroom, peak %0d of %0d headroom cells, %0d XOFF rises, %0d drops (target 0)",
-                     xoff_answer_delay, sent, took_headroom, peak_max, headroom, gm_pfc_xoff_rises(), gm_dropped(-1)));
+  if (PFC_EN)
+    measured($sformatf("8 pairs, pool 400, XOFF 100, answer after %0d cycles: %0d packets, %0d pairs took headroom, peak %0d of %0d headroom cells, %0d XOFF rises, %0d drops (target 0)",
+                       xoff_answer_delay, sent, took_headroom, peak_max, headroom, xoff_rises_seen, gm_dropped(-1)));
+  else
+    measured($sformatf("8 pairs without flow control: %0d packets, %0d XOFF rises (target 0), %0d headroom overflows, as no pause answers",
+                       sent, xoff_rises_seen, gm_dropped(ADM_DROP_HEADROOM)));
   if (PFC_EN) begin
     if (gm_dropped(-1) != 0) tb_error($sformatf("%0d lossless packets dropped", gm_dropped(-1)));
     if (took_headroom < 8) tb_error($sformatf("only %0d pairs took headroom, so the pool did not fill below XOFF", took_headroom));
