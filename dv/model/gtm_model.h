@@ -137,6 +137,7 @@ int gm_shape_departures(int qid);
 int gm_shape_bound_departures(int qid);
 double gm_shape_measured_bps(int qid);
 long long gm_shape_worst(int qid, int which);
+void gm_shape_built(int built);
 int gm_shape_write_refused(int addr);
 void gm_shape_apb_write(int addr, int data);
 int gm_shape_command_status(int num_queues, unsigned arg0, unsigned arg1);

@@ -35,14 +35,22 @@ struct tracked {
 static struct tracked shaped[SHAPE_QUEUES];
 static unsigned command_rate;
 static unsigned command_burst;
+static int shaper_built;
 
-enum { CPL_OK = 0, CPL_BAD_QUEUE = 3, CPL_BAD_PORT = 4, CPL_BAD_CLASS = 5, CPL_BAD_RATE = 10,
+enum { CPL_OK = 0, CPL_UNSUPPORTED = 2, CPL_BAD_QUEUE = 3, CPL_BAD_PORT = 4, CPL_BAD_CLASS = 5, CPL_BAD_RATE = 10,
        CPL_BAD_BURST = 11, RATE_MIN = 4096 };
+
+/* Until the shapers and their command are built, SET_SHAPER is unsupported
+   and the shaper window reads as zero and takes writes */
+void gm_shape_built(int built)
+{
+  shaper_built = built;
+}
 
 /* The shaper window is read only */
 int gm_shape_write_refused(int addr)
 {
-  return addr >= 0x1000 && addr < 0x2000;
+  return shaper_built && addr >= 0x1000 && addr < 0x2000;
 }
 
 void gm_shape_apb_write(int addr, int data)
@@ -59,6 +67,8 @@ int gm_shape_command_status(int num_queues, unsigned arg0, unsigned arg1)
   int target = (int)((arg1 >> 24) & 3);
   int shaped = (int)((command_burst >> 24) & 1);
 
+  if (!shaper_built)
+    return CPL_UNSUPPORTED;
   if (target == 0 && (int)(arg0 & 0xFFFF) >= num_queues)
     return CPL_BAD_QUEUE;
   if (target != 0 && ((arg0 >> 16) & 0xFF) >= 16)

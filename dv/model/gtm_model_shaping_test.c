@@ -252,6 +252,7 @@ static void commands(void)
   int errors;
 
   gm_init(QUEUES, CELLS);
+  gm_shape_built(1);
   errors = gm_errors();
   write_reg(0x88, 4095);
   write_reg(0x8C, 1 << 24 | 100);

@@ -133,6 +133,7 @@ import "DPI-C" function int gm_pfc_xoff(
 import "DPI-C" function int gm_pfc_xoff_rises();
 import "DPI-C" function void gm_pfc_report();
 
+import "DPI-C" function void gm_shape_built(input int built);
 import "DPI-C" function longint gm_shape_rate_code(input real bits_per_second);
 import "DPI-C" function longint gm_shape_wait(
   input longint level,

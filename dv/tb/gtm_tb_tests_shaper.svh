@@ -389,6 +389,7 @@ task automatic test_shape_commands();
 endtask
 
 task automatic run_flow_shaping_test(string name);
+  if (name.substr(0, 5) == "shape_") gm_shape_built(1);
   case (name)
     "pfc_stop": test_pfc_stop();
     "pfc_resume": test_pfc_resume();
