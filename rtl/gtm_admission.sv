@@ -154,18 +154,27 @@ module gtm_admission
     end
   end
 
-  // We keep NUM_CELLS folded in, so D only adds this to the state part.
+  // We keep NUM_CELLS folded in, so D only adds this to the state part. The
+  // terms are masked first and then summed, which synthesis builds as one
+  // adder tree instead of a chain of conditional adds.
+  llr_t [NUM_POOLS-1:0] pool_term;
+  llr_t [NUM_CLASSES-1:0] headroom_term;
+
   always_comb begin
-    reserve_cfg = -CELLS_LLR;
     for (int pool = 0; pool < NUM_POOLS; pool++) begin
-      if (pool_lossless[pool]) begin
-        reserve_cfg = reserve_cfg + as_llr(i_cfg.pool_size[pool]);
-      end
+      pool_term[pool] = pool_lossless[pool] ? as_llr(i_cfg.pool_size[pool]) : '0;
     end
     for (int prio = 0; prio < NUM_CLASSES; prio++) begin
-      if (i_cfg.prio[prio].lossless) begin
-        reserve_cfg = reserve_cfg + llr_t'(NUM_PORTS) * as_llr(i_cfg.prio[prio].headroom);
-      end
+      headroom_term[prio] = i_cfg.prio[prio].lossless
+          ? llr_t'(NUM_PORTS) * as_llr(i_cfg.prio[prio].headroom) : '0;
+    end
+
+    reserve_cfg = -CELLS_LLR;
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      reserve_cfg = reserve_cfg + pool_term[pool];
+    end
+    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
+      reserve_cfg = reserve_cfg + headroom_term[prio];
     end
   end
 
