@@ -256,6 +256,7 @@ task automatic test_shape_idle();
   longint expected_high;
   longint gap;
   longint wait_cycles_ideal;
+  int burst_count;
 
   void'($value$plusargs("idle=%d", idle));
   enable_ports(1 << PORT);
@@ -289,21 +290,30 @@ task automatic test_shape_idle();
   measured($sformatf("after %0d more idle cycles: level %0d bytes, expected the burst %0d", 2 * idle, level, BURST));
   if (level != BURST) tb_error($sformatf("PORT_LEVEL %0d, expected the burst", level));
 
-  // From the full bucket three packets go at once and take it to -52 bytes,
-  // and the fourth waits for the refill
+  // From the full bucket three packets go at once and take it below zero,
+  // and the port may take a few more in the 24 cycles its charges need.
+  // The first departure after a gap then waits for the refill, counted from
+  // the first charge, since the bucket is below its burst from then on.
   phase = "refill after the idle time";
-  repeat (4) offer(make_packet(160, 0, 1, 64, FAULT_NONE));
-  while (first_beats[PORT][1] < 4) @(posedge clk);
-  while (first_beats[PORT][1] < 5) begin
-    departure = first_beat_cycle[PORT][1];
+  record_stream(0, PORT, 1);
+  repeat (8) offer(make_packet(160, 0, 1, 64, FAULT_NONE));
+  burst_count = 0;
+  while (stream_count[0] < 8 && burst_count == 0) begin
     @(posedge clk);
+    for (int index = 1; index < stream_count[0]; index++)
+      if (burst_count == 0 && stream_cycles[0][index] - stream_cycles[0][index-1] >= 48) burst_count = index;
   end
-  gap = first_beat_cycle[PORT][1] - departure;
-  wait_cycles_ideal = gm_shape_wait(-52 * (1 << 24), RATE);
-  measured($sformatf("fourth packet %0d cycles after the third, ideal %0d (target never early, at most 24 late)",
-                     gap, wait_cycles_ideal));
-  if (gap < wait_cycles_ideal - 8 || gap > wait_cycles_ideal + 24 + 8)
-    tb_error($sformatf("fourth packet %0d cycles after the third, ideal %0d", gap, wait_cycles_ideal));
+  if (burst_count == 0) begin
+    tb_error($sformatf("all 8 packets left at once from a bucket of %0d bytes", BURST));
+  end else begin
+    gap = stream_cycles[0][burst_count] - stream_cycles[0][0];
+    wait_cycles_ideal = gm_shape_wait(longint'(BURST - 84 * burst_count) * (1 << 24), RATE);
+    measured($sformatf("%0d packets left at once (3 from the burst), the next %0d cycles after the first, ideal %0d (target never early, at most 24 late)",
+                       burst_count, gap, wait_cycles_ideal));
+    if (burst_count < 3 || gap < wait_cycles_ideal - 8 || gap > wait_cycles_ideal + 24 + 8)
+      tb_error($sformatf("%0d packets at once, the next %0d cycles after the first, ideal %0d", burst_count, gap,
+                         wait_cycles_ideal));
+  end
 endtask
 
 // Three queues of one class on a congested port, one of them shaped to a
