@@ -88,6 +88,23 @@ admission_full_FILES := dv/unit/admission/tb_admission_full.f
 admission_full_SEED := 3
 admission_full_SIMS := verilator sim
 
+# WRED ramps and the random number register, against the admission model
+TESTS += admission_wred admission_wred_seed2
+admission_wred_TOP := tb_admission
+admission_wred_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_SEED := 4
+admission_wred_SIMS := verilator sim
+admission_wred_seed2_TOP := tb_admission
+admission_wred_seed2_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_seed2_SEED := 5
+
+# Per-queue counters with reads under traffic
+TESTS += stats
+stats_TOP := tb_stats
+stats_FILES := dv/unit/stats/tb_stats.f
+stats_SEED := 1
+stats_SIMS := verilator sim
+
 # Egress with random ready, pause and cell buffer stalls
 TESTS += egress
 egress_TOP := tb_egress
@@ -129,6 +146,14 @@ $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
   $(eval top_$(test)_C := dv/model/gtm_model.c $(SHAPING_MODEL_C))\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
+
+# RAM wrappers, as flip-flop arrays and tiled onto the macros' models
+TESTS += ram ram_macros
+ram_TOP := tb_ram
+ram_FILES := dv/unit/ram/tb_ram.f
+ram_macros_TOP := tb_ram
+ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
+ram_macros_SIMS := verilator sim
 
 # Flow control at the top level, and the lossless test on the build without
 # flow control, where no XOFF may rise

@@ -4,12 +4,14 @@ rtl/lib/gtm_fifo.sv
 rtl/lib/gtm_ram_1r1w.sv
 rtl/lib/gtm_ram_sp.sv
 rtl/lib/gtm_rr_arb.sv
+rtl/gtm_wred.sv
 rtl/gtm_admission.sv
 rtl/gtm_cell_buffer.sv
 rtl/gtm_cell_free_fifo.sv
 rtl/gtm_class_port_sched.sv
 rtl/gtm_cmd.sv
 rtl/gtm_csr.sv
+rtl/gtm_egress_mark.sv
 rtl/gtm_egress.sv
 rtl/gtm_pfc.sv
 rtl/gtm_egress_beats.sv
@@ -18,5 +20,7 @@ rtl/gtm_egress_gate.sv
 rtl/gtm_ingress.sv
 rtl/gtm_queue_manager.sv
 rtl/gtm_queue_sched.sv
+rtl/gtm_stats_rmw.sv
+rtl/gtm_stats.sv
 rtl/gtm_sched.sv
 rtl/gtm_top.sv

@@ -74,6 +74,7 @@ module gtm_top
   logic qm_init_done;
   logic sched_init_done;
   logic egr_init_done;
+  logic stats_init_done;
   events_t ingress_events;
   cell_cnt_t free_cells;
 
@@ -94,7 +95,8 @@ module gtm_top
   logic [NUM_WINDOWS-1:0] win_ready;
   win_rsp_t [NUM_WINDOWS-1:0] win_rsp;
 
-  assign init_done = adm_init_done & cb_init_done & qm_init_done & sched_init_done & egr_init_done;
+  assign init_done = adm_init_done & cb_init_done & qm_init_done & sched_init_done & egr_init_done
+      & stats_init_done;
 
   gtm_csr #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -142,14 +144,10 @@ module gtm_top
   // are ignored
   logic unused_window_inputs;
 
-  assign win_ready[WIN_WRED] = win_valid[WIN_WRED];
-  assign win_rsp[WIN_WRED] = '0;
   assign win_ready[WIN_MCAST_QUEUE] = win_valid[WIN_MCAST_QUEUE];
   assign win_rsp[WIN_MCAST_QUEUE] = '0;
   assign win_ready[WIN_GROUP] = win_valid[WIN_GROUP];
   assign win_rsp[WIN_GROUP] = '0;
-  assign win_ready[WIN_STATS] = win_valid[WIN_STATS];
-  assign win_rsp[WIN_STATS] = '0;
   assign win_ready[WIN_SHAPER] = win_valid[WIN_SHAPER];
   assign win_rsp[WIN_SHAPER] = '0;
   assign shaper_cfg_ready = 1'b1;
@@ -237,6 +235,10 @@ module gtm_top
       .i_qcfg_valid(qcfg_adm_valid),
       .i_qcfg(qcfg_adm),
       .o_qcfg_ready(qcfg_adm_ready),
+      .i_wred_win_valid(win_valid[WIN_WRED]),
+      .i_wred_win_req(win_req),
+      .o_wred_win_ready(win_ready[WIN_WRED]),
+      .o_wred_win_rsp(win_rsp[WIN_WRED]),
       .o_occ_adm_valid(o_occ_adm_valid),
       .o_occ_adm(o_occ_adm),
       .o_occ_rel_valid(o_occ_rel_valid),
@@ -384,7 +386,9 @@ module gtm_top
       .o_init_done(sched_init_done)
   );
 
-  gtm_egress u_egress (
+  gtm_egress #(
+      .WRED_EN(WRED_EN)
+  ) u_egress (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg(cfg),
@@ -411,6 +415,37 @@ module gtm_top
       .o_m_tlast(o_m_tlast),
       .i_m_tready(i_m_tready),
       .o_init_done(egr_init_done)
+  );
+
+  // Per-queue counters. Flush drops stay idle until the flush command lands.
+  logic flush_drop_valid;
+  qid_t flush_drop_qid;
+  logic flush_drop_ready;
+  stats_tx_t stats_tx;
+  logic unused_flush_drop_ready;
+
+  assign flush_drop_valid = 1'b0;
+  assign flush_drop_qid = '0;
+  assign unused_flush_drop_ready = flush_drop_ready;
+  assign stats_tx = '{qid: deq.qid, length: deq.desc.length};
+
+  gtm_stats #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_stats (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tx_valid(deq_valid),
+      .i_tx(stats_tx),
+      .i_adm_valid(o_occ_adm_valid),
+      .i_adm(o_occ_adm),
+      .i_flush_drop_valid(flush_drop_valid),
+      .i_flush_drop_qid(flush_drop_qid),
+      .o_flush_drop_ready(flush_drop_ready),
+      .i_win_valid(win_valid[WIN_STATS]),
+      .i_win_req(win_req),
+      .o_win_ready(win_ready[WIN_STATS]),
+      .o_win_rsp(win_rsp[WIN_STATS]),
+      .o_init_done(stats_init_done)
   );
 
 `ifndef SYNTHESIS
