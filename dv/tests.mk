@@ -150,3 +150,9 @@ ram_FILES := dv/unit/ram/tb_ram.f
 ram_macros_TOP := tb_ram
 ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
 ram_macros_SIMS := verilator sim
+
+# Cell buffer and its free engine
+TESTS += cell_buffer
+cell_buffer_TOP := tb_cell_buffer
+cell_buffer_FILES := dv/unit/cell_buffer/tb_cell_buffer.f
+cell_buffer_SIMS := verilator sim
