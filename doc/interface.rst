@@ -527,7 +527,8 @@ A change of ``SPEED`` applies to the rest of a pause in progress, so the bit
 times still owed are counted at the new speed. A ``SPEED`` of zero stops the
 port's timers, and its pauses then end only by a frame or by ``PAUSE_EN``.
 For a clock other than 425 MHz, software writes the speed scaled by 425 over
-the clock frequency in MHz, rounded.
+the clock frequency in MHz, rounded, and the rounding then limits the
+accuracy of long pauses.
 
 While a class is paused, the scheduler dequeues none of its packets, the
 start gate commits none, and no first beat of one of its packets leaves the
