@@ -271,6 +271,9 @@ lossless or lossy. The block keeps these counts:
      - All cells held, the sum of ``P`` and ``H`` over everything
    * - ``D``
      - Descriptors held, one per admitted copy
+   * - ``L[i][p]``
+     - Descriptors held by ingress port ``i`` at priority ``p``, counted for
+       lossless priorities only, one per admitted copy (see Multicast)
 
 Every count starts at zero after reset. ``LLR``, the lossless reserve, is the
 descriptor count that lossless traffic may still need:
@@ -415,6 +418,162 @@ access phase that writes them. A priority's pool and lossless flag must only
 be changed while it holds no cells, because releases use the settings in force
 when they are applied.
 
+Multicast
+---------
+
+A packet whose sideband has ``mcast`` set is sent to a group instead of a
+queue. Its ``dest`` field holds the group number in its low 10 bits, and the
+two upper bits are ignored. A group is a set of member ports, up to all 16.
+The copy for member port ``p`` goes into the multicast queue of ``p`` for the
+packet's priority, which software sets in ``MCAST_QUEUE[p][prio]``. The
+packet is stored once, and every copy that is admitted points at the same
+cells (replication by reference).
+
+Replication order
+~~~~~~~~~~~~~~~~~
+
+The group's members are read once per packet, when its replication starts.
+Each member gives one admission request, in ascending port order, with
+``mcast`` set. The request of the lowest member has ``copy_first`` set and
+the request of the highest has ``copy_last`` set, so a group of one port
+gives one request with both set. The requests of one packet are decided in
+consecutive decisions, with no other decision between them, and packets are
+decided in arrival order.
+
+For example, a packet of priority 3 sent to a group with ports 2, 5 and 9
+gives three requests, for ``MCAST_QUEUE[2][3]`` (``copy_first``),
+``MCAST_QUEUE[5][3]`` and ``MCAST_QUEUE[9][3]`` (``copy_last``).
+
+A packet is written to the buffer if at least one of its copies is admitted,
+and is discarded otherwise. When its last beat has been written, one
+descriptor per admitted copy enters the ordered enqueue stream, in ascending
+port order, one per cycle, with no command between them. Every descriptor of
+the packet has the same headroom bit, and each has its own mark.
+
+A packet whose group has no members makes no admission request and no event.
+It is discarded and counted once in ``DROP_COUNT``, and it is not malformed.
+
+Rate
+~~~~
+
+Admission takes one request per cycle, and the enqueue stream takes one
+descriptor per cycle. So a multicast packet with ``n`` members and ``k``
+admitted copies uses ``n`` request cycles and ``k`` enqueue cycles where a
+unicast packet uses one of each, and the ingress holds the packet that
+follows it for about ``n + k`` cycles. Unicast packets between multicast
+packets still enter at one per cycle.
+
+Admission of copies
+~~~~~~~~~~~~~~~~~~~
+
+Every copy is admitted or dropped on its own. The packet's shared share
+(``c`` cells in ``S`` and ``P``, or in ``H``, and in ``T``) is taken once,
+by its first admitted copy, and the copies decided before that one are
+decided exactly as unicast packets. The copies decided after the first
+admitted copy find the cells already held, so they are decided by these
+rules alone:
+
+#. Queue ``q`` is not live: drop, ``ADM_DROP_DISABLED``.
+#. Lossless ``p``: ``D + 1 > NUM_CELLS``: drop, ``ADM_DROP_DESC``, otherwise
+   admit, ``ADM_ADMIT``.
+#. Lossy ``p``: rules 4b (queue threshold), 4d (descriptor reserve) and 4e
+   (WRED) of the list above, in that order, otherwise admit, ``ADM_ADMIT``.
+
+Such a copy adds ``c`` to ``Q[q]`` and 1 to ``D`` and nothing else, and its
+admission event reports the headroom bit of the packet's first admitted copy.
+Note that the dynamic threshold of a later copy is computed from ``P[k]`` with
+the packet's cells already in it.
+
+Every admitted copy of a lossless priority, unicast or multicast, adds 1 to
+``L[i][p]``, and every release of its queue share takes 1 from it. So
+``L[i][p]`` is the number of lossless copies of (``i``, ``p``) that are
+queued or leaving, and flow control compares it with the XOFF and XON
+points as it does the cells.
+
+Buffer exhaustion while a packet is being replicated works out of these
+rules. Copies ahead of the first admitted one can each be dropped for cells
+(``ADM_DROP_BUFFER``, ``ADM_DROP_POOL`` and so on), and once one is admitted
+the later copies can be dropped only by their queue, the descriptors or
+WRED, never for cells. A lossless copy is dropped only for headroom (before
+the first admitted copy) or when every descriptor is held.
+
+Reference counts and releases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each admitted copy of a multicast packet is counted done when its last beat
+leaves the egress, or when it is discarded by a flush. When a copy is done:
+
+#. its queue share is released at once, in one release event with
+   ``rel_queue`` set and ``rel_shared`` clear, with the copy's ``qid``;
+#. if it is the last copy of the packet to be done, the shared share is
+   released afterwards, in one release event with ``rel_shared`` set and
+   ``rel_queue`` clear, whose ``qid`` is that of the copy;
+#. after that shared release, the packet's cells return to the free lists.
+
+So a multicast packet with ``k`` admitted copies gives ``k + 1`` release
+events. Copies can finish in any order and in the same cycle (two copies at
+the egress cannot, but a copy at the egress and one by a flush can). In
+every case the shared share is released exactly once and the cells are
+returned exactly once. The shared release is reported within 64 cycles of
+the queue release of the last copy while the release port is not blocked.
+
+An admitted multicast packet that is found malformed gives one release
+event per admitted copy, in ascending port order, each with ``rel_queue``
+set and the last also with ``rel_shared`` set, and its written cells return
+to the free lists. It is counted once in ``LEN_ERROR_COUNT`` and once in
+``DROP_COUNT`` as a packet, and each copy dropped by its verdict is counted
+in ``DROP_COUNT`` as well.
+
+Registers
+~~~~~~~~~
+
+The multicast queues and the group table live in the multicast unit, behind
+the windows at 0x0800 and 0x0A00. A group is read and written through an
+index register and a data register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0800 + 32p + 4c
+     - ``MCAST_QUEUE[p][c]``, port p, priority c
+     - RW
+     - 0
+     - 11:0 ``QID``, the queue of the copies for port p at priority c
+   * - 0x0A00
+     - ``GROUP_INDEX``
+     - RW
+     - 0
+     - 9:0 ``GROUP``, the group that ``GROUP_MEMBERS`` reaches
+   * - 0x0A04
+     - ``GROUP_MEMBERS``
+     - RW
+     - 0 for every group
+     - 15:0 ``PORTS``, bit p set when port p is a member
+
+``QID`` keeps all 12 bits as written. A copy whose queue is
+``NUM_QUEUES`` or above is dropped as an arrival to a disabled queue. Every
+group has no members after reset. The other words of the group window
+(0x0A08 to 0x0A3C) complete with ``o_pslverr`` high and have no effect. A
+read of ``GROUP_MEMBERS`` can hold ``o_pready`` low for a few cycles more
+than other registers while packets are being replicated.
+
+A write of ``MCAST_QUEUE`` or ``GROUP_MEMBERS`` applies to the packets whose
+replication starts after it. A packet that arrives while the write is in
+progress uses the old or the new value, and the outcome is free. Every copy
+keeps the queue that it was decided for, so the setting never splits the
+accounting of a copy. A reset clears the group table and the multicast
+queues.
+
+In a build without multicast (``MCAST_EN`` = 0) a packet with the ``mcast``
+flag is treated as malformed: it makes no admission request and no event, is
+discarded, and is counted with the malformed packets. The two windows then
+read as zero and ignore writes.
+
 Queues and scheduling
 ---------------------
 
@@ -487,6 +646,13 @@ Where requests meet
      - A create completes before the queue accepts packets; packets that
        arrive before the create's completion may be dropped as arrivals to a
        disabled queue.
+   * - The last two copies of a multicast packet done in one cycle, one at
+       the egress and one by a flush
+     - Both queue shares are released, and the shared share is released
+       and the cells returned exactly once.
+   * - Write of the group table or a multicast queue while packets arrive
+     - Packets whose replication starts after the write use the new value.
+       Around the write the outcome is free (see Multicast).
    * - Pause and a packet being committed on the same port
      - The packet's first beat does not leave later than 12 cycles after the
        pause frame (where flow control is built).
@@ -508,26 +674,21 @@ are settled, and the block will follow them when the parts land.
   ``S[i][p] >= XOFF[p]``, and falls when ``H[i][p] = 0`` and
   ``S[i][p] <= XON[p]``. The headroom term makes XOFF rise even when the
   pool fills while every pair is below its XOFF point. Lossy priorities
-  never request XOFF.
+  never request XOFF. Descriptors count like cells here: XOFF also rises when
+  ``L[i][p] >= XOFF[p]`` and falls only when ``L[i][p] <= XON[p]`` as well,
+  so lossless multicast with a large fan-out is paused before it uses up the
+  descriptors. Unicast traffic never holds more descriptors than cells, so
+  this term changes nothing for it.
 * **WRED and ECN.** Lossy packets only, on the queue's instantaneous length
   against a per-profile ramp, with a 32-bit LFSR that advances once per
   evaluation and whose seed software writes. An ECN-capable packet that WRED
   selects is marked instead of dropped.
-* **Multicast.** One admission request per member port. Lossless
-  descriptors are counted per (ingress port, priority) like cells and raise
-  XOFF in the same way, so lossless fan-out cannot use up the descriptors.
-  Every copy completion, from the egress and from a flush, goes through one
-  read-modify-write pipeline, which alone hands the chain back.
 * **Shaping.** A queue whose shaper is not limiting it keeps the rest of its
   visit. A queue whose bucket is cold leaves the head while its refill is
   computed, so its class goes on with the next queue, and returns to the
   front of its class list (not the tail) when the result is non-negative.
 * **Commands** to delete, flush and move a queue and to set a shaper, and
   the statistics counters.
-
-Until multicast is built, a packet with the ``mcast`` sideband flag is
-treated as malformed: it makes no admission request and no event, is
-discarded, and is counted with the malformed packets.
 
 Registers
 ---------
@@ -864,7 +1025,8 @@ cleared.
 
 The three counters count malformed packets (``LEN_ERROR_COUNT``), headroom
 overflows (``HEADROOM_FAULT_COUNT``) and every packet or copy that is
-dropped, by an admission verdict or as malformed (``DROP_COUNT``). They
+dropped, by an admission verdict, as malformed or for an empty multicast
+group (``DROP_COUNT``). They
 saturate at 0xFFFFFFFF. Reading has no side effect. Any write sets the
 counter to zero. An event that arrives during the access phase of the
 clearing write is counted after the clear, and one that arrives in its setup

@@ -174,4 +174,15 @@
 #define GTM_WIN_SHAPER_BASE          0x1000u
 #define GTM_WIN_SHAPER_END           0x1FFFu
 
+/* Multicast queue of port p (0..15) at priority c (0..7) */
+#define GTM_MCAST_QUEUE(p, c)        (0x0800u + 32u * (uint32_t)(p) + 4u * (uint32_t)(c))
+#define GTM_MCAST_QUEUE_QID_MASK     0x00000FFFu
+
+/* Group table: write the group to GROUP_INDEX, then read or write its ports */
+#define GTM_GROUP_INDEX              0x0A00u
+#define GTM_GROUP_INDEX_MASK         0x000003FFu
+#define GTM_GROUP_MEMBERS            0x0A04u
+#define GTM_GROUP_MEMBERS_MASK       0x0000FFFFu
+#define GTM_NUM_GROUPS               1024u
+
 #endif
