@@ -92,6 +92,13 @@ egress_SEED := 1
 egress_ARGS := +cycles=60000 +pause=1
 egress_SIMS := verilator sim
 
+# Multicast reference counts, with egress and flush completions meeting
+TESTS += cell_refs
+cell_refs_TOP := tb_cell_refs
+cell_refs_FILES := dv/unit/cell_refs/tb_cell_refs.f
+cell_refs_SEED := 1
+cell_refs_SIMS := verilator sim
+
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)

@@ -6,6 +6,7 @@ rtl/lib/gtm_ram_sp.sv
 rtl/lib/gtm_rr_arb.sv
 rtl/gtm_admission.sv
 rtl/gtm_cell_buffer.sv
+rtl/gtm_cell_refs.sv
 rtl/gtm_cell_free_fifo.sv
 rtl/gtm_class_port_sched.sv
 rtl/gtm_cmd.sv
@@ -15,6 +16,7 @@ rtl/gtm_egress_beats.sv
 rtl/gtm_egress_fetch.sv
 rtl/gtm_egress_gate.sv
 rtl/gtm_ingress.sv
+rtl/gtm_mcast.sv
 rtl/gtm_queue_manager.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_sched.sv

@@ -43,6 +43,9 @@ module gtm_admission
     output logic     o_occ_rel_valid,
     output occ_rel_t o_occ_rel,
 
+    // Descriptors held by lossless copies per (ingress port, priority)
+    output cell_cnt_t [NUM_PORTS*NUM_CLASSES-1:0] o_pg_desc,
+
     output logic o_init_done
 );
 
@@ -331,6 +334,8 @@ module gtm_admission
   // and x the one before it
   logic                w_valid_r;
   logic                w_admit_r;
+  logic                w_charge_r;
+  logic                w_lossless_r;
   logic                w_headroom_r;
   count_t              w_cells_r;
   pair_t               w_pair_r;
@@ -341,8 +346,12 @@ module gtm_admission
   qid_t                x_qid_r;
   count_t              x_adm_new_r;
   logic                w_adds;
+  logic                w_charges;
 
+  // Every admitted copy adds to its queue and the descriptors, and only the
+  // first admitted copy of a packet adds its cells to the shared counts.
   assign w_adds = w_valid_r && w_admit_r;
+  assign w_charges = w_valid_r && w_charge_r;
 
   // Admitted-cell counter per queue
   count_t adm_rdata;
@@ -401,6 +410,7 @@ module gtm_admission
   count_pair_t                d_adm_r;
   count_pair_t                d_adm_plus_r;
   llr_pair_t                  d_llr_r;
+  llr_t                       d_llr_desc_r;
 
   // R1: queue state and forwarding
   qstate_t                    r1_qstate;
@@ -446,10 +456,10 @@ module gtm_admission
   count_t r1_rel_head;
   count_t r1_rel_pool;
 
-  assign r1_w_share = w_adds && !w_headroom_r && w_pair_r == r1_pair ? w_cells_r : '0;
-  assign r1_w_head = w_adds && w_headroom_r && w_pair_r == r1_pair ? w_cells_r : '0;
-  assign r1_w_pool = w_adds && !w_headroom_r && w_pool_r == r1_pool ? w_cells_r : '0;
-  assign r1_w_total = w_adds ? w_cells_r : '0;
+  assign r1_w_share = w_charges && !w_headroom_r && w_pair_r == r1_pair ? w_cells_r : '0;
+  assign r1_w_head = w_charges && w_headroom_r && w_pair_r == r1_pair ? w_cells_r : '0;
+  assign r1_w_pool = w_charges && !w_headroom_r && w_pool_r == r1_pool ? w_cells_r : '0;
+  assign r1_w_total = w_charges ? w_cells_r : '0;
   assign r1_rel_share = rel_pair == r1_pair ? rel_share_sub : '0;
   assign r1_rel_head = rel_pair == r1_pair ? rel_head_sub : '0;
   assign r1_rel_pool = rel_pool_r == r1_pool ? rel_share_sub : '0;
@@ -533,7 +543,7 @@ module gtm_admission
     r1_w_llr = '0;
     if (w_adds) begin
       r1_w_llr = llr_t'(1);
-      if (w_headroom_r || pool_lossless[w_pool_r]) begin
+      if (w_charges && (w_headroom_r || pool_lossless[w_pool_r])) begin
         r1_w_llr = r1_w_llr - as_llr(w_cells_r);
       end
     end
@@ -585,6 +595,7 @@ module gtm_admission
       d_adm_r        <= r1_adm_pair;
       d_adm_plus_r   <= r1_adm_plus;
       d_llr_r        <= r1_llr;
+      d_llr_desc_r   <= r1_llr[0] + llr_t'(1);
     end
   end
 
@@ -605,12 +616,12 @@ module gtm_admission
   logic queue_over;
   llr_t llr_excess;
 
-  assign sel_share = w_adds && !w_headroom_r && d_prev_pair_r;
-  assign sel_head = w_adds && w_headroom_r && d_prev_pair_r;
-  assign sel_pool = w_adds && !w_headroom_r && d_prev_pool_r;
+  assign sel_share = w_charges && !w_headroom_r && d_prev_pair_r;
+  assign sel_head = w_charges && w_headroom_r && d_prev_pair_r;
+  assign sel_pool = w_charges && !w_headroom_r && d_prev_pool_r;
   assign sel_queue = w_adds && d_prev_queue_r;
 
-  assign total_m = d_total_r[w_adds];
+  assign total_m = d_total_r[w_charges];
   assign desc_m = d_desc_r[w_adds];
   assign xoff_m = d_xoff_r[sel_share];
   assign pg_m = d_pg_r[sel_share];
@@ -623,7 +634,14 @@ module gtm_admission
   assign queue_over = threshold_t'(queue_need) > queue_threshold;
 
   // NUM_CELLS - D <= LLR, rearranged so that only this add is left for D
-  assign llr_excess = d_llr_r[w_adds] + reserve_cfg_r;
+  assign llr_excess = (w_adds && !w_charges ? d_llr_desc_r : d_llr_r[w_adds]) + reserve_cfg_r;
+
+  // A later copy of a multicast packet whose cells are already held
+  logic pkt_held_r;
+  logic pkt_headroom_r;
+  logic later_copy;
+
+  assign later_copy = d_req_r.mcast && !d_req_r.copy_first && pkt_held_r;
 
   // D: verdict, first rule that applies
   adm_verdict_t verdict;
@@ -633,6 +651,17 @@ module gtm_admission
     verdict = '{code: ADM_ADMIT, headroom: 1'b0};
     if (!d_live_r) begin
       verdict.code = ADM_DROP_DISABLED;
+    end else if (later_copy) begin
+      verdict.headroom = pkt_headroom_r;
+      if (d_lossless_r) begin
+        if (desc_m < 0) begin
+          verdict.code = ADM_DROP_DESC;
+        end
+      end else if (queue_over) begin
+        verdict.code = ADM_DROP_QUEUE;
+      end else if (llr_excess >= 0) begin
+        verdict.code = ADM_DROP_DESC;
+      end
     end else if (total_m < 0) begin
       verdict.code = ADM_DROP_BUFFER;
     end else if (d_lossless_r) begin
@@ -660,11 +689,25 @@ module gtm_admission
 
   assign admit = adm_admitted(verdict.code);
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pkt_held_r <= 1'b0;
+      pkt_headroom_r <= 1'b0;
+    end else if (d_valid_r) begin
+      if (d_req_r.copy_first || !pkt_held_r) begin
+        pkt_held_r <= admit;
+        pkt_headroom_r <= verdict.headroom;
+      end
+    end
+  end
+
   // D: decision record and reports
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_valid_r <= 1'b0;
       w_admit_r <= 1'b0;
+      w_charge_r <= 1'b0;
+      w_lossless_r <= 1'b0;
       w_headroom_r <= 1'b0;
       w_cells_r <= '0;
       w_pair_r <= '0;
@@ -679,6 +722,8 @@ module gtm_admission
     end else begin
       w_valid_r <= d_valid_r;
       w_admit_r <= d_valid_r && admit;
+      w_charge_r <= d_valid_r && admit && !later_copy;
+      w_lossless_r <= d_lossless_r;
       x_valid_r <= w_valid_r;
       o_occ_adm_valid <= d_valid_r;
       o_occ_rel_valid <= rel_valid_r;
@@ -719,9 +764,9 @@ module gtm_admission
   count_t head_at_w;
   count_t head_at_rel;
 
-  assign w_share_add = w_adds && !w_headroom_r ? w_cells_r : '0;
-  assign w_head_add = w_adds && w_headroom_r ? w_cells_r : '0;
-  assign w_total_add = w_adds ? w_cells_r : '0;
+  assign w_share_add = w_charges && !w_headroom_r ? w_cells_r : '0;
+  assign w_head_add = w_charges && w_headroom_r ? w_cells_r : '0;
+  assign w_total_add = w_charges ? w_cells_r : '0;
   assign same_pair = w_pair_r == rel_pair;
 
   assign share_at_w = share_r[w_pair_r] + w_share_add - (same_pair ? rel_share_sub : '0);
@@ -776,6 +821,34 @@ module gtm_admission
       total_r <= total_nxt;
       desc_r <= desc_nxt;
       head_sum_r <= head_sum_nxt;
+    end
+  end
+
+  // Lossless descriptors per pair. The lossless flag of a release is read
+  // now, which is exact because it only changes while the priority is empty.
+  cell_cnt_t pg_desc_r[NUM_PAIRS];
+  logic      rel_lossless;
+  logic      pg_desc_add;
+
+  assign rel_lossless = rel_queue && i_cfg.prio[rel_r.prio].lossless;
+  assign pg_desc_add = w_adds && w_lossless_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        pg_desc_r[pair] <= '0;
+      end
+    end else begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        pg_desc_r[pair] <= pg_desc_r[pair] + cell_cnt_t'(pg_desc_add && w_pair_r == pair_t'(pair))
+            - cell_cnt_t'(rel_lossless && rel_pair == pair_t'(pair));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      o_pg_desc[pair] = pg_desc_r[pair];
     end
   end
 
@@ -895,6 +968,16 @@ module gtm_admission
 
   a_total_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_r) == held_total);
+
+  a_later_copy_admits_no_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_charges |-> w_adds);
+
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pg_desc
+    a_pg_desc_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rel_lossless && rel_pair == pair_t'(pair) |->
+        pg_desc_r[pair] != '0 || (pg_desc_add && w_pair_r == pair_t'(pair)));
+  end
 
   a_admitted_cells_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_adds |-> int'(w_cells_r) > 0);

@@ -36,6 +36,19 @@ module gtm_cell_buffer
     input  chain_t i_chain,
     output logic   o_chain_ready,
 
+    // Multicast reference counts and the shared releases of retired packets
+    input  logic        i_issue_valid,
+    input  copy_issue_t i_issue,
+    output logic        o_issue_ready,
+    input  logic        i_egr_done_valid,
+    input  copy_done_t  i_egr_done,
+    input  logic        i_flush_done_valid,
+    input  copy_done_t  i_flush_done,
+    output logic        o_flush_done_ready,
+    output logic        o_rel_valid,
+    output rel_t        o_rel,
+    input  logic        i_rel_ready,
+
     output cell_cnt_t o_free_cells,
     output logic      o_init_done
 );
@@ -292,15 +305,44 @@ module gtm_cell_buffer
 
   assign o_rd_next = link_rdata;
 
-  // Chain input
+  // Multicast reference counts
+  logic   refs_chain_valid;
+  chain_t refs_chain;
+  logic   refs_chain_ready;
+  logic   refs_hurry;
+
+  gtm_cell_refs #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_refs (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_init_done       (init_done_r),
+      .i_issue_valid     (i_issue_valid),
+      .i_issue           (i_issue),
+      .o_issue_ready     (o_issue_ready),
+      .i_egr_done_valid  (i_egr_done_valid),
+      .i_egr_done        (i_egr_done),
+      .i_flush_done_valid(i_flush_done_valid),
+      .i_flush_done      (i_flush_done),
+      .o_flush_done_ready(o_flush_done_ready),
+      .o_rel_valid       (o_rel_valid),
+      .o_rel             (o_rel),
+      .i_rel_ready       (i_rel_ready),
+      .o_chain_valid     (refs_chain_valid),
+      .o_chain           (refs_chain),
+      .i_chain_ready     (refs_chain_ready),
+      .o_hurry           (refs_hurry)
+  );
+
+  // Chain input, malformed packets first
   gtm_fifo #(
       .DEPTH(CHAIN_FIFO_DEPTH),
       .WIDTH($bits(chain_t))
   ) u_chain_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_chain_valid && o_chain_ready),
-      .i_data (i_chain),
+      .i_push ((i_chain_valid && o_chain_ready) || (refs_chain_valid && refs_chain_ready)),
+      .i_data (i_chain_valid ? i_chain : refs_chain),
       .o_full (chain_fifo_full),
       .i_pop  (chain_pop),
       .o_data (chain_head),
@@ -309,6 +351,7 @@ module gtm_cell_buffer
   );
 
   assign o_chain_ready = init_done_r && !chain_fifo_full;
+  assign refs_chain_ready = init_done_r && !chain_fifo_full && !i_chain_valid;
 
   logic unused_chain_count;
 
@@ -349,13 +392,14 @@ module gtm_cell_buffer
     end
   end
 
-  // Forced slot for the engine
+  // Forced slot for the engine, in every slot it wants while retired
+  // multicast packets back up
   always_comb begin
     starve_nxt = '0;
     stall_nxt  = 1'b0;
     if (engine_want && !engine_slot) begin
       starve_nxt = starve_r + 1'b1;
-      stall_nxt  = starve_r == STARVE_W'(ENGINE_SLOT_PERIOD - 4);
+      stall_nxt  = starve_r == STARVE_W'(ENGINE_SLOT_PERIOD - 4) || refs_hurry;
     end
   end
 

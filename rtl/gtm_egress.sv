@@ -33,6 +33,8 @@ module gtm_egress
     output cell_t o_free_cell,
     output logic  o_rel_valid,
     output rel_t  o_rel,
+    output logic       o_done_valid,
+    output copy_done_t o_done,
 
     // Egress stream
     output logic                  o_m_tvalid,
@@ -145,7 +147,9 @@ module gtm_egress
       .o_free_valid   (o_free_valid),
       .o_free_cell    (o_free_cell),
       .o_rel_valid    (o_rel_valid),
-      .o_rel          (o_rel)
+      .o_rel          (o_rel),
+      .o_done_valid   (o_done_valid),
+      .o_done         (o_done)
   );
 
   assign o_pend_free_valid = started_valid;

@@ -47,7 +47,11 @@ module gtm_egress_beats
     output logic  o_free_valid,
     output cell_t o_free_cell,
     output logic  o_rel_valid,
-    output rel_t  o_rel
+    output rel_t  o_rel,
+
+    // Multicast copies done, whose cells the reference counts free
+    output logic       o_done_valid,
+    output copy_done_t o_done
 );
 
   localparam int NUM_SLOTS = NUM_PORTS * BEAT_FIFO_DEPTH;
@@ -228,7 +232,7 @@ module gtm_egress_beats
   assign o_m_tlast = out_valid_r && out_beat.info.last;
   assign o_m_tkeep = out_valid_r && out_beat.info.last ? keep_of(out_beat.info.tail_bytes) : '1;
 
-  assign o_free_valid = out_valid_r;
+  assign o_free_valid = out_valid_r && !out_beat.info.mcast;
   assign o_free_cell = out_beat.info.cell_num;
 
   assign o_rel_valid = out_valid_r && out_beat.info.last;
@@ -238,7 +242,17 @@ module gtm_egress_beats
   assign o_rel.cells = out_beat.info.cells;
   assign o_rel.headroom = out_beat.info.headroom;
   assign o_rel.rel_queue = 1'b1;
-  assign o_rel.rel_shared = 1'b1;
+  assign o_rel.rel_shared = !out_beat.info.mcast;
+
+  assign o_done_valid = o_rel_valid && out_beat.info.mcast;
+  assign o_done = '{
+          qid: out_beat.info.qid,
+          iport: out_beat.info.iport,
+          prio: out_beat.info.prio,
+          headroom: out_beat.info.headroom,
+          cells: out_beat.info.cells,
+          first_cell: out_beat.info.first_cell
+      };
 
 `ifndef SYNTHESIS
   // One-cycle ready rule

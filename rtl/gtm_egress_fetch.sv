@@ -175,6 +175,8 @@ module gtm_egress_fetch
     rd_info_r.prio <= packet_r[issue_port].prio;
     rd_info_r.cells <= packet_r[issue_port].cells;
     rd_info_r.headroom <= packet_r[issue_port].headroom;
+    rd_info_r.mcast <= packet_r[issue_port].mcast;
+    rd_info_r.first_cell <= packet_r[issue_port].first_cell;
     wr_port_r <= rd_port_r;
     wr_tag_r <= rd_tag_r;
     wr_info_r <= rd_info_r;

@@ -377,6 +377,7 @@ module gtm_egress_gate
     pend_packet.iport = pend_rdata.desc.iport;
     pend_packet.prio = pend_rdata.desc.prio;
     pend_packet.headroom = pend_rdata.desc.headroom;
+    pend_packet.mcast = pend_rdata.desc.mcast;
   end
 
   // Fields of the descriptor that the egress does not use yet
@@ -385,7 +386,6 @@ module gtm_egress_gate
   assign unused_deq = ^{
     pend_rdata.port,
     pend_rdata.desc.mark,
-    pend_rdata.desc.mcast,
     pend_rdata.desc.ipv6,
     pend_rdata.desc.hdr_offset
   };
@@ -395,9 +395,6 @@ module gtm_egress_gate
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> distance(
       tail_r[arrive_node], head_r[arrive_node]
   ) < pend_ptr_t'(PEND_PER_CLASS));
-
-  a_no_mcast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> !i_deq.desc.mcast);
 
   a_stage_unfetched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

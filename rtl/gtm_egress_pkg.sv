@@ -21,6 +21,7 @@ package gtm_egress_pkg;
     port_t       iport;
     prio_t       prio;
     logic        headroom;
+    logic        mcast;
   } egr_pkt_t;
 
   // Beat fields kept in the beat RAM beside the data
@@ -33,6 +34,8 @@ package gtm_egress_pkg;
     prio_t       prio;
     pkt_cells_t  cells;
     logic        headroom;
+    logic        mcast;
+    cell_t       first_cell;
   } beat_info_t;
 
   // Beat fields the arbiter needs before it reads the RAM, kept in flops

@@ -3,7 +3,10 @@
 // their packet's verdict returns (verdicts come back in request order), and an
 // admitted packet is then written one cell per cycle and enters the ordered
 // enqueue stream with its last cell. A packet found malformed after it was
-// admitted gives back its reservation and the cells already written.
+// admitted gives back its reservation and the cells already written. A
+// multicast packet gets one verdict per copy. We gather them before its first
+// beat, write it once if any copy is admitted, and enqueue the admitted copies
+// one per cycle from its last cell on, holding the next packet meanwhile.
 module gtm_ingress
   import gtm_pkg::*;
 #(
@@ -28,6 +31,14 @@ module gtm_ingress
     input  logic         i_adm_req_ready,
     input  logic         i_adm_verdict_valid,
     input  adm_verdict_t i_adm_verdict,
+
+    // Multicast copies in request order, and copies issued per packet
+    input  logic        i_copy_valid,
+    input  copy_t       i_copy,
+    output logic        o_copy_room,
+    output logic        o_issue_valid,
+    output copy_issue_t o_issue,
+    input  logic        i_issue_ready,
 
     // Cell writes; the cell number comes back in the accepting cycle
     output logic     o_cw_valid,
@@ -58,6 +69,8 @@ module gtm_ingress
 
   localparam int BEAT_DEPTH = 16;
   localparam int PKT_DEPTH = BEAT_DEPTH;
+  localparam int COPY_DEPTH = MCAST_EN ? NUM_PORTS : 1;
+  localparam int VERDICT_DEPTH = PKT_DEPTH + (MCAST_EN ? COPY_DEPTH : 0);
   localparam int REQ_DEPTH = 2;
   localparam int ENQ_DEPTH = 2;
   localparam int DROP_PEND_W = 6;
@@ -75,6 +88,7 @@ module gtm_ingress
   } beat_t;
 
   typedef struct packed {
+    logic                    mcast;
     qid_t                    qid;
     len_t                    length;
     port_t                   iport;
@@ -122,7 +136,7 @@ module gtm_ingress
   logic                           enq_empty;
   beat_count_t                    beat_count;
   pkt_count_t                     info_count;
-  pkt_count_t                     verdict_count;
+  logic        [$clog2(VERDICT_DEPTH+1)-1:0] verdict_count;
   req_count_t                     req_count;
   enq_count_t                     enq_count;
 
@@ -152,8 +166,9 @@ module gtm_ingress
   assign sideband = sideband_t'(i_s_tuser);
   assign first_beat = !in_packet_r;
 
-  // Multicast is not built yet, so the flag makes the packet malformed.
-  assign bad_header = sideband.length == '0 || sideband.length > MAX_LENGTH || sideband.mcast;
+  // Without the multicast unit the flag makes the packet malformed.
+  assign bad_header = sideband.length == '0 || sideband.length > MAX_LENGTH
+      || (sideband.mcast && !MCAST_EN);
 
   assign packet_beats = first_beat ? cells_of(sideband.length) : beats_r;
   assign packet_tail = first_beat ? sideband.length[CELL_BYTES_W-1:0] : tail_bytes_r;
@@ -191,12 +206,13 @@ module gtm_ingress
           prio: sideband.prio,
           cells: packet_beats,
           ecn_capable: sideband.ecn_capable,
-          mcast: 1'b0,
+          mcast: sideband.mcast,
           copy_first: 1'b1,
           copy_last: 1'b1
       };
 
   assign info_in = '{
+          mcast: sideband.mcast,
           qid: sideband.dest,
           length: sideband.length,
           iport: sideband.iport,
@@ -334,10 +350,11 @@ module gtm_ingress
   assign o_adm_req_valid = !req_empty;
   assign req_pop = o_adm_req_valid && i_adm_req_ready;
 
-  // Every outstanding request has a packet start in the beat FIFO, so the
-  // verdict FIFO is as deep as the beat FIFO and needs no ready.
+  // Every outstanding unicast request has a packet start in the beat FIFO,
+  // and every outstanding copy an entry in the copy FIFO, so the verdict
+  // FIFO holds both and needs no ready.
   gtm_fifo #(
-      .DEPTH(PKT_DEPTH),
+      .DEPTH(VERDICT_DEPTH),
       .WIDTH($bits(adm_verdict_t))
   ) u_verdict_fifo (
       .i_clk  (i_clk),
@@ -351,40 +368,141 @@ module gtm_ingress
       .o_count(verdict_count)
   );
 
+  // Copies of multicast packets as requested, and the admitted copies of the
+  // packet at the head
+  typedef struct packed {
+    qid_t qid;
+    logic mark;
+  } copy_admit_t;
+
+  typedef logic [$clog2(COPY_DEPTH+1)-1:0] copy_count_t;
+  typedef logic [$clog2(NUM_PORTS+1)-1:0] admit_count_t;
+
+  logic         copy_full;
+  logic         copy_empty;
+  copy_t        copy_head;
+  logic         copy_pop;
+  copy_count_t  copy_count;
+  logic         admit_full;
+  logic         admit_empty;
+  copy_admit_t  admit_in;
+  copy_admit_t  admit_head;
+  logic         admit_push;
+  logic         admit_pop;
+  admit_count_t admit_count;
+
+  gtm_fifo #(
+      .DEPTH(COPY_DEPTH),
+      .WIDTH($bits(copy_t))
+  ) u_copy_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_copy_valid),
+      .i_data (i_copy),
+      .o_full (copy_full),
+      .i_pop  (copy_pop),
+      .o_data (copy_head),
+      .o_empty(copy_empty),
+      .o_count(copy_count)
+  );
+
+  assign o_copy_room = !copy_full;
+
+  gtm_fifo #(
+      .DEPTH(NUM_PORTS),
+      .WIDTH($bits(copy_admit_t))
+  ) u_admit_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (admit_push),
+      .i_data (admit_in),
+      .o_full (admit_full),
+      .i_pop  (admit_pop),
+      .o_data (admit_head),
+      .o_empty(admit_empty),
+      .o_count(admit_count)
+  );
+
   // Drain: the packet at the head of the beat FIFO
   logic         code_admitted_r;
   adm_verdict_t verdict_r;
   cell_t        first_cell_r;
   pkt_cells_t   written_r;
+  logic         gathered_r;
+  logic         any_admitted_r;
+  logic         copy_headroom_r;
+  logic         replicate_r;
+  desc_t        replicate_desc_r;
+  logic         unwind_r;
+  rel_t         unwind_rel_r;
+  rel_t         unwind_rel;
 
+  logic         hold;
+  logic         head_mcast;
+  logic         gather;
+  logic         gather_verdict;
+  logic         gather_admit;
+  logic         last_copy;
+  adm_verdict_t packet_verdict;
   logic         head_valid;
   adm_verdict_t head_verdict;
   logic         head_admitted;
   logic         enq_room;
+  logic         issue_room;
   logic         cw_fire;
   logic         fault_release;
   logic         fault_room;
+  logic         unwind_release;
   logic         packet_enq;
+  logic         replicate_push;
   logic         barrier_push;
   logic         enq_push;
   enq_t         enq_in;
   desc_t        desc;
   cell_t        packet_first_cell;
+  rel_t         fault_rel;
 
-  assign head_valid = !beat_empty && (!beat_head.first || !verdict_empty);
-  assign head_verdict = beat_head.first ? verdict_head : verdict_r;
-  assign head_admitted = beat_head.first ? adm_admitted(verdict_head.code) : code_admitted_r;
+  // The head is held while the copies of the last packet are enqueued or
+  // released, because they still use the admitted-copy FIFO.
+  assign hold = replicate_r || unwind_r;
+  assign head_mcast = MCAST_EN && info_head.mcast;
+  assign last_copy = admit_count == admit_count_t'(1);
+
+  // Verdicts of a multicast packet are gathered one per cycle before its
+  // first beat leaves the FIFO.
+  assign gather = !hold && !beat_empty && beat_head.first && head_mcast && !gathered_r
+      && !copy_empty && (copy_head.none || !verdict_empty);
+  assign gather_verdict = gather && !copy_head.none;
+  assign gather_admit = gather_verdict && adm_admitted(verdict_head.code);
+  assign copy_pop = gather;
+  assign admit_push = gather_admit;
+  assign admit_in = '{qid: copy_head.qid, mark: verdict_head.code == ADM_MARK};
+
+  always_comb begin
+    packet_verdict = verdict_head;
+    if (head_mcast) begin
+      packet_verdict.code = any_admitted_r ? ADM_ADMIT : ADM_DROP_DISABLED;
+      packet_verdict.headroom = copy_headroom_r;
+    end
+  end
+
+  assign head_valid = !hold && !beat_empty
+      && (!beat_head.first || (head_mcast ? gathered_r : !verdict_empty));
+  assign head_verdict = beat_head.first ? packet_verdict : verdict_r;
+  assign head_admitted = beat_head.first ? adm_admitted(packet_verdict.code) : code_admitted_r;
 
   // A barrier takes the enqueue slot first, and the last cell waits a cycle.
   assign enq_room = !enq_full && !i_barrier_valid;
+  assign issue_room = !head_mcast || i_issue_ready;
   assign fault_room = !o_rel_valid && !o_chain_valid;
 
   assign o_cw_valid = head_valid && head_admitted && !beat_head.fault
-      && (!beat_head.last || enq_room);
+      && (!beat_head.last || (enq_room && issue_room));
   assign o_cw = '{data: beat_head.data, first: beat_head.first, last: beat_head.last};
   assign cw_fire = o_cw_valid && i_cw_ready;
 
   assign fault_release = head_valid && beat_head.fault && head_admitted && fault_room;
+  assign unwind_release = unwind_r && !o_rel_valid;
 
   always_comb begin
     beat_pop = 1'b0;
@@ -399,7 +517,7 @@ module gtm_ingress
     end
   end
 
-  assign verdict_pop = beat_pop && beat_head.first;
+  assign verdict_pop = (beat_pop && beat_head.first && !head_mcast) || gather_verdict;
   assign info_pop = beat_pop && (beat_head.last || beat_head.fault);
 
   always_ff @(posedge i_clk) begin
@@ -408,10 +526,22 @@ module gtm_ingress
       verdict_r <= '{code: ADM_DROP_DISABLED, headroom: 1'b0};
       first_cell_r <= '0;
       written_r <= '0;
+      gathered_r <= 1'b0;
+      any_admitted_r <= 1'b0;
+      copy_headroom_r <= 1'b0;
     end else begin
-      if (verdict_pop) begin
+      if (beat_pop && beat_head.first) begin
         code_admitted_r <= head_admitted;
-        verdict_r <= verdict_head;
+        verdict_r <= head_verdict;
+        gathered_r <= 1'b0;
+        any_admitted_r <= 1'b0;
+      end
+      if (gather) begin
+        gathered_r <= copy_head.last;
+      end
+      if (gather_admit) begin
+        any_admitted_r  <= 1'b1;
+        copy_headroom_r <= verdict_head.headroom;
       end
       if (cw_fire) begin
         if (beat_head.first) begin
@@ -424,7 +554,7 @@ module gtm_ingress
     end
   end
 
-  // Descriptor of a completed packet
+  // Descriptor of a completed packet, or of its first admitted copy
   assign packet_first_cell = beat_head.first ? i_cw_cell : first_cell_r;
 
   assign desc = '{
@@ -433,22 +563,38 @@ module gtm_ingress
           iport: info_head.iport,
           prio: info_head.prio,
           headroom: head_verdict.headroom,
-          mark: head_verdict.code == ADM_MARK,
-          mcast: 1'b0,
+          mark: head_mcast ? admit_head.mark : head_verdict.code == ADM_MARK,
+          mcast: head_mcast,
           ipv6: info_head.ipv6,
           hdr_offset: info_head.hdr_offset
       };
 
-  // Ordered enqueue stream
+  // Copies issued, known when the last cell is written
+  assign o_issue_valid = packet_enq && head_mcast;
+  assign o_issue = '{first_cell: packet_first_cell, copies: copies_t'(admit_count)};
+
+  // Ordered enqueue stream. The copies after the first follow one per cycle,
+  // and barriers wait for them so a packet's copies stay together.
   assign packet_enq = cw_fire && beat_head.last;
-  assign barrier_push = i_barrier_valid && !enq_full;
-  assign enq_push = packet_enq || barrier_push;
-  assign o_barrier_ready = !enq_full;
+  assign replicate_push = replicate_r && !enq_full;
+  assign barrier_push = i_barrier_valid && !enq_full && !replicate_r;
+  assign enq_push = packet_enq || replicate_push || barrier_push;
+  assign o_barrier_ready = !enq_full && !replicate_r;
 
   always_comb begin
     enq_in = i_barrier;
-    if (!barrier_push) begin
-      enq_in = '{op: ENQ_PACKET, qid: info_head.qid, desc: desc, port: '0, cls: '0, tag: '0};
+    if (packet_enq) begin
+      enq_in = '{
+          op: ENQ_PACKET,
+          qid: head_mcast ? admit_head.qid : info_head.qid,
+          desc: desc,
+          port: '0,
+          cls: '0,
+          tag: '0
+      };
+    end else if (replicate_push) begin
+      enq_in = '{op: ENQ_PACKET, qid: admit_head.qid, desc: replicate_desc_r, port: '0, cls: '0, tag: '0};
+      enq_in.desc.mark = admit_head.mark;
     end
   end
 
@@ -469,7 +615,54 @@ module gtm_ingress
 
   assign o_enq_valid = !enq_empty;
 
-  // Release and chain return of a malformed packet that was admitted
+  // Release of a malformed packet that was admitted, one per admitted copy
+  // of a multicast packet, the last with the shared share
+  assign fault_rel = '{
+          qid: head_mcast ? admit_head.qid : info_head.qid,
+          iport: info_head.iport,
+          prio: info_head.prio,
+          cells: info_head.cells,
+          headroom: head_verdict.headroom,
+          rel_queue: 1'b1,
+          rel_shared: !head_mcast || last_copy
+      };
+
+  always_comb begin
+    unwind_rel = unwind_rel_r;
+    unwind_rel.qid = admit_head.qid;
+    unwind_rel.rel_shared = last_copy;
+  end
+
+  assign admit_pop = (packet_enq && head_mcast) || replicate_push
+      || (fault_release && head_mcast) || unwind_release;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replicate_r <= 1'b0;
+      unwind_r <= 1'b0;
+    end else begin
+      if ((replicate_push || unwind_release) && last_copy) begin
+        replicate_r <= 1'b0;
+        unwind_r <= 1'b0;
+      end
+      if (packet_enq && head_mcast && !last_copy) begin
+        replicate_r <= 1'b1;
+      end
+      if (fault_release && head_mcast && !last_copy) begin
+        unwind_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (packet_enq) begin
+      replicate_desc_r <= desc;
+    end
+    if (fault_release) begin
+      unwind_rel_r <= fault_rel;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rel_valid   <= 1'b0;
@@ -481,8 +674,10 @@ module gtm_ingress
       if (o_chain_valid && i_chain_ready) begin
         o_chain_valid <= 1'b0;
       end
+      if (fault_release || unwind_release) begin
+        o_rel_valid <= 1'b1;
+      end
       if (fault_release) begin
-        o_rel_valid   <= 1'b1;
         o_chain_valid <= !beat_head.first;
       end
     end
@@ -490,29 +685,24 @@ module gtm_ingress
 
   always_ff @(posedge i_clk) begin
     if (fault_release) begin
-      o_rel <= '{
-          qid: info_head.qid,
-          iport: info_head.iport,
-          prio: info_head.prio,
-          cells: info_head.cells,
-          headroom: head_verdict.headroom,
-          rel_queue: 1'b1,
-          rel_shared: 1'b1
-      };
+      o_rel   <= fault_rel;
       o_chain <= '{first_cell: first_cell_r, cells: written_r};
+    end else if (unwind_release) begin
+      o_rel <= unwind_rel;
     end
   end
 
-  // Events. A packet is dropped once, at its verdict if admission dropped it,
-  // else at its fault entry. Packets with a bad header are dropped on the
-  // input side, and the two sources share one pulse through a small count.
+  // Events. A packet or copy is dropped once, at its verdict if admission
+  // dropped it, else at its fault entry. Packets with a bad header are
+  // dropped on the input side, and the two sources share one pulse through a
+  // small count. An empty group counts as one dropped packet.
   logic       verdict_drop;
   logic       fault_drop;
   drop_pend_t drop_pend_r;
   drop_pend_t drop_pend_sum;
   events_t    events_r;
 
-  assign verdict_drop = verdict_pop && !head_admitted;
+  assign verdict_drop = (verdict_pop && !adm_admitted(verdict_head.code)) || (gather && copy_head.none);
   assign fault_drop = fault_release;
   assign drop_pend_sum = drop_pend_r + drop_pend_t'(header_drop)
       + drop_pend_t'(verdict_drop || fault_drop);
@@ -530,7 +720,6 @@ module gtm_ingress
   end
 
   assign o_events = events_r;
-
   logic unused_inputs;
 
   assign unused_inputs = ^{
@@ -547,18 +736,23 @@ module gtm_ingress
     enq_count,
     info_empty,
     slice_full,
-    slice_empty
+    slice_empty,
+    copy_count,
+    admit_full,
+    admit_empty
   };
 
 `ifndef SYNTHESIS
-  // Requests whose verdict has not come back
-  logic [$clog2(PKT_DEPTH+2)-1:0] outstanding_r;
+  // Requests whose verdict has not come back, a multicast packet counted by
+  // its copies
+  logic [$clog2(VERDICT_DEPTH+2)-1:0] outstanding_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
     end else begin
-      outstanding_r <= outstanding_r + $bits(outstanding_r)'(req_pop) -
+      outstanding_r <= outstanding_r + $bits(outstanding_r)'(req_pop && !o_adm_req.mcast) +
+          $bits(outstanding_r)'(i_copy_valid && !i_copy.none) -
           $bits(outstanding_r)'(i_adm_verdict_valid);
     end
   end
@@ -595,7 +789,28 @@ module gtm_ingress
       o_cw_valid |-> head_admitted && !beat_head.fault);
 
   a_one_enqueue_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(packet_enq && barrier_push));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({packet_enq, replicate_push, barrier_push}));
+
+  // Multicast copies
+  a_copy_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy_valid |-> !copy_full);
+
+  a_admit_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_push |-> !admit_full);
+
+  a_copies_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold || (o_issue_valid || fault_release) && head_mcast |-> !admit_empty);
+
+  a_copies_used_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_pop && beat_head.first && head_mcast && !head_admitted |-> admit_empty);
+
+  if (!MCAST_EN) begin : g_no_mcast
+    a_no_copies_without_unit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_copy_valid);
+  end
 
   a_drop_pending_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pend_r < drop_pend_t'(PKT_DEPTH + 4));

@@ -315,6 +315,35 @@ package gtm_pkg;
     len_t length;
   } stats_tx_t;
 
+  // Multicast copies
+  typedef logic [NUM_PORTS-1:0] port_set_t;
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [COPIES_W-1:0] copies_t;
+
+  // Copy requested for the packet at the ingress head, in request order. An
+  // entry with 'none' set stands for a packet whose group is empty.
+  typedef struct packed {
+    qid_t qid;
+    logic last;
+    logic none;
+  } copy_t;
+
+  // Copies issued for a packet, set in the cell buffer when it ends
+  typedef struct packed {
+    cell_t   first_cell;
+    copies_t copies;
+  } copy_issue_t;
+
+  // A copy that has left or been flushed
+  typedef struct packed {
+    qid_t       qid;
+    port_t      iport;
+    prio_t      prio;
+    logic       headroom;
+    pkt_cells_t cells;
+    cell_t      first_cell;
+  } copy_done_t;
+
   function automatic node_t node_of(port_t port, class_t cls);
     return {port, cls};
   endfunction

@@ -145,8 +145,14 @@ module gtm_top
   // are ignored
   logic unused_window_inputs;
 
-  assign win_ready = win_valid;
-  assign win_rsp = '0;
+  assign win_ready[WIN_PORT_SPEED] = win_valid[WIN_PORT_SPEED];
+  assign win_rsp[WIN_PORT_SPEED] = '0;
+  assign win_ready[WIN_WRED] = win_valid[WIN_WRED];
+  assign win_rsp[WIN_WRED] = '0;
+  assign win_ready[WIN_STATS] = win_valid[WIN_STATS];
+  assign win_rsp[WIN_STATS] = '0;
+  assign win_ready[WIN_SHAPER] = win_valid[WIN_SHAPER];
+  assign win_rsp[WIN_SHAPER] = '0;
   assign shaper_cfg_ready = 1'b1;
   assign unused_window_inputs = ^{win_req, shaper_cfg_valid, shaper_cfg};
 
@@ -154,6 +160,26 @@ module gtm_top
   logic adm_req_valid;
   adm_req_t adm_req;
   logic adm_req_ready;
+  logic pkt_req_valid;
+  adm_req_t pkt_req;
+  logic pkt_req_ready;
+  logic copy_valid;
+  copy_t copy;
+  logic copy_room;
+  logic issue_valid;
+  copy_issue_t issue;
+  logic issue_ready;
+  logic rel_ingress_valid;
+  rel_t rel_ingress;
+  logic rel_ingress_ready;
+  logic rel_refs_valid;
+  rel_t rel_refs;
+  logic rel_refs_ready;
+  logic done_egr_valid;
+  copy_done_t done_egr;
+  logic flush_done_valid;
+  copy_done_t flush_done;
+  logic flush_done_ready;
   logic adm_verdict_valid;
   adm_verdict_t adm_verdict;
   logic cw_valid;
@@ -183,11 +209,17 @@ module gtm_top
       .i_s_tkeep(i_s_tkeep),
       .i_s_tlast(i_s_tlast),
       .i_s_tuser(i_s_tuser),
-      .o_adm_req_valid(adm_req_valid),
-      .o_adm_req(adm_req),
-      .i_adm_req_ready(adm_req_ready),
+      .o_adm_req_valid(pkt_req_valid),
+      .o_adm_req(pkt_req),
+      .i_adm_req_ready(pkt_req_ready),
       .i_adm_verdict_valid(adm_verdict_valid),
       .i_adm_verdict(adm_verdict),
+      .i_copy_valid(copy_valid),
+      .i_copy(copy),
+      .o_copy_room(copy_room),
+      .o_issue_valid(issue_valid),
+      .o_issue(issue),
+      .i_issue_ready(issue_ready),
       .o_cw_valid(cw_valid),
       .o_cw(cw),
       .i_cw_ready(cw_ready),
@@ -195,9 +227,9 @@ module gtm_top
       .o_chain_valid(chain_valid),
       .o_chain(chain),
       .i_chain_ready(chain_ready),
-      .o_rel_valid(rel_aux_valid),
-      .o_rel(rel_aux),
-      .i_rel_ready(rel_aux_ready),
+      .o_rel_valid(rel_ingress_valid),
+      .o_rel(rel_ingress),
+      .i_rel_ready(rel_ingress_ready),
       .i_barrier_valid(barrier_valid),
       .i_barrier(barrier),
       .o_barrier_ready(barrier_ready),
@@ -207,8 +239,65 @@ module gtm_top
       .o_events(ingress_events)
   );
 
+  // Multicast replication between the ingress requests and admission
+  if (MCAST_EN) begin : g_mcast
+    gtm_mcast u_mcast (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_pkt_valid      (pkt_req_valid),
+        .i_pkt            (pkt_req),
+        .o_pkt_ready      (pkt_req_ready),
+        .o_adm_req_valid  (adm_req_valid),
+        .o_adm_req        (adm_req),
+        .i_adm_req_ready  (adm_req_ready),
+        .o_copy_valid     (copy_valid),
+        .o_copy           (copy),
+        .i_copy_room      (copy_room),
+        .i_queue_win_valid(win_valid[WIN_MCAST_QUEUE]),
+        .o_queue_win_ready(win_ready[WIN_MCAST_QUEUE]),
+        .o_queue_win_rsp  (win_rsp[WIN_MCAST_QUEUE]),
+        .i_group_win_valid(win_valid[WIN_GROUP]),
+        .o_group_win_ready(win_ready[WIN_GROUP]),
+        .o_group_win_rsp  (win_rsp[WIN_GROUP]),
+        .i_win_req        (win_req)
+    );
+  end else begin : g_no_mcast
+    logic unused_copy_room;
+
+    assign adm_req_valid = pkt_req_valid;
+    assign adm_req = pkt_req;
+    assign pkt_req_ready = adm_req_ready;
+    assign copy_valid = 1'b0;
+    assign copy = '0;
+    assign unused_copy_room = copy_room;
+    assign win_ready[WIN_MCAST_QUEUE] = win_valid[WIN_MCAST_QUEUE];
+    assign win_rsp[WIN_MCAST_QUEUE] = '0;
+    assign win_ready[WIN_GROUP] = win_valid[WIN_GROUP];
+    assign win_rsp[WIN_GROUP] = '0;
+  end
+
+  // Releases besides the egress: malformed packets first, then the shared
+  // shares of retired multicast packets
+  assign rel_aux_valid = rel_ingress_valid || rel_refs_valid;
+  assign rel_aux = rel_ingress_valid ? rel_ingress : rel_refs;
+  assign rel_ingress_ready = rel_aux_ready;
+  assign rel_refs_ready = rel_aux_ready && !rel_ingress_valid;
+
+  // Flushes do not complete multicast copies yet
+  logic unused_flush_done_ready;
+
+  assign flush_done_valid = 1'b0;
+  assign flush_done = '0;
+  assign unused_flush_done_ready = flush_done_ready;
+
   logic rel_egr_valid;
   rel_t rel_egr;
+
+  // Lossless descriptors per (ingress port, priority), for flow control
+  cell_cnt_t [NUM_PORTS*NUM_CLASSES-1:0] pg_desc;
+  logic unused_pg_desc;
+
+  assign unused_pg_desc = ^pg_desc;
 
   gtm_admission #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -235,6 +324,7 @@ module gtm_top
       .o_occ_adm(o_occ_adm),
       .o_occ_rel_valid(o_occ_rel_valid),
       .o_occ_rel(o_occ_rel),
+      .o_pg_desc(pg_desc),
       .o_init_done(adm_init_done)
   );
 
@@ -269,6 +359,17 @@ module gtm_top
       .i_chain_valid(chain_valid),
       .i_chain(chain),
       .o_chain_ready(chain_ready),
+      .i_issue_valid(issue_valid),
+      .i_issue(issue),
+      .o_issue_ready(issue_ready),
+      .i_egr_done_valid(done_egr_valid),
+      .i_egr_done(done_egr),
+      .i_flush_done_valid(flush_done_valid),
+      .i_flush_done(flush_done),
+      .o_flush_done_ready(flush_done_ready),
+      .o_rel_valid(rel_refs_valid),
+      .o_rel(rel_refs),
+      .i_rel_ready(rel_refs_ready),
       .o_free_cells(free_cells),
       .o_init_done(cb_init_done)
   );
@@ -365,6 +466,8 @@ module gtm_top
       .o_free_cell(free_cell),
       .o_rel_valid(rel_egr_valid),
       .o_rel(rel_egr),
+      .o_done_valid(done_egr_valid),
+      .o_done(done_egr),
       .o_m_tvalid(o_m_tvalid),
       .o_m_tdest(o_m_tdest),
       .o_m_tdata(o_m_tdata),

@@ -302,6 +302,8 @@ task automatic test_malformed();
     for (int index = 0; index < packet_count; index++) begin
       fault_e fault = random_chance(RNG_TEST, 450) ? faults[random_range(RNG_TEST, 0, 4)] : FAULT_NONE;
       int qid = random_chance(RNG_TEST, 50) ? dead_queue() : random_queue();
+      // The multicast flag is a fault only in a build without multicast
+      if (fault == FAULT_MCAST && MCAST_EN) fault = FAULT_LENGTH;
       offer(make_packet(qid, random_range(RNG_TEST, 0, NUM_PORTS - 1), random_range(RNG_TEST, 0, NUM_CLASSES - 1),
                         random_length(), fault));
     end

@@ -40,6 +40,7 @@ module tb_admission
   logic         occ_rel_valid;
   occ_rel_t     occ_rel;
   logic         init_done;
+  cell_cnt_t [NUM_PORTS*NUM_CLASSES-1:0] pg_desc;
 
   gtm_admission #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -66,6 +67,7 @@ module tb_admission
       .o_occ_adm      (occ_adm),
       .o_occ_rel_valid(occ_rel_valid),
       .o_occ_rel      (occ_rel),
+      .o_pg_desc      (pg_desc),
       .o_init_done    (init_done)
   );
 

@@ -40,6 +40,8 @@ module tb_egress;
   cell_t free_cell;
   logic rel_valid;
   rel_t rel;
+  logic done_valid;
+  copy_done_t done;
   logic m_tvalid;
   port_t m_tdest;
   data_t m_tdata;
@@ -68,6 +70,8 @@ module tb_egress;
       .o_free_cell(free_cell),
       .o_rel_valid(rel_valid),
       .o_rel(rel),
+      .o_done_valid(done_valid),
+      .o_done(done),
       .o_m_tvalid(m_tvalid),
       .o_m_tdest(m_tdest),
       .o_m_tdata(m_tdata),

@@ -1,0 +1,338 @@
+// Multicast replication sits between the ingress request queue and admission.
+// A unicast request passes through one register. A multicast request reads its
+// group's port set from the group table, and we then issue one admission
+// request per member port, lowest port first, into the multicast queue of that
+// port for the packet's priority, while the ingress holds the packet's beats.
+// Every copy issued is also reported to the ingress, which pairs it with its
+// verdict. The unit owns the multicast queue and group table windows.
+module gtm_mcast
+  import gtm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Packet requests from the ingress, the group in the queue field
+    input  logic     i_pkt_valid,
+    input  adm_req_t i_pkt,
+    output logic     o_pkt_ready,
+
+    // Admission requests, one per packet or copy
+    output logic     o_adm_req_valid,
+    output adm_req_t o_adm_req,
+    input  logic     i_adm_req_ready,
+
+    // Copies issued, pushed to the ingress copy queue
+    output logic  o_copy_valid,
+    output copy_t o_copy,
+    input  logic  i_copy_room,
+
+    // Register windows
+    input  logic     i_queue_win_valid,
+    output logic     o_queue_win_ready,
+    output win_rsp_t o_queue_win_rsp,
+    input  logic     i_group_win_valid,
+    output logic     o_group_win_ready,
+    output win_rsp_t o_group_win_rsp,
+    input  win_req_t i_win_req
+);
+
+  localparam int QUEUE_ENTRIES = NUM_PORTS * NUM_CLASSES;
+  localparam int QUEUE_INDEX_W = $clog2(QUEUE_ENTRIES);
+  localparam logic [3:0] GROUP_INDEX_WORD = 4'd0;
+  localparam logic [3:0] GROUP_MEMBERS_WORD = 4'd1;
+
+  typedef logic [QUEUE_INDEX_W-1:0] queue_index_t;
+
+  typedef enum logic [1:0] {
+    EXP_IDLE,
+    EXP_READ,
+    EXP_ISSUE
+  } exp_state_e;
+
+  function automatic port_t lowest_port(port_set_t ports);
+    port_t found;
+    found = '0;
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      if (ports[port]) begin
+        found = port_t'(port);
+      end
+    end
+    return found;
+  endfunction
+
+  // Multicast queue of each (port, priority), written only from the window
+  qid_t queue_r[QUEUE_ENTRIES];
+  queue_index_t queue_win_index;
+  logic queue_win_ready_r;
+  qid_t queue_win_rdata_r;
+
+  assign queue_win_index = i_win_req.addr[QUEUE_INDEX_W+1:2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int entry = 0; entry < QUEUE_ENTRIES; entry++) begin
+        queue_r[entry] <= '0;
+      end
+    end else if (i_queue_win_valid && i_win_req.write) begin
+      queue_r[queue_win_index] <= i_win_req.wdata[QID_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_win_ready_r <= 1'b0;
+      queue_win_rdata_r <= '0;
+    end else begin
+      queue_win_ready_r <= i_queue_win_valid;
+      if (i_queue_win_valid) begin
+        queue_win_rdata_r <= queue_r[queue_win_index];
+      end
+    end
+  end
+
+  assign o_queue_win_ready = queue_win_ready_r;
+  assign o_queue_win_rsp = '{error: 1'b0, rdata: REG_DATA_W'(queue_win_rdata_r)};
+
+  // Group table window
+  logic [3:0] group_word;
+  logic group_index_access;
+  logic group_members_access;
+  group_t group_index_r;
+  logic group_read_pending_r;
+  logic group_read_issue;
+  logic group_read_wait_r;
+  logic group_answer_r;
+  logic group_error_r;
+  logic [REG_DATA_W-1:0] group_rdata_r;
+
+  assign group_word = i_win_req.addr[5:2];
+  assign group_index_access = i_group_win_valid && group_word == GROUP_INDEX_WORD;
+  assign group_members_access = i_group_win_valid && group_word == GROUP_MEMBERS_WORD;
+
+  // Group table: port sets in RAM, and a flop per group that says it has been
+  // written, so that reset empties the table without a walk.
+  logic [NUM_GROUPS-1:0] group_written_r;
+  logic group_we;
+  logic group_re;
+  group_t group_raddr;
+  port_set_t group_rdata;
+  logic group_read_written_r;
+  port_set_t group_members;
+
+  assign group_we = group_members_access && i_win_req.write;
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_GROUPS),
+      .WIDTH(NUM_PORTS)
+  ) u_group_ram (
+      .i_clk  (i_clk),
+      .i_re   (group_re),
+      .i_raddr(group_raddr),
+      .o_rdata(group_rdata),
+      .i_we   (group_we),
+      .i_waddr(group_index_r),
+      .i_wdata(i_win_req.wdata[NUM_PORTS-1:0])
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_written_r <= '0;
+    end else if (group_we) begin
+      group_written_r[group_index_r] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_re) begin
+      group_read_written_r <= group_written_r[group_raddr];
+    end
+  end
+
+  assign group_members = group_read_written_r ? group_rdata : '0;
+
+  // A register read waits until the read port is free of replication
+  // lookups, which take it for one cycle per packet.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_index_r <= '0;
+      group_read_pending_r <= 1'b0;
+      group_read_wait_r <= 1'b0;
+      group_answer_r <= 1'b0;
+      group_error_r <= 1'b0;
+      group_rdata_r <= '0;
+    end else begin
+      group_answer_r <= 1'b0;
+      group_error_r  <= 1'b0;
+      if (group_index_access && i_win_req.write) begin
+        group_index_r <= i_win_req.wdata[GROUP_W-1:0];
+      end
+      if (i_group_win_valid) begin
+        if (group_members_access && !i_win_req.write) begin
+          group_read_pending_r <= 1'b1;
+        end else begin
+          group_answer_r <= 1'b1;
+          group_error_r <= !group_index_access && !group_members_access;
+          group_rdata_r <= group_index_access ? REG_DATA_W'(group_index_r) : '0;
+          if (group_index_access && i_win_req.write) begin
+            group_rdata_r <= '0;
+          end
+        end
+      end
+      if (group_read_issue) begin
+        group_read_pending_r <= 1'b0;
+      end
+      group_read_wait_r <= group_read_issue;
+      if (group_read_wait_r) begin
+        group_answer_r <= 1'b1;
+        group_rdata_r  <= REG_DATA_W'(group_members);
+      end
+    end
+  end
+
+  assign o_group_win_ready = group_answer_r;
+  assign o_group_win_rsp = '{error: group_error_r, rdata: group_rdata_r};
+
+  // Expansion
+  exp_state_e state_r;
+  adm_req_t pkt_r;
+  port_set_t members_r;
+  logic first_copy_r;
+  logic out_valid_r;
+  adm_req_t out_r;
+  logic out_free;
+  logic lookup;
+  port_t copy_port;
+  port_set_t members_left;
+  logic issue_copy;
+  logic issue_unicast;
+  logic empty_group;
+
+  assign out_free = !out_valid_r || i_adm_req_ready;
+  assign lookup = state_r == EXP_IDLE && i_pkt_valid && i_pkt.mcast && !group_read_pending_r;
+  assign issue_unicast = state_r == EXP_IDLE && i_pkt_valid && !i_pkt.mcast && out_free;
+  assign o_pkt_ready = lookup || issue_unicast;
+
+  assign group_read_issue = group_read_pending_r;
+  assign group_re = lookup || group_read_issue;
+  assign group_raddr = lookup ? i_pkt.qid[GROUP_W-1:0] : group_index_r;
+
+  assign copy_port = lowest_port(members_r);
+  assign members_left = members_r & ~(port_set_t'(1) << copy_port);
+  assign empty_group = state_r == EXP_ISSUE && members_r == '0;
+  assign issue_copy = state_r == EXP_ISSUE && members_r != '0 && out_free && i_copy_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= EXP_IDLE;
+      members_r <= '0;
+      first_copy_r <= 1'b0;
+    end else begin
+      case (state_r)
+        EXP_IDLE: begin
+          if (lookup) begin
+            state_r <= EXP_READ;
+          end
+        end
+        EXP_READ: begin
+          members_r <= group_members;
+          first_copy_r <= 1'b1;
+          state_r <= EXP_ISSUE;
+        end
+        default: begin
+          if (empty_group && i_copy_room) begin
+            state_r <= EXP_IDLE;
+          end
+          if (issue_copy) begin
+            members_r <= members_left;
+            first_copy_r <= 1'b0;
+            if (members_left == '0) begin
+              state_r <= EXP_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup) begin
+      pkt_r <= i_pkt;
+    end
+  end
+
+  // Output register towards admission
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_r <= '0;
+    end else begin
+      if (i_adm_req_ready) begin
+        out_valid_r <= 1'b0;
+      end
+      if (issue_unicast) begin
+        out_valid_r <= 1'b1;
+        out_r <= i_pkt;
+      end else if (issue_copy) begin
+        out_valid_r <= 1'b1;
+        out_r <= '{
+            qid: queue_r[{copy_port, pkt_r.prio}],
+            iport: pkt_r.iport,
+            prio: pkt_r.prio,
+            cells: pkt_r.cells,
+            ecn_capable: pkt_r.ecn_capable,
+            mcast: 1'b1,
+            copy_first: first_copy_r,
+            copy_last: members_left == '0
+        };
+      end
+    end
+  end
+
+  assign o_adm_req_valid = out_valid_r;
+  assign o_adm_req = out_r;
+
+  // Copies reported to the ingress, including the marker of an empty group
+  assign o_copy_valid = issue_copy || (empty_group && i_copy_room);
+  assign o_copy = '{
+          qid: queue_r[{copy_port, pkt_r.prio}],
+          last: members_left == '0 || empty_group,
+          none: empty_group
+      };
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+    i_win_req.addr,
+    i_win_req.wdata,
+    pkt_r.qid,
+    pkt_r.mcast,
+    pkt_r.copy_first,
+    pkt_r.copy_last
+  };
+
+`ifndef SYNTHESIS
+  a_window_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_queue_win_valid && i_group_win_valid));
+
+  a_one_group_read_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_group_win_valid |-> !group_read_pending_r && !group_read_wait_r);
+
+  a_no_lookup_and_register_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lookup && group_read_issue));
+
+  a_copy_has_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_copy_valid |-> i_copy_room && (o_copy.none || issue_copy));
+
+  a_copy_in_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_copy_valid |-> state_r == EXP_ISSUE);
+
+  a_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_adm_req_valid && !i_adm_req_ready |=> o_adm_req_valid && $stable(
+      o_adm_req
+  ));
+`endif
+
+endmodule
