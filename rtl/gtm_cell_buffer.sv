@@ -48,6 +48,7 @@ module gtm_cell_buffer
     output logic        o_rel_valid,
     output rel_t        o_rel,
     input  logic        i_rel_ready,
+    output logic        o_egr_hold,
 
     output cell_cnt_t o_free_cells,
     output logic      o_init_done
@@ -352,6 +353,11 @@ module gtm_cell_buffer
 
   assign o_chain_ready = init_done_r && !chain_fifo_full;
   assign refs_chain_ready = init_done_r && !chain_fifo_full && !i_chain_valid;
+
+  // The egress is the only source of copies done that cannot wait, so it
+  // stops while retired packets back up. Each of its last beats would
+  // otherwise take the release slot that a retired packet needs.
+  assign o_egr_hold = refs_hurry;
 
   logic unused_chain_count;
 

@@ -18,6 +18,7 @@ module gtm_egress
     output node_t o_pend_free_node,
 
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
+    input logic i_hold,
 
     // Cell buffer reads
     output logic  o_rd_bank_nxt_valid,
@@ -125,6 +126,7 @@ module gtm_egress
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_pause        (pause_r),
+      .i_hold         (i_hold),
       .i_reserve_valid(reserve_valid),
       .i_reserve_port (reserve_port),
       .o_room         (room),

@@ -14,6 +14,9 @@ module gtm_egress_beats
 
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
 
+    // No beat leaves while retired multicast packets back up
+    input logic i_hold,
+
     // Slots reserved by cell reads, and the room left
     input  logic                  i_reserve_valid,
     input  port_t                 i_reserve_port,
@@ -111,7 +114,8 @@ module gtm_egress_beats
 
     assign o_cancel[port] = head_valid[port] && !head_dead[port] && head_held[port];
     assign o_cancel_cls[port] = head_tag[port].cls;
-    assign req[port] = head_valid[port] && !head_dead[port] && !head_held[port] && i_m_tready[port];
+    assign req[port] = head_valid[port] && !head_dead[port] && !head_held[port] && i_m_tready[port]
+        && !i_hold;
     assign pop[port] = grant[port] || o_cancel[port] || head_dead[port];
     assign o_room[port] = reserved_r[port] < beat_cnt_t'(BEAT_FIFO_DEPTH);
   end

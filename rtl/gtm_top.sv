@@ -177,6 +177,7 @@ module gtm_top
   logic rel_refs_ready;
   logic done_egr_valid;
   copy_done_t done_egr;
+  logic egr_hold;
   logic flush_done_valid;
   copy_done_t flush_done;
   logic flush_done_ready;
@@ -370,6 +371,7 @@ module gtm_top
       .o_rel_valid(rel_refs_valid),
       .o_rel(rel_refs),
       .i_rel_ready(rel_refs_ready),
+      .o_egr_hold(egr_hold),
       .o_free_cells(free_cells),
       .o_init_done(cb_init_done)
   );
@@ -455,6 +457,7 @@ module gtm_top
       .o_pend_free_valid(pend_free_valid),
       .o_pend_free_node(pend_free_node),
       .i_pause(pause),
+      .i_hold(egr_hold),
       .o_rd_bank_nxt_valid(rd_bank_nxt_valid),
       .o_rd_bank_nxt(rd_bank_nxt),
       .o_rd_valid(rd_valid),
