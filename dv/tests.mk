@@ -99,6 +99,15 @@ cell_refs_FILES := dv/unit/cell_refs/tb_cell_refs.f
 cell_refs_SEED := 1
 cell_refs_SIMS := verilator sim
 
+# Multicast at the top level, with the testbench's own scoreboard of copies
+MCAST_TESTS := registers random exhaust
+TESTS += $(MCAST_TESTS:%=mcast_%)
+$(foreach test,$(MCAST_TESTS),$(eval mcast_$(test)_TOP := tb_mcast)\
+  $(eval mcast_$(test)_FILES := dv/tb/tb_mcast.f)\
+  $(eval mcast_$(test)_ARGS := +TEST=$(test)))
+mcast_random_ARGS += +packets=1000
+mcast_exhaust_ARGS += +packets=600
+
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)

@@ -79,6 +79,14 @@ module tb_admission
   longint descs;
   bit queue_live[NUM_QUEUES];
   int queue_profile[NUM_QUEUES];
+  longint pg_desc_model[NUM_PORTS][NUM_CLASSES];
+  bit pg_desc_pending;
+  int pg_desc_pending_port;
+  int pg_desc_pending_prio;
+
+  // Multicast packet being decided: a copy has been admitted, and its headroom bit
+  bit copy_held;
+  bit copy_headroom;
 
   // Packets held, and traffic in flight
   typedef struct {
@@ -112,6 +120,13 @@ module tb_admission
   int qcfg_per_mille;
   int out_of_range_per_mille;
   bit few_queues;
+  int mcast_percent;
+  int copies_left;
+  bit copy_queues[qid_t];
+  int force_prio;
+  int force_cells;
+  int force_iport;
+  adm_req_t copy_template;
   bit traffic_on;
   bit aux_taken;
   bit qcfg_taken;
@@ -123,6 +138,12 @@ module tb_admission
   int errors;
   int code_count[16];
   int headroom_admits;
+  int later_copies;
+  int later_copy_drops;
+  int reserve_lossy_drops;
+  int reserve_lossless_drops;
+  int reserve_lossless_admits;
+  bit reserve_phase;
   longint b2b_cycles;
   longint b2b_decisions;
   longint meet_same_queue[4];
@@ -190,6 +211,28 @@ module tb_admission
       result.code = ADM_DROP_DISABLED;
       return result;
     end
+
+    // A later copy finds its packet's cells held and is checked only by its
+    // queue and the descriptors
+    if (request.mcast && !request.copy_first && copy_held) begin
+      result.headroom = copy_headroom;
+      if (setting.prio[prio].lossless) begin
+        if (descs + 1 > NUM_CELLS) result.code = ADM_DROP_DESC;
+        return result;
+      end
+      code = int'(setting.alpha[queue_profile[queue]]);
+      // A pool above its size (after its size was lowered) has no free cells
+      free_cells = pool_size - pool_cells[pool];
+      if (free_cells < 0) free_cells = 0;
+      threshold = code >= 6 ? free_cells << (code - 6) : free_cells >> (6 - code);
+      if (queue_cells[queue] + cells > threshold) begin
+        result.code = ADM_DROP_QUEUE;
+      end else if (NUM_CELLS - descs <= model_reserve(setting)) begin
+        result.code = ADM_DROP_DESC;
+      end
+      return result;
+    end
+
     if (model_total() + cells > NUM_CELLS) begin
       result.code = ADM_DROP_BUFFER;
       return result;
@@ -227,13 +270,16 @@ module tb_admission
     return result;
   endfunction
 
-  function automatic void model_admit(adm_req_t request, adm_verdict_t result, cfg_t setting);
+  function automatic void model_admit(adm_req_t request, adm_verdict_t result, cfg_t setting,
+                                     bit later);
     int port = int'(request.iport);
     int prio = int'(request.prio);
     held_t packet;
     queue_cells[request.qid] += request.cells;
     descs += 1;
-    if (result.headroom) begin
+    if (later) begin
+      // queue share only
+    end else if (result.headroom) begin
       head_cells[port][prio] += request.cells;
     end else begin
       share_cells[port][prio] += request.cells;
@@ -245,7 +291,7 @@ module tb_admission
     packet.cells = int'(request.cells);
     packet.headroom = result.headroom;
     packet.queue_held = 1'b1;
-    packet.shared_held = 1'b1;
+    packet.shared_held = !later;
     held.push_back(packet);
   endfunction
 
@@ -256,6 +302,7 @@ module tb_admission
     if (release_event.rel_queue) begin
       queue_cells[release_event.qid] -= release_event.cells;
       descs -= 1;
+      if (setting.prio[prio].lossless) pg_desc_model[port][prio] -= 1;
       if (queue_cells[release_event.qid] < 0 || descs < 0)
         fail("queue or descriptor count below zero");
     end
@@ -287,6 +334,11 @@ module tb_admission
   task automatic check_events();
     cfg_t setting;
     setting = cfg_history[(cycle-2)%HISTORY];
+
+    // Lossless descriptors: a decision counts from the cycle after its
+    // report, a release from its report
+    if (pg_desc_pending) pg_desc_model[pg_desc_pending_port][pg_desc_pending_prio] += 1;
+    pg_desc_pending = 1'b0;
 
     while (qcfg_sent.size() > 0 && qcfg_sent[0].cycle <= cycle - 3) begin
       qcfg_t setting_write;
@@ -323,6 +375,13 @@ module tb_admission
              expected.headroom
              ));
       end
+      if (occ_adm.verdict !== expected) begin
+        $display("  counts: mcast %0d first %0d held %0d, model pool %0d of %0d, queue %0d, descs %0d; dut pool %0d total %0d desc %0d",
+                 occ_adm.req.mcast, occ_adm.req.copy_first, copy_held,
+                 pool_cells[setting.prio[occ_adm.req.prio].pool], setting.pool_size[setting.prio[occ_adm.req.prio].pool],
+                 occ_adm.req.qid < NUM_QUEUES ? queue_cells[occ_adm.req.qid] : -1, descs,
+                 dut.pool_r[setting.prio[occ_adm.req.prio].pool], dut.total_r, dut.desc_r);
+      end
       code_count[expected.code]++;
       if (expected.headroom) headroom_admits++;
       // How close the decision came to a release of its queue or pair
@@ -339,7 +398,34 @@ module tb_admission
         longint gap = cycle - last_rel_cycle_of_pair[occ_adm.req.iport][occ_adm.req.prio];
         if (gap < 4) meet_same_pair[gap]++;
       end
-      if (adm_admitted(expected.code)) model_admit(occ_adm.req, expected, setting);
+      begin
+        bit later;
+        later = occ_adm.req.mcast && !occ_adm.req.copy_first && copy_held;
+        if (later) begin
+          later_copies++;
+          if (!adm_admitted(expected.code)) later_copy_drops++;
+        end
+        if (adm_admitted(expected.code)) begin
+          model_admit(occ_adm.req, expected, setting, later);
+          if (setting.prio[occ_adm.req.prio].lossless) begin
+            pg_desc_pending = 1'b1;
+            pg_desc_pending_port = int'(occ_adm.req.iport);
+            pg_desc_pending_prio = int'(occ_adm.req.prio);
+          end
+        end
+        if (!later) begin
+          copy_held = adm_admitted(expected.code);
+          copy_headroom = expected.headroom;
+        end
+        if (reserve_phase) begin
+          if (setting.prio[occ_adm.req.prio].lossless) begin
+            if (adm_admitted(expected.code)) reserve_lossless_admits++;
+            else if (expected.code != ADM_DROP_DISABLED) reserve_lossless_drops++;
+          end else if (expected.code == ADM_DROP_DESC) begin
+            reserve_lossy_drops++;
+          end
+        end
+      end
     end
 
     if (occ_rel_valid) begin
@@ -354,6 +440,13 @@ module tb_admission
       model_release(occ_rel, cfg_history[(cycle-1)%HISTORY]);
       last_rel_cycle_of_queue[occ_rel.qid] = cycle;
       last_rel_cycle_of_pair[occ_rel.iport][occ_rel.prio] = cycle;
+    end
+
+    foreach (pg_desc_model[port, prio]) begin
+      if (longint'(pg_desc[{port_t'(port), prio_t'(prio)}]) != pg_desc_model[port][prio]) begin
+        fail($sformatf("lossless descriptors of port %0d prio %0d: %0d, model %0d", port, prio,
+                       pg_desc[{port_t'(port), prio_t'(prio)}], pg_desc_model[port][prio]));
+      end
     end
   endtask
 
@@ -453,7 +546,16 @@ module tb_admission
     qcfg_taken = 1'b0;
 
     // Requests
-    if (traffic_on && $urandom_range(0, 99) < req_percent) begin
+    if (traffic_on && $urandom_range(0, 99) < req_percent && copies_left > 0) begin
+      // Next copy of a multicast packet, to a queue of its own
+      req_valid = 1'b1;
+      req = copy_template;
+      req.qid = pick_queue();
+      // A queue takes at most one copy of a packet
+      while (copy_queues.exists(req.qid)) req.qid = qid_t'($urandom_range(0, NUM_QUEUES - 1));
+      req.copy_first = 1'b0;
+      req.copy_last = copies_left == 1;
+    end else if (traffic_on && $urandom_range(0, 99) < req_percent) begin
       req_valid = 1'b1;
       req.qid = pick_queue();
       req.iport = few_queues ? port_set[$urandom_range(0, 1)] :
@@ -461,9 +563,20 @@ module tb_admission
       req.prio = prio_t'($urandom_range(0, NUM_CLASSES - 1));
       req.cells = pkt_cells_t'(pick_cells());
       req.ecn_capable = 1'($urandom_range(0, 1));
+      if (force_prio >= 0) req.prio = prio_t'(force_prio);
+      if (force_cells > 0) req.cells = pkt_cells_t'(force_cells);
+      if (force_iport >= 0) req.iport = port_t'(force_iport);
       req.mcast = 1'b0;
       req.copy_first = 1'b1;
       req.copy_last = 1'b1;
+      if ($urandom_range(0, 99) < mcast_percent) begin
+        copies_left = $urandom_range(0, 3) == 0 ? NUM_PORTS : $urandom_range(1, NUM_PORTS);
+        copy_template = req;
+        copy_template.mcast = 1'b1;
+        req = copy_template;
+        req.copy_first = 1'b1;
+        req.copy_last = copies_left == 1;
+      end
     end else begin
       req_valid = 1'b0;
       req = adm_req_t'($urandom);
@@ -506,6 +619,11 @@ module tb_admission
   task automatic record_handshakes();
     if (req_valid && req_ready) begin
       req_sent.push_back(req);
+      if (req.mcast) begin
+        if (req.copy_first) copy_queues.delete();
+        copy_queues[req.qid] = 1'b1;
+        copies_left = req.copy_last ? 0 : copies_left - 1;
+      end
       if (req_percent == 100) b2b_decisions++;
     end
     if (traffic_on && req_percent == 100) b2b_cycles++;
@@ -539,6 +657,7 @@ module tb_admission
   // Stop requests, give every packet back and wait for the events to drain
   task automatic quiesce();
     traffic_on = 1'b0;
+    copies_left = 0;
     egr_percent = 60;
     aux_percent = 20;
     split_percent = 0;
@@ -571,6 +690,7 @@ module tb_admission
     tweak_per_mille = phase % 3 == 2 ? 0 : $urandom_range(2, 60);
     qcfg_per_mille = $urandom_range(0, 20);
     out_of_range_per_mille = phase % 4 == 3 ? 20 : 0;
+    mcast_percent = phase % 2 == 1 ? $urandom_range(5, 40) : 0;
 
     // Every tenth phase fills the whole buffer: lossy pools that each could
     // take all of it, over many queues, with few releases
@@ -595,6 +715,63 @@ module tb_admission
     repeat (PHASE_CYCLES) step();
   endtask
 
+  // Lossy multicast of one cell to 16 queues takes the descriptors down to
+  // the lossless reserve, and lossless traffic within its pool and headroom
+  // is then admitted in full
+  task automatic reserve_phase_run();
+    quiesce();
+    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
+      cfg.prio[prio].pool = '0;
+      cfg.prio[prio].lossless = 1'b0;
+      cfg.prio[prio].pg_limit = cell_cnt_t'(NUM_CELLS);
+      cfg.prio[prio].xoff = cell_cnt_t'(NUM_CELLS);
+      cfg.prio[prio].headroom = '0;
+    end
+    cfg.prio[7].pool = POOL_W'(1);
+    cfg.prio[7].lossless = 1'b1;
+    cfg.prio[7].xoff = cell_cnt_t'(NUM_CELLS / 8);
+    cfg.prio[7].headroom = cell_cnt_t'(NUM_CELLS / 128);
+    cfg.pool_size[0] = cell_cnt_t'(NUM_CELLS - NUM_CELLS / 4);
+    cfg.pool_size[1] = cell_cnt_t'(NUM_CELLS / 8);
+    cfg.pool_size[2] = '0;
+    cfg.pool_size[3] = '0;
+    for (int profile = 0; profile < NUM_PROFILES; profile++) begin
+      cfg.alpha[profile] = ALPHA_W'(ALPHA_MAX_CODE);
+    end
+    few_queues = 1'b0;
+    req_percent = 100;
+    egr_percent = 0;
+    aux_percent = 0;
+    split_percent = 0;
+    tweak_per_mille = 0;
+    qcfg_per_mille = 0;
+    out_of_range_per_mille = 0;
+    reserve_phase = 1'b1;
+
+    mcast_percent = 100;
+    force_prio = 0;
+    force_cells = 1;
+    traffic_on = 1'b1;
+    repeat (NUM_CELLS) step();
+
+    traffic_on = 1'b0;
+    copies_left = 0;
+    repeat (8) step();
+    mcast_percent = 0;
+    force_prio = 7;
+    force_iport = 3;
+    traffic_on = 1'b1;
+    repeat (NUM_CELLS / 8 + NUM_CELLS / 128) step();
+    traffic_on = 1'b0;
+    repeat (8) step();
+
+    reserve_phase = 1'b0;
+    force_prio = -1;
+    force_cells = 0;
+    force_iport = -1;
+    quiesce();
+  endtask
+
   // Sequence
   initial begin
     int seed;
@@ -603,6 +780,16 @@ module tb_admission
     cycle = 0;
     errors = 0;
     traffic_on = 1'b0;
+    copies_left = 0;
+    copy_held = 1'b0;
+    copy_headroom = 1'b0;
+    mcast_percent = 0;
+    force_prio = -1;
+    force_cells = 0;
+    force_iport = -1;
+    reserve_phase = 1'b0;
+    pg_desc_pending = 1'b0;
+    foreach (pg_desc_model[port, prio]) pg_desc_model[port][prio] = 0;
     aux_taken = 1'b0;
     qcfg_taken = 1'b0;
     req_valid = 1'b0;
@@ -651,7 +838,7 @@ module tb_admission
     for (int phase = 0; phase < NUM_PHASES; phase++) begin
       run_phase(phase);
     end
-    quiesce();
+    reserve_phase_run();
 
     // Results
     $display(
@@ -664,6 +851,9 @@ module tb_admission
       $display("MEASURED verdicts %s: %0d", name.name(), code_count[code]);
     end
     $display("MEASURED admits to headroom: %0d", headroom_admits);
+    $display("MEASURED later multicast copies: %0d decided, %0d dropped", later_copies, later_copy_drops);
+    $display("MEASURED descriptor reserve: %0d lossy copies dropped for descriptors, %0d lossless admitted, %0d lossless dropped",
+             reserve_lossy_drops, reserve_lossless_admits, reserve_lossless_drops);
     for (int gap = 0; gap < 4; gap++) begin
       $display(
           "MEASURED decisions %0d cycles after a release of their queue: %0d, of their pair: %0d",
@@ -679,6 +869,10 @@ module tb_admission
       end
     end
     if (headroom_admits == 0) fail("no admit to headroom");
+    if (later_copies == 0 || later_copy_drops == 0) fail("no later multicast copy decided or dropped");
+    if (reserve_lossy_drops == 0) fail("lossy multicast never reached the descriptor reserve");
+    if (reserve_lossless_admits == 0 || reserve_lossless_drops != 0)
+      fail("lossless traffic dropped, or none sent, after lossy multicast took the descriptors");
     for (int gap = 0; gap < 4; gap++) begin
       if (meet_same_queue[gap] == 0 || meet_same_pair[gap] == 0) begin
         fail($sformatf("no decision %0d cycles after a release of its queue and pair", gap));

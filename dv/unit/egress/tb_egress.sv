@@ -59,6 +59,7 @@ module tb_egress;
       .o_pend_free_valid(pend_free_valid),
       .o_pend_free_node(pend_free_node),
       .i_pause(pause),
+      .i_hold(1'b0),
       .o_rd_bank_nxt_valid(rd_bank_nxt_valid),
       .o_rd_bank_nxt(rd_bank_nxt),
       .o_rd_valid(rd_valid),

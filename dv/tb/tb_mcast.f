@@ -1,0 +1,2 @@
+-f rtl/gtm_reduced.f
+dv/tb/tb_mcast.sv
