@@ -105,7 +105,11 @@ part it needs is named.
      - high
      - Descriptors are counted like cells, and lossy copies cannot take the
        lossless reserve (``LLR``).
-     - Admission unit test (descriptor reserve). Planned with multicast.
+     - Admission unit test ``admission`` (lossy copies to 16 queues take
+       the descriptors down to the reserve, then lossless traffic within its
+       pool and headroom is admitted in full). Top-level test
+       ``mcast_exhaust`` (lossy multicast runs out of cells and descriptors
+       while lossless copies and packets are never dropped).
    * - R12
      - A queue is moved off a port that never gets picked, and the lazy
        migration never happens.
@@ -163,11 +167,15 @@ part it needs is named.
      - high
      - All copy completions go through one read-modify-write pipeline, which
        alone hands the chain back.
-     - Planned with multicast and flush.
+     - Reference count unit test ``cell_refs`` (egress and flush
+       completions of the last two copies offered in one cycle, the packet
+       retired exactly once). The same case through a real flush is planned
+       with the flush command.
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.
      - high
      - Lossless descriptors are counted per (ingress port, priority) and
        raise XOFF like cells.
-     - Planned with multicast.
+     - Admission unit test ``admission`` (the count of every pair checked
+       in every cycle). XOFF from it is planned with flow control.

@@ -482,7 +482,10 @@ rules alone:
 Such a copy adds ``c`` to ``Q[q]`` and 1 to ``D`` and nothing else, and its
 admission event reports the headroom bit of the packet's first admitted copy.
 Note that the dynamic threshold of a later copy is computed from ``P[k]`` with
-the packet's cells already in it.
+the packet's cells already in it. Because rule 4a is not applied to it,
+``P[k]`` can be above ``POOL_SIZE[k]`` (after the size was lowered), and the
+free cells of the pool then count as zero, so ``DT`` is zero and the copy is
+dropped by its queue threshold.
 
 Every admitted copy of a lossless priority, unicast or multicast, adds 1 to
 ``L[i][p]``, and every release of its queue share takes 1 from it. So
@@ -514,8 +517,13 @@ So a multicast packet with ``k`` admitted copies gives ``k + 1`` release
 events. Copies can finish in any order and in the same cycle (two copies at
 the egress cannot, but a copy at the egress and one by a flush can). In
 every case the shared share is released exactly once and the cells are
-returned exactly once. The shared release is reported within 64 cycles of
-the queue release of the last copy while the release port is not blocked.
+returned exactly once.
+
+A retired packet's shared release needs a cycle in which the egress reports
+no release, and its cells need free cycles of the free engine. While eight or
+more retired packets wait for these, the egress sends no beat on any port.
+Such a hold lasts a few cycles and is allowed by the one-cycle ready rule,
+because a ready port is never promised a beat.
 
 An admitted multicast packet that is found malformed gives one release
 event per admitted copy, in ascending port order, each with ``rel_queue``
@@ -556,7 +564,10 @@ index register and a data register.
      - 15:0 ``PORTS``, bit p set when port p is a member
 
 ``QID`` keeps all 12 bits as written. A copy whose queue is
-``NUM_QUEUES`` or above is dropped as an arrival to a disabled queue. Every
+``NUM_QUEUES`` or above is dropped as an arrival to a disabled queue. The
+multicast queues of different ports at one priority must be different
+queues, so that a queue never holds two copies of one packet and never counts
+more cells than the buffer holds. Every
 group has no members after reset. The other words of the group window
 (0x0A08 to 0x0A3C) complete with ``o_pslverr`` high and have no effect. A
 read of ``GROUP_MEMBERS`` can hold ``o_pready`` low for a few cycles more

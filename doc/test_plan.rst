@@ -85,20 +85,13 @@ Multicast and flush
    * - Case
      - Check
      - Finding
-   * - Lossy multicast to 16 ports until the descriptors run out, then
-       lossless traffic with headroom configured
-     - No lossless drop
-     - R11
    * - The last two copies of a multicast packet finish in one cycle, one at
-       the egress and one by a flush
+       the egress and one by a flush command, at the top level
      - The chain is freed exactly once and its accounting released
      - R18
    * - Lossless 64-byte multicast to a 16-port group whose ports are paused
      - XOFF rises on descriptors and no lossless packet is dropped
      - R19
-   * - Buffer exhaustion during multicast replication
-     - Every copy is admitted or counted as dropped, cells conserved
-     - none
 
 Queue moves
 -----------
