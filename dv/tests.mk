@@ -107,6 +107,15 @@ $(foreach test,$(MCAST_TESTS),$(eval mcast_$(test)_TOP := tb_mcast)\
   $(eval mcast_$(test)_ARGS := +TEST=$(test)))
 mcast_random_ARGS += +packets=1000
 mcast_exhaust_ARGS += +packets=600
+TESTS += mcast_random_seed2 mcast_exhaust_seed2
+mcast_random_seed2_TOP := tb_mcast
+mcast_random_seed2_FILES := dv/tb/tb_mcast.f
+mcast_random_seed2_ARGS := +TEST=random +packets=1000
+mcast_random_seed2_SEED := 2
+mcast_exhaust_seed2_TOP := tb_mcast
+mcast_exhaust_seed2_FILES := dv/tb/tb_mcast.f
+mcast_exhaust_seed2_ARGS := +TEST=exhaust +packets=600
+mcast_exhaust_seed2_SEED := 2
 
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes

@@ -111,6 +111,7 @@ module tb_mcast
     bit    malformed;
     int    admitted;
     int    received;
+    bit    shared_released;
   } packet_t;
 
   // Admission request the scoreboard expects next
@@ -348,6 +349,7 @@ module tb_mcast
     packet.malformed = malformed;
     packet.admitted = 0;
     packet.received = 0;
+    packet.shared_released = 1'b0;
     packets[seq] = packet;
     if (malformed) malformed_sent++;
     expect_requests(seq);
@@ -441,7 +443,10 @@ module tb_mcast
           if (!occ_adm.req.mcast) unicast_admitted++;
         end else begin
           verdict_drops++;
-          if (lossless_prio[occ_adm.req.prio]) lossless_drops++;
+          if (lossless_prio[occ_adm.req.prio]) begin
+            lossless_drops++;
+            $display("lossless drop at cycle %0d: %p (seq %0d)", cycle, occ_adm, entry.seq);
+          end
           if (occ_adm.req.mcast && !occ_adm.req.copy_first && packets[entry.seq].admitted > 0)
             mid_replication_drops++;
         end
@@ -455,10 +460,27 @@ module tb_mcast
       end
       if (occ_rel.rel_queue && occ_rel.rel_shared) rel_both++;
       else if (occ_rel.rel_queue) rel_queue_only++;
-      else if (occ_rel.rel_shared) rel_shared_only++;
-      else error("release event with neither share");
+      else if (occ_rel.rel_shared) begin
+        rel_shared_only++;
+        match_shared_release(occ_rel);
+      end else error("release event with neither share");
     end
   end
+
+  // A shared release belongs to a multicast packet whose admitted copies have
+  // all left, the oldest such packet with the same pair and cells
+  function automatic void match_shared_release(occ_rel_t release_event);
+    foreach (packets[seq]) begin
+      if (packets[seq].mcast && !packets[seq].malformed && !packets[seq].shared_released
+          && packets[seq].admitted > 0 && packets[seq].received == packets[seq].admitted
+          && packets[seq].iport == int'(release_event.iport) && packets[seq].prio == int'(release_event.prio)
+          && (packets[seq].length + CELL_BYTES - 1) / CELL_BYTES == int'(release_event.cells)) begin
+        packets[seq].shared_released = 1'b1;
+        return;
+      end
+    end
+    error($sformatf("shared release %p before every copy of its packet left", release_event));
+  endfunction
 
   // Wait until everything sent has been decided, has left or was dropped
   task automatic wait_idle(int limit = 200000);
@@ -481,10 +503,19 @@ module tb_mcast
   // Idle checks: cells conserved, releases match the admitted copies
   task automatic check_idle();
     int data;
+    int polls = 0;
+    // The free engine returns the chains of the last packets two cycles per
+    // cell, so the free count is polled for a while
     reg_read(REG_STATUS, data);
+    while (data[30:16] != 15'(NUM_CELLS) && polls < 50) begin
+      repeat (100) @(posedge clk);
+      reg_read(REG_STATUS, data);
+      polls++;
+    end
     if (data[30:16] != 15'(NUM_CELLS)) begin
       error($sformatf("%0d cells free at idle, expected %0d", data[30:16], NUM_CELLS));
       for (int index = 0; index < NUM_CELLS; index++) begin
+        if (dut.u_cell_buffer.held_r[index]) $display("  cell %0d held", index);
         if (dut.u_cell_buffer.u_refs.live_r[index])
           $display("  multicast packet at cell %0d not retired, %0d copies left", index,
                    dut.u_cell_buffer.u_refs.u_left_ram.g_array.mem_r[index]);
@@ -641,7 +672,9 @@ module tb_mcast
       // Lossless traffic stays within the pool and headroom of one pair
       if (lossless_prio[prio]) begin
         length = $urandom_range(64, 512);
-        if (lossless_cells[index%2][prio] + 4 > NUM_CELLS / 64 + NUM_CELLS / 256) continue;
+        // A packet of up to four cells then always fits in the shared part
+        // or the headroom, however the earlier ones were placed
+        if (lossless_cells[index%2][prio] + 4 > NUM_CELLS / 64 + 1) continue;
         lossless_cells[index%2][prio] += (length + CELL_BYTES - 1) / CELL_BYTES;
         send($urandom_range(0, 1), $urandom_range(0, 1) ? 2 : 5 * NUM_CLASSES + prio, index % 2, prio, length);
       end else begin
