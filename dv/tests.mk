@@ -84,6 +84,23 @@ admission_full_FILES := dv/unit/admission/tb_admission_full.f
 admission_full_SEED := 3
 admission_full_SIMS := verilator sim
 
+# WRED ramps and the random number register, against the admission model
+TESTS += admission_wred admission_wred_seed2
+admission_wred_TOP := tb_admission
+admission_wred_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_SEED := 4
+admission_wred_SIMS := verilator sim
+admission_wred_seed2_TOP := tb_admission
+admission_wred_seed2_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_seed2_SEED := 5
+
+# Per-queue counters with reads under traffic
+TESTS += stats
+stats_TOP := tb_stats
+stats_FILES := dv/unit/stats/tb_stats.f
+stats_SEED := 1
+stats_SIMS := verilator sim
+
 # Egress with random ready, pause and cell buffer stalls
 TESTS += egress
 egress_TOP := tb_egress
@@ -117,6 +134,16 @@ mcast_exhaust_seed2_FILES := dv/tb/tb_mcast.f
 mcast_exhaust_seed2_ARGS := +TEST=exhaust +packets=600
 mcast_exhaust_seed2_SEED := 2
 
+# Flow control: pause timers at every accumulator phase, XOFF, reset
+TESTS += pfc pfc_seed2
+pfc_TOP := tb_pfc
+pfc_FILES := dv/unit/pfc/tb_pfc.f
+pfc_SEED := 1
+pfc_SIMS := verilator sim
+pfc_seed2_TOP := tb_pfc
+pfc_seed2_FILES := dv/unit/pfc/tb_pfc.f
+pfc_seed2_SEED := 2
+
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)
@@ -140,3 +167,11 @@ $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
   $(eval top_$(test)_C := dv/model/gtm_model.c)\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
+
+# RAM wrappers, as flip-flop arrays and tiled onto the macros' models
+TESTS += ram ram_macros
+ram_TOP := tb_ram
+ram_FILES := dv/unit/ram/tb_ram.f
+ram_macros_TOP := tb_ram
+ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
+ram_macros_SIMS := verilator sim
