@@ -178,4 +178,6 @@ part it needs is named.
      - Lossless descriptors are counted per (ingress port, priority) and
        raise XOFF like cells.
      - Admission unit test ``admission`` (the count of every pair checked
-       in every cycle). XOFF from it is planned with flow control.
+       in every cycle) and flow control unit test ``pfc`` (XOFF from random
+       descriptor counts). The whole case at the top level, lossless
+       multicast to 16 paused ports, is planned.

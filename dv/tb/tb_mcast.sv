@@ -666,6 +666,20 @@ module tb_mcast
     lossless_cells = '{default: 0};
     gap_per_mille = 0;
     ready_hold = 1'b1;
+
+    // One-cell packets to every port first, which use up the descriptors
+    // that lossy copies may take long before the cells, then a drain
+    for (int index = 0; index < count / 3; index++) begin
+      send(1'b1, 1, $urandom_range(2, NUM_PORTS - 1), $urandom_range(0, 4), $urandom_range(64, 128));
+      while (send_queue.size() > 4) @(posedge clk);
+    end
+    while (send_queue.size() != 0 || expect_reqs.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    ready_hold = 1'b0;
+    wait_idle();
+    ready_hold = 1'b1;
+
+    // Then longer packets, which use up the cells of the lossy pool
     for (int index = 0; index < count; index++) begin
       int prio = $urandom_range(0, 99) < 30 ? 5 + $urandom_range(0, 1) : $urandom_range(0, 4);
       int length = $urandom_range(0, 1) == 0 ? $urandom_range(64, 256) : $urandom_range(1024, MTU_BYTES);
@@ -732,8 +746,8 @@ module tb_mcast
                  copies_admitted, verdict_drops, adm_code_count[ADM_DROP_BUFFER], adm_code_count[ADM_DROP_POOL],
                  adm_code_count[ADM_DROP_QUEUE], adm_code_count[ADM_DROP_DESC], mid_replication_drops, lossless_drops);
         if (lossless_drops != 0) error($sformatf("%0d lossless copies dropped", lossless_drops));
-        if (adm_code_count[ADM_DROP_BUFFER] + adm_code_count[ADM_DROP_POOL] + adm_code_count[ADM_DROP_DESC] == 0)
-          error("the buffer never ran out");
+        if (adm_code_count[ADM_DROP_POOL] == 0 || adm_code_count[ADM_DROP_DESC] == 0)
+          error("the lossy pool or the descriptors never ran out");
         if (mid_replication_drops == 0) error("no copy was dropped after an earlier copy of its packet was admitted");
         check_idle();
       end
