@@ -387,6 +387,7 @@ module gtm_egress_gate
     pend_packet.iport = pend_rdata.desc.iport;
     pend_packet.prio = pend_rdata.desc.prio;
     pend_packet.headroom = pend_rdata.desc.headroom;
+    pend_packet.mcast = pend_rdata.desc.mcast;
     pend_packet.ecn = '{
         mark: pend_rdata.desc.mark && ecn_markable(
             pend_rdata.desc.ipv6, pend_rdata.desc.hdr_offset, pend_rdata.desc.length
@@ -399,19 +400,13 @@ module gtm_egress_gate
   // Fields of the descriptor that the egress does not use yet
   logic unused_deq;
 
-  assign unused_deq = ^{
-    pend_rdata.port,
-    pend_rdata.desc.mcast
-  };
+  assign unused_deq = ^pend_rdata.port;
 
 `ifndef SYNTHESIS
   a_node_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> distance(
       tail_r[arrive_node], head_r[arrive_node]
   ) < pend_ptr_t'(PEND_PER_CLASS));
-
-  a_no_mcast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> !i_deq.desc.mcast);
 
   node_t stage_node;
 
