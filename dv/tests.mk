@@ -92,6 +92,16 @@ egress_SEED := 1
 egress_ARGS := +cycles=60000 +pause=1
 egress_SIMS := verilator sim
 
+# Class and port shaper engine against its own exact bucket model, at the
+# default counter width and at a width that wraps many times in the test
+TESTS += shaper shaper_narrow
+shaper_TOP := tb_shaper
+shaper_FILES := dv/unit/shaper/tb_shaper.f
+shaper_SEED := 1
+shaper_narrow_TOP := tb_shaper
+shaper_narrow_FILES := dv/unit/shaper/tb_shaper_narrow.f
+shaper_narrow_SEED := 2
+
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)

@@ -303,6 +303,18 @@ package gtm_pkg;
     logic [BURST_W-1:0]  burst;
   } shaper_cfg_t;
 
+  // Shaper engine: charge bytes (length plus overhead), reciprocal of a
+  // rate, the slowest rate a command may set, and the fields of the window
+  localparam int SHAPER_CHARGE_W = 14;
+  localparam int SHAPER_RECIP_W = 32;
+  localparam int SHAPER_RATE_MIN = 4096;
+
+  typedef enum logic [1:0] {
+    SHAPER_FIELD_RATE  = 2'd0,
+    SHAPER_FIELD_BURST = 2'd1,
+    SHAPER_FIELD_LEVEL = 2'd2
+  } shaper_field_e;
+
   // Per (ingress port, priority) occupancy for flow control
   typedef struct packed {
     cell_cnt_t shared;

@@ -1,0 +1,519 @@
+// Unit testbench of the class and port shaper engine
+module tb_shaper
+  import gtm_pkg::*;
+#(
+    parameter int TIME_W = 32
+);
+
+  localparam int NUM_BUCKETS = 2 * NUM_NODES + NUM_PORTS;
+  // Cycles from a charge at the engine's input to its open flags, the spec's
+  // 24 less the three cycles of the decision pipeline around the engine
+  localparam int LAG = 21;
+  localparam int CAP_LOSS = 8;
+  // The open flag follows the engine's open cycle by two registers, and the
+  // engine's counter runs with the cycle count here, so the never-early check
+  // looks at the exact level two cycles back.
+  localparam int OPEN_DELAY = 2;
+  localparam longint ONE = 64'd1 << RATE_FRAC_W;
+  localparam int WATCHDOG_CYCLES = 6000000;
+
+  // Lanes of the bucket number b: CIR 0..127, EIR 128..255, port 256..271
+  localparam int LANE_CIR = 0;
+  localparam int LANE_EIR = 1;
+  localparam int LANE_PORT = 2;
+
+  typedef struct {
+    bit     shaped;
+    longint rate;
+    longint burst;
+    longint level;
+    longint since;
+  } bucket_t;
+
+  typedef struct {
+    longint when;
+    int     bytes;
+  } charge_t;
+
+  logic                  clk;
+  logic                  rst_n;
+  cfg_t                  cfg;
+  logic                  set_valid;
+  shaper_cfg_t           set;
+  logic                  set_ready;
+  logic                  charge_valid;
+  node_t                 charge_node;
+  len_t                  charge_len;
+  logic                  charge_committed;
+  logic                  win_valid;
+  win_req_t              win_req;
+  logic                  win_ready;
+  win_rsp_t              win_rsp;
+  logic [NUM_NODES-1:0]  cir_ok;
+  logic [NUM_NODES-1:0]  eir_ok;
+  logic [NUM_PORTS-1:0]  port_ok;
+
+  gtm_shaper #(
+      .TIME_W(TIME_W)
+  ) dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_set_valid       (set_valid),
+      .i_set             (set),
+      .o_set_ready       (set_ready),
+      .i_charge_valid    (charge_valid),
+      .i_charge_node     (charge_node),
+      .i_charge_len      (charge_len),
+      .i_charge_committed(charge_committed),
+      .i_win_valid       (win_valid),
+      .i_win_req         (win_req),
+      .o_win_ready       (win_ready),
+      .o_win_rsp         (win_rsp),
+      .o_cir_ok          (cir_ok),
+      .o_eir_ok          (eir_ok),
+      .o_port_ok         (port_ok)
+  );
+
+  // Two models per bucket, both exact: one takes every charge at its cycle,
+  // the other only charges at least LAG cycles old, still at their own cycle.
+  bucket_t model_all[NUM_BUCKETS];
+  bucket_t model_old[NUM_BUCKETS];
+  charge_t young[NUM_BUCKETS][$];
+  longint  open_since[NUM_BUCKETS];
+  longint  hold_until[NUM_BUCKETS];
+  longint  last_charge[NUM_BUCKETS];
+  longint  cycle;
+  int      errors;
+  int      checks;
+  longint  worst_late;
+  longint  worst_debt;
+  longint  opens;
+  bit      traffic_on;
+  int      charge_percent;
+  int      reads_done;
+  int      rounds;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic longint level_at(bucket_t bucket, longint when);
+    longint elapsed;
+    longint level;
+    elapsed = when - bucket.since;
+    // Past this the bucket is full whatever its rate
+    if (elapsed > 64'd1 << 34) begin
+      return bucket.burst * ONE;
+    end
+    level = bucket.level + bucket.rate * elapsed;
+    return level > bucket.burst * ONE ? bucket.burst * ONE : level;
+  endfunction
+
+  function automatic void model_charge(ref bucket_t bucket, input longint when, input int bytes);
+    bucket.level = level_at(bucket, when) - longint'(bytes) * ONE;
+    bucket.since = when;
+  endfunction
+
+  function automatic void model_set(int b, bit shaped, longint rate, longint burst, longint when);
+    model_all[b] = '{shaped: shaped, rate: rate, burst: burst, level: burst * ONE, since: when};
+    model_old[b] = model_all[b];
+    young[b].delete();
+    open_since[b] = when;
+    hold_until[b] = when + 2 * LAG;
+    last_charge[b] = when;
+  endfunction
+
+  function automatic int lane_of(int b);
+    return b < NUM_NODES ? LANE_CIR : b < 2 * NUM_NODES ? LANE_EIR : LANE_PORT;
+  endfunction
+
+  function automatic bit dut_open(int b);
+    unique case (lane_of(b))
+      LANE_CIR: return cir_ok[b];
+      LANE_EIR: return eir_ok[b-NUM_NODES];
+      default:  return port_ok[b-2*NUM_NODES];
+    endcase
+  endfunction
+
+  function automatic longint floor_bytes(longint level);
+    return level >= 0 ? level / ONE : -((-level + ONE - 1) / ONE);
+  endfunction
+
+  // Checks of every bucket in every cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        // Unshaped buckets are looked at every 64th cycle only, for speed
+        if (!model_all[b].shaped && young[b].size() == 0 && cycle % 64 != 0) continue;
+        // Charges old enough that the engine must have taken them
+        while (young[b].size() != 0 && young[b][0].when <= cycle - LAG) begin
+          model_charge(model_old[b], young[b][0].when, young[b][0].bytes);
+          void'(young[b].pop_front());
+        end
+        if (!model_all[b].shaped) begin
+          if (cycle >= hold_until[b] && dut_open(b) != (lane_of(b) != LANE_CIR)) begin
+            $display("ERROR cycle %0d: unshaped bucket %0d open flag %0b", cycle, b, dut_open(b));
+            errors++;
+          end
+          continue;
+        end
+        if (level_at(model_all[b], cycle) < 0) begin
+          open_since[b] = -1;
+          if (-level_at(model_all[b], cycle) > worst_debt) begin
+            worst_debt = -level_at(model_all[b], cycle);
+          end
+        end else if (open_since[b] < 0) begin
+          open_since[b] = cycle;
+        end
+        if (cycle < hold_until[b]) begin
+          continue;
+        end
+        checks++;
+        // Never open while charges it must have seen leave it negative
+        if (dut_open(b) && level_at(model_old[b], cycle - OPEN_DELAY) < 0) begin
+          $display("ERROR cycle %0d: bucket %0d open at level %0d/2^24 (seen charges)", cycle, b,
+                   level_at(model_old[b], cycle - OPEN_DELAY));
+          errors++;
+        end
+        // Open again soon after the level is back to zero. A charge taken
+        // late at a full bucket loses a few cycles of refill, so the level
+        // may lag the exact one by CAP_LOSS cycles of the rate.
+        if (!dut_open(b) && open_since[b] >= 0 && cycle - open_since[b] + 1 > worst_late) begin
+          worst_late = cycle - open_since[b] + 1;
+        end
+        if (!dut_open(b) && cycle - last_charge[b] > LAG
+            && level_at(model_all[b], cycle - LAG) >= CAP_LOSS * model_all[b].rate) begin
+          $display("ERROR cycle %0d: bucket %0d closed, its level %0d/2^24 %0d cycles ago", cycle, b,
+                   level_at(model_all[b], cycle - LAG), LAG);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Drivers
+  task automatic set_bucket(int b, bit shaped, longint rate, longint burst);
+    set_valid <= 1'b1;
+    set.target <= lane_of(b) == LANE_CIR ? SHAPE_CIR : lane_of(b) == LANE_EIR ? SHAPE_EIR : SHAPE_PORT;
+    set.index <= qid_t'(lane_of(b) == LANE_CIR ? b : lane_of(b) == LANE_EIR ? b - NUM_NODES
+        : b - 2 * NUM_NODES);
+    set.shaped <= shaped;
+    set.rate <= RATE_W'(rate);
+    set.burst <= BURST_W'(burst);
+    @(posedge clk);
+    while (!set_ready) @(posedge clk);
+    set_valid <= 1'b0;
+    model_set(b, shaped, rate, burst, cycle);
+    @(posedge clk);
+  endtask
+
+  task automatic window(bit write, int addr, output logic [31:0] data, output bit error);
+    int waited;
+    win_valid <= 1'b1;
+    win_req <= '{write: write, addr: REG_ADDR_W'(addr), wdata: 32'h5A5A_0000 | addr};
+    @(posedge clk);
+    win_valid <= 1'b0;
+    waited = 0;
+    while (!win_ready) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 40) begin
+        $display("ERROR window access 0x%04x: no answer in 40 cycles", addr);
+        errors++;
+        break;
+      end
+    end
+    data  = win_rsp.rdata;
+    error = win_rsp.error;
+    @(posedge clk);
+  endtask
+
+  function automatic int level_addr(int b);
+    unique case (lane_of(b))
+      LANE_CIR: return 'h1400 + 4 * b;
+      LANE_EIR: return 'h1A00 + 4 * (b - NUM_NODES);
+      default:  return 'h1C80 + 4 * (b - 2 * NUM_NODES);
+    endcase
+  endfunction
+
+  function automatic int rate_addr(int b);
+    unique case (lane_of(b))
+      LANE_CIR: return 'h1000 + 4 * b;
+      LANE_EIR: return 'h1600 + 4 * (b - NUM_NODES);
+      default:  return 'h1C00 + 4 * (b - 2 * NUM_NODES);
+    endcase
+  endfunction
+
+  // A level read of a bucket with no charge for LAG cycles: the value lies
+  // between the exact level at the start and at the end of the access, less
+  // the refill that a charge taken late at a full bucket may lose.
+  task automatic check_level(int b);
+    logic [31:0] data;
+    bit error;
+    longint low;
+    longint high;
+    longint slack;
+    low = floor_bytes(level_at(model_all[b], cycle));
+    window(1'b0, level_addr(b), data, error);
+    high = floor_bytes(level_at(model_all[b], cycle));
+    slack = model_all[b].shaped ? (model_all[b].rate * LAG + ONE - 1) / ONE + 1 : 0;
+    if (!model_all[b].shaped) begin
+      low = 0;
+      high = 0;
+    end
+    if (error || longint'($signed(data)) < low - slack || longint'($signed(data)) > high) begin
+      $display("ERROR level of bucket %0d read %0d (error %0b), expected %0d to %0d", b,
+               $signed(data), error, low - slack, high);
+      errors++;
+    end
+    reads_done++;
+  endtask
+
+  // Random charges from nodes the pick could serve, seen with the pick's
+  // delay of two cycles, as the decision pipeline does
+  logic [NUM_NODES-1:0] cir_seen;
+  logic [NUM_NODES-1:0] eir_seen;
+  logic [NUM_PORTS-1:0] port_seen;
+  logic [NUM_NODES-1:0] cir_seen2;
+  logic [NUM_NODES-1:0] eir_seen2;
+  logic [NUM_PORTS-1:0] port_seen2;
+  int  active_nodes[$];
+  int  quiet_node;
+
+  always @(posedge clk) begin
+    cir_seen <= cir_ok;
+    eir_seen <= eir_ok;
+    port_seen <= port_ok;
+    cir_seen2 <= cir_seen;
+    eir_seen2 <= eir_seen;
+    port_seen2 <= port_seen;
+  end
+
+  function automatic int random_length();
+    int pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 4) return 64;
+    if (pick < 6) return $urandom_range(1, 1518);
+    if (pick < 8) return 1518;
+    return $urandom_range(1519, MTU_BYTES);
+  endfunction
+
+  always @(posedge clk) begin
+    charge_valid <= 1'b0;
+    if (rst_n && traffic_on && active_nodes.size() != 0
+        && $urandom_range(0, 99) < charge_percent) begin
+      int node;
+      int port;
+      node = active_nodes[$urandom_range(0, active_nodes.size() - 1)];
+      port = node / NUM_CLASSES;
+      if (node != quiet_node && eir_seen2[node] && port_seen2[port]) begin
+        int length;
+        int bytes;
+        length = random_length();
+        bytes = length + int'($signed(cfg.port[port].overhead));
+        if (bytes < 0) bytes = 0;
+        charge_valid <= 1'b1;
+        charge_node <= node_t'(node);
+        charge_len <= len_t'(length);
+        charge_committed <= cir_seen2[node];
+        // The model takes the charge a few cycles before the engine can
+        if (model_all[node].shaped && cir_seen2[node]) begin
+          model_charge(model_all[node], cycle, bytes);
+          last_charge[node] = cycle;
+          young[node].push_back('{when: cycle, bytes: bytes});
+        end
+        if (model_all[NUM_NODES+node].shaped) begin
+          model_charge(model_all[NUM_NODES+node], cycle, bytes);
+          last_charge[NUM_NODES+node] = cycle;
+          young[NUM_NODES+node].push_back('{when: cycle, bytes: bytes});
+        end
+        if (model_all[2*NUM_NODES+port].shaped) begin
+          model_charge(model_all[2*NUM_NODES+port], cycle, bytes);
+          last_charge[2*NUM_NODES+port] = cycle;
+          young[2*NUM_NODES+port].push_back('{when: cycle, bytes: bytes});
+        end
+      end
+    end
+  end
+
+  function automatic longint random_rate();
+    longint rates[8] = '{4934, 49345, 493448, 4934475, 49344753, 123361882, 246723765, 493447529};
+    if ($urandom_range(0, 3) == 0) begin
+      return longint'($urandom_range(SHAPER_RATE_MIN, 2 ** RATE_W - 1));
+    end
+    return rates[$urandom_range(0, 7)];
+  endfunction
+
+  task automatic idle(longint cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Phases
+  initial begin
+    logic [31:0] data;
+    bit error;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 20;
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    worst_late = 0;
+    worst_debt = 0;
+    reads_done = 0;
+    traffic_on = 1'b0;
+    charge_percent = 0;
+    quiet_node = -1;
+    cycle = 0;
+    rst_n = 1'b0;
+    cfg = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cfg.port[port].overhead = $urandom_range(0, 3) == 0 ? 8'($signed(-$urandom_range(0, 100)))
+          : 8'd20;
+    end
+    set_valid = 1'b0;
+    set = '0;
+    charge_valid = 1'b0;
+    charge_node = '0;
+    charge_len = '0;
+    charge_committed = 1'b0;
+    win_valid = 1'b0;
+    win_req = '0;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      model_set(b, 1'b0, 0, 0, 0);
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Window: unshaped buckets read zero, writes and holes are errors
+    window(1'b0, 'h1000, data, error);
+    if (error || data != 0) begin
+      $display("ERROR unshaped CIR rate read 0x%08x error %0b", data, error);
+      errors++;
+    end
+    begin
+      int bad[5];
+      bad = '{'h1E00, 'h1CC0, 'h1D00, 'h1F00, 'h1D3C};
+      for (int i = 0; i < 5; i++) begin
+        window(1'b0, bad[i], data, error);
+        if (!error || data != 0) begin
+          $display("ERROR read of unlisted 0x%04x: error %0b data 0x%08x", bad[i], error, data);
+          errors++;
+        end
+      end
+      window(1'b1, 'h1C00, data, error);
+      if (!error) begin
+        $display("ERROR write to the shaper window completed without error");
+        errors++;
+      end
+    end
+
+    // Shape a few buckets of every lane, mostly on a few ports
+    for (int i = 0; i < 24; i++) begin
+      int port;
+      int node;
+      port = $urandom_range(0, 3);
+      node = port * NUM_CLASSES + $urandom_range(0, NUM_CLASSES - 1);
+      // Searched by hand, because the simulator loops on inside over a queue
+      begin
+        bit known;
+        known = 1'b0;
+        foreach (active_nodes[k]) begin
+          if (active_nodes[k] == node) known = 1'b1;
+        end
+        if (!known) active_nodes.push_back(node);
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        set_bucket(node, 1'b1, random_rate(), $urandom_range(1, 20000));
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        set_bucket(NUM_NODES + node, 1'b1, random_rate(), $urandom_range(1, 20000));
+      end
+    end
+    for (int port = 0; port < 4; port++) begin
+      if ($urandom_range(0, 1) == 0) begin
+        set_bucket(2 * NUM_NODES + port, 1'b1, random_rate(), $urandom_range(1, 20000));
+      end
+    end
+
+    // Read back the settings and the full levels
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      if (model_all[b].shaped) begin
+        window(1'b0, rate_addr(b), data, error);
+        if (error || data != (32'h8000_0000 | 32'(model_all[b].rate))) begin
+          $display("ERROR rate of bucket %0d read 0x%08x", b, data);
+          errors++;
+        end
+        window(1'b0, rate_addr(b) + 'h200 * (lane_of(b) == LANE_PORT ? 0 : 1)
+                 + (lane_of(b) == LANE_PORT ? 'h40 : 0), data, error);
+        if (error || data != 32'(model_all[b].burst)) begin
+          $display("ERROR burst of bucket %0d read 0x%08x", b, data);
+          errors++;
+        end
+        check_level(b);
+      end
+    end
+
+    // Random traffic with quiet spells and level reads
+    for (int round = 0; round < rounds; round++) begin
+      charge_percent = $urandom_range(10, 100);
+      traffic_on = 1'b1;
+      idle($urandom_range(1000, 8000));
+      // Hold one node quiet and read its buckets
+      quiet_node = active_nodes[$urandom_range(0, active_nodes.size() - 1)];
+      idle(LAG + 4);
+      check_level(quiet_node);
+      check_level(NUM_NODES + quiet_node);
+      quiet_node = -1;
+      if (round % 8 == 7) begin
+        // Settle, then change one bucket during traffic
+        int b;
+        b = active_nodes[$urandom_range(0, active_nodes.size() - 1)];
+        if ($urandom_range(0, 1) == 0) b += NUM_NODES;
+        set_bucket(b, $urandom_range(0, 3) != 0, random_rate(), $urandom_range(1, 20000));
+      end
+      if (round % 5 == 4) begin
+        traffic_on = 1'b0;
+        // At a narrow counter width the idle wraps the counter at least once
+        idle((64'd1 << (TIME_W > 20 ? 16 : TIME_W)) + $urandom_range(0, 1 << 15));
+        // A long idle: every shaped bucket is full and open
+        for (int b = 0; b < NUM_BUCKETS; b++) begin
+          if (model_all[b].shaped && level_at(model_all[b], cycle) == model_all[b].burst * ONE) begin
+            window(1'b0, level_addr(b), data, error);
+            if (error || longint'($signed(data)) != model_all[b].burst) begin
+              $display("ERROR bucket %0d after a long idle reads %0d, burst %0d", b, $signed(data),
+                       model_all[b].burst);
+              errors++;
+            end
+            reads_done++;
+          end
+        end
+      end
+    end
+    traffic_on = 1'b0;
+    idle(200);
+
+    $display("MEASURED shaper bucket closed after its exact level is back at zero: %0d cycles at most, %0d checks",
+             worst_late, checks);
+    $display("MEASURED shaper largest debt: %0d bytes", worst_debt / ONE);
+    $display("MEASURED shaper level reads: %0d", reads_done);
+    if (errors == 0 && checks > 100000 && reads_done > 40) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors, %0d checks, %0d reads", errors, checks, reads_done);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $display("ERROR watchdog: %0d cycles without finishing", WATCHDOG_CYCLES);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
