@@ -18,4 +18,6 @@ rtl/gtm_ingress.sv
 rtl/gtm_queue_manager.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_sched.sv
+rtl/gtm_shaper_lane.sv
+rtl/gtm_shaper.sv
 rtl/gtm_top.sv

@@ -33,7 +33,13 @@ module gtm_class_port_sched
 
     // Pending entries freed by the egress
     input logic  i_pend_free_valid,
-    input node_t i_pend_free_node
+    input node_t i_pend_free_node,
+
+    // Shaper charge of each packet sent, with the tier it was picked in
+    output logic  o_charge_valid,
+    output node_t o_charge_node,
+    output len_t  o_charge_len,
+    output logic  o_charge_committed
 );
 
   localparam int CDEF_W = DEFICIT_W + 2;
@@ -111,6 +117,7 @@ module gtm_class_port_sched
   cdef_t                       port_cdef            [NUM_PORTS];
   cdef_t                       port_quantum         [NUM_PORTS];
   logic        [NUM_PORTS-1:0] port_req;
+  logic        [NUM_PORTS-1:0] port_committed;
 
   // Pick
   logic                        pick_any;
@@ -131,6 +138,7 @@ module gtm_class_port_sched
   logic                        upd_weighted_r;
   node_t                       upd_node_r;
   logic                        upd_strict_r;
+  logic                        upd_committed_r;
   cdef_t                       upd_cdef_r;
   cdef_t                       upd_quantum_r;
   cdef_t                       upd_refill_amount_r;
@@ -195,12 +203,14 @@ module gtm_class_port_sched
         & cpos_r[BASE+:NUM_CLASSES])) && !last_weighted_port_r[port];
 
     always_comb begin
-      port_has[port]      = 1'b1;
-      port_cls[port]      = '0;
-      port_weighted[port] = 1'b0;
-      port_refill[port]   = 1'b0;
+      port_has[port]       = 1'b1;
+      port_cls[port]       = '0;
+      port_weighted[port]  = 1'b0;
+      port_refill[port]    = 1'b0;
+      port_committed[port] = 1'b0;
       if (|cir_set) begin
-        port_cls[port] = highest(cir_set);
+        port_cls[port]       = highest(cir_set);
+        port_committed[port] = 1'b1;
       end else if (|strict_set) begin
         port_cls[port] = highest(strict_set);
       end else if (|positive_set) begin
@@ -269,13 +279,30 @@ module gtm_class_port_sched
       upd_weighted_r <= 1'b0;
       upd_node_r     <= '0;
       upd_strict_r   <= 1'b0;
+      upd_committed_r <= 1'b0;
     end else begin
       upd_valid_r    <= pick_any;
       upd_serve_r    <= pick_any && pick_serve;
       upd_weighted_r <= pick_any && pick_weighted;
       upd_node_r     <= pick_node;
       upd_strict_r   <= strict_cfg[pick_node];
+      upd_committed_r <= port_committed[pick_port];
     end
+  end
+
+  // Shaper charge, registered after the update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_charge_valid <= 1'b0;
+    end else begin
+      o_charge_valid <= upd_valid_r && upd_serve_r && i_upd_served;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_charge_node      <= upd_node_r;
+    o_charge_len       <= i_upd_len;
+    o_charge_committed <= upd_committed_r;
   end
 
   // The quantum for the positive-after-refill flag is added ahead, so the

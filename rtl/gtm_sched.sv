@@ -40,6 +40,12 @@ module gtm_sched
     input  logic  i_pend_free_valid,
     input  node_t i_pend_free_node,
 
+    // Shaper charges
+    output logic  o_charge_valid,
+    output node_t o_charge_node,
+    output len_t  o_charge_len,
+    output logic  o_charge_committed,
+
     output logic o_init_done
 );
 
@@ -70,7 +76,11 @@ module gtm_sched
       .i_upd_len        (upd_len),
       .i_upd_empties    (upd_empties),
       .i_pend_free_valid(i_pend_free_valid),
-      .i_pend_free_node (i_pend_free_node)
+      .i_pend_free_node (i_pend_free_node),
+      .o_charge_valid    (o_charge_valid),
+      .o_charge_node     (o_charge_node),
+      .o_charge_len      (o_charge_len),
+      .o_charge_committed(o_charge_committed)
   );
 
   gtm_queue_sched #(

@@ -61,12 +61,6 @@ module gtm_top
   logic [NUM_PORTS-1:0] port_ok;
 
   assign pause = '0;
-
-  // Without the class shaper no class has a committed rate. The committed
-  // tier stays empty, and strict priority and the class quanta decide.
-  assign cir_ok = '0;
-  assign eir_ok = '1;
-  assign port_ok = '1;
   assign o_pfc_xoff = '0;
 
   // Configuration and control
@@ -143,12 +137,44 @@ module gtm_top
 
   // Windows of units not built answer at once: reads return zero and writes
   // are ignored
-  logic unused_window_inputs;
+  assign win_ready[WIN_PORT_SPEED] = win_valid[WIN_PORT_SPEED];
+  assign win_rsp[WIN_PORT_SPEED] = '0;
+  assign win_ready[WIN_WRED] = win_valid[WIN_WRED];
+  assign win_rsp[WIN_WRED] = '0;
+  assign win_ready[WIN_MCAST_QUEUE] = win_valid[WIN_MCAST_QUEUE];
+  assign win_rsp[WIN_MCAST_QUEUE] = '0;
+  assign win_ready[WIN_GROUP] = win_valid[WIN_GROUP];
+  assign win_rsp[WIN_GROUP] = '0;
+  assign win_ready[WIN_STATS] = win_valid[WIN_STATS];
+  assign win_rsp[WIN_STATS] = '0;
 
-  assign win_ready = win_valid;
-  assign win_rsp = '0;
-  assign shaper_cfg_ready = 1'b1;
-  assign unused_window_inputs = ^{win_req, shaper_cfg_valid, shaper_cfg};
+  // Class and port shapers
+  logic  charge_valid;
+  node_t charge_node;
+  len_t  charge_len;
+  logic  charge_committed;
+
+  gtm_shaper #(
+      .TIME_W(TIME_W)
+  ) u_shaper (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg(cfg),
+      .i_set_valid(shaper_cfg_valid),
+      .i_set(shaper_cfg),
+      .o_set_ready(shaper_cfg_ready),
+      .i_charge_valid(charge_valid),
+      .i_charge_node(charge_node),
+      .i_charge_len(charge_len),
+      .i_charge_committed(charge_committed),
+      .i_win_valid(win_valid[WIN_SHAPER]),
+      .i_win_req(win_req),
+      .o_win_ready(win_ready[WIN_SHAPER]),
+      .o_win_rsp(win_rsp[WIN_SHAPER]),
+      .o_cir_ok(cir_ok),
+      .o_eir_ok(eir_ok),
+      .o_port_ok(port_ok)
+  );
 
   // Enqueue path
   logic adm_req_valid;
@@ -342,6 +368,10 @@ module gtm_top
       .o_deq(deq),
       .i_pend_free_valid(pend_free_valid),
       .i_pend_free_node(pend_free_node),
+      .o_charge_valid(charge_valid),
+      .o_charge_node(charge_node),
+      .o_charge_len(charge_len),
+      .o_charge_committed(charge_committed),
       .o_init_done(sched_init_done)
   );
 

@@ -5,10 +5,9 @@
 // that leaves a feature out reads only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/gtm_pkg.sv"
 
-// Received PFC frames and the cycle counter width are read by the flow
-// control and shaper units, which are not built yet.
+// Received PFC frames are read by the flow control unit, which is not built
+// yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gtm_top.sv" -match "*'i_pfc_rx_*"
-lint_off -rule UNUSEDPARAM -file "*rtl/gtm_top.sv" -match "*'TIME_W'*"
 
 // The bank of a cell is the low bits of its number, so cell_bank takes the
 // whole number and reads only those bits.
