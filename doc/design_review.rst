@@ -74,7 +74,9 @@ part it needs is named.
      - high
      - Scrubs enter the charge pipeline as zero-length charges under the same
        bypass.
-     - Planned with the shaper.
+     - Class and port buckets: unit test ``shaper_narrow``, whose scrubs
+       meet charges every few cycles. Queue buckets: planned with the queue
+       shaper.
    * - R8
      - Class and port nodes sharing the timing wheel with queues need more
        than one insert and drain per cycle.
@@ -82,7 +84,9 @@ part it needs is named.
      - The wheel holds queue nodes only, with separate link memories per
        level. Class and port buckets are flip-flops with their own
        eligibility registers.
-     - Planned with the shaper.
+     - Class and port buckets: unit tests ``shaper`` and ``shaper_narrow``.
+       The full-load test with shaped queues is planned with the queue
+       shaper and the wheel.
    * - R9
      - A packet committed just before a pause waits behind a slow port's
        beat buffer and starts long after the 12-cycle bound.

@@ -654,7 +654,7 @@ high. A node number ``n`` is ``8p + c`` for class ``c`` of port ``p``.
 
 A read of a level refreshes that bucket and returns the level at a cycle
 between the start of the access phase and its end, so that a bucket left
-idle reads as its burst. Such a read takes up to 40 cycles.
+idle reads as its burst. Such a read takes up to 200 cycles.
 
 Where requests meet
 -------------------
@@ -1193,7 +1193,7 @@ and not checked.
 Setting a bucket discards charges of decisions made before the command
 completes that the bucket had not yet taken. A decision after the
 completion is charged to the new setting. The command holds the
-command queue for up to 60 cycles while the block prepares the bucket.
+command queue for up to 100 cycles while the block prepares the bucket.
 
 Checks
 ~~~~~~
