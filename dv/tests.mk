@@ -92,6 +92,16 @@ egress_SEED := 1
 egress_ARGS := +cycles=60000 +pause=1
 egress_SIMS := verilator sim
 
+# Flow control: pause timers at every accumulator phase, XOFF, reset
+TESTS += pfc pfc_seed2
+pfc_TOP := tb_pfc
+pfc_FILES := dv/unit/pfc/tb_pfc.f
+pfc_SEED := 1
+pfc_SIMS := verilator sim
+pfc_seed2_TOP := tb_pfc
+pfc_seed2_FILES := dv/unit/pfc/tb_pfc.f
+pfc_seed2_SEED := 2
+
 # Class and port shaper engine against its own exact bucket model, at the
 # default counter width and at a width that wraps many times in the test
 TESTS += shaper shaper_narrow
@@ -125,3 +135,11 @@ $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
   $(eval top_$(test)_C := dv/model/gtm_model.c)\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
+
+# RAM wrappers, as flip-flop arrays and tiled onto the macros' models
+TESTS += ram ram_macros
+ram_TOP := tb_ram
+ram_FILES := dv/unit/ram/tb_ram.f
+ram_macros_TOP := tb_ram
+ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
+ram_macros_SIMS := verilator sim

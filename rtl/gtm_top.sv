@@ -60,9 +60,6 @@ module gtm_top
   logic [NUM_NODES-1:0] eir_ok;
   logic [NUM_PORTS-1:0] port_ok;
 
-  assign pause = '0;
-  assign o_pfc_xoff = '0;
-
   // Configuration and control
   cfg_t cfg;
   logic init_done;
@@ -137,8 +134,6 @@ module gtm_top
 
   // Windows of units not built answer at once: reads return zero and writes
   // are ignored
-  assign win_ready[WIN_PORT_SPEED] = win_valid[WIN_PORT_SPEED];
-  assign win_rsp[WIN_PORT_SPEED] = '0;
   assign win_ready[WIN_WRED] = win_valid[WIN_WRED];
   assign win_rsp[WIN_WRED] = '0;
   assign win_ready[WIN_MCAST_QUEUE] = win_valid[WIN_MCAST_QUEUE];
@@ -235,6 +230,7 @@ module gtm_top
 
   logic rel_egr_valid;
   rel_t rel_egr;
+  pg_occ_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pg_occ;
 
   gtm_admission #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -261,8 +257,41 @@ module gtm_top
       .o_occ_adm(o_occ_adm),
       .o_occ_rel_valid(o_occ_rel_valid),
       .o_occ_rel(o_occ_rel),
+      .o_pg_occ(pg_occ),
       .o_init_done(adm_init_done)
   );
+
+  // Flow control, or without it no pause, no XOFF and a window of zeros
+  cell_cnt_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pg_desc;
+
+  assign pg_desc = '0;
+
+  if (PFC_EN) begin : g_pfc
+    gtm_pfc u_pfc (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_cfg          (cfg),
+        .i_pfc_rx_valid (i_pfc_rx_valid),
+        .i_pfc_rx_enable(i_pfc_rx_enable),
+        .i_pfc_rx_quanta(i_pfc_rx_quanta),
+        .o_pause        (pause),
+        .i_pg_occ       (pg_occ),
+        .i_pg_desc      (pg_desc),
+        .o_pfc_xoff     (o_pfc_xoff),
+        .i_win_valid    (win_valid[WIN_PORT_SPEED]),
+        .i_win_req      (win_req),
+        .o_win_ready    (win_ready[WIN_PORT_SPEED]),
+        .o_win_rsp      (win_rsp[WIN_PORT_SPEED])
+    );
+  end else begin : g_no_pfc
+    logic unused_pfc_inputs;
+
+    assign pause = '0;
+    assign o_pfc_xoff = '0;
+    assign win_ready[WIN_PORT_SPEED] = win_valid[WIN_PORT_SPEED];
+    assign win_rsp[WIN_PORT_SPEED] = '0;
+    assign unused_pfc_inputs = ^{i_pfc_rx_valid, i_pfc_rx_enable, i_pfc_rx_quanta, pg_occ, pg_desc};
+  end
 
   logic  rd_bank_nxt_valid;
   bank_t rd_bank_nxt;
@@ -403,5 +432,22 @@ module gtm_top
       .i_m_tready(i_m_tready),
       .o_init_done(egr_init_done)
   );
+
+`ifndef SYNTHESIS
+  // The egress holds back a first beat whose class was paused two cycles
+  // before it would leave. With the pause set two cycles after its frame, no
+  // paused first beat leaves later than three cycles after the frame.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_d1_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    pause_d1_r <= pause;
+    pause_d2_r <= pause_d1_r;
+  end
+
+  a_pause_start_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_free_valid |-> !pause_d2_r[pend_free_node[NODE_W-1:CLASS_W]][pend_free_node[CLASS_W-1:0]]);
+`endif
 
 endmodule
