@@ -14,6 +14,7 @@ module tb_shaper
   // engine's counter runs with the cycle count here, so the never-early check
   // looks at the exact level two cycles back.
   localparam int OPEN_DELAY = 2;
+  localparam int EDGE_DELAY = 6;
   localparam longint ONE = 64'd1 << RATE_FRAC_W;
   localparam int WATCHDOG_CYCLES = 6000000;
 
@@ -93,6 +94,11 @@ module tb_shaper
   int      charge_percent;
   int      reads_done;
   int      rounds;
+  bit      direct_valid;
+  int      direct_node;
+  int      direct_len;
+  longint  direct_cycle;
+  int      edges_checked;
 
   initial begin
     clk = 1'b0;
@@ -303,7 +309,24 @@ module tb_shaper
 
   always @(posedge clk) begin
     charge_valid <= 1'b0;
-    if (rst_n && traffic_on && active_nodes.size() != 0
+    if (direct_valid) begin
+      charge_valid <= 1'b1;
+      charge_node <= node_t'(direct_node);
+      charge_len <= len_t'(direct_len);
+      charge_committed <= 1'b0;
+      direct_cycle = cycle;
+      direct_valid = 1'b0;
+      begin
+        int b;
+        int bytes;
+        b = 2 * NUM_NODES + direct_node / NUM_CLASSES;
+        bytes = direct_len + int'($signed(cfg.port[direct_node/NUM_CLASSES].overhead));
+        if (bytes < 0) bytes = 0;
+        model_charge(model_all[b], cycle, bytes);
+        young[b].push_back('{when: cycle, bytes: bytes});
+        last_charge[b] = cycle;
+      end
+    end else if (rst_n && traffic_on && active_nodes.size() != 0
         && $urandom_range(0, 99) < charge_percent) begin
       int node;
       int port;
@@ -366,6 +389,8 @@ module tb_shaper
     reads_done = 0;
     traffic_on = 1'b0;
     charge_percent = 0;
+    direct_valid = 1'b0;
+    edges_checked = 0;
     quiet_node = -1;
     cycle = 0;
     rst_n = 1'b0;
@@ -497,11 +522,63 @@ module tb_shaper
     traffic_on = 1'b0;
     idle(200);
 
+    // Exact open cycle: one charge to a full port bucket on an idle engine.
+    // The charge is registered at the engine's input, marks its bucket in the
+    // next cycle and is taken by a pass that starts in the one after, so the
+    // pass's cycle is four after the drive. The flag is seen two cycles after
+    // the open cycle. So the flag must rise exactly 6 + ceil(debt / rate)
+    // cycles after the drive. Waits shorter than the pipeline open late by
+    // design and are left out.
+    for (int trial = 0; trial < 24; trial++) begin
+      int port;
+      longint rate;
+      longint burst;
+      longint debt;
+      longint wait_cycles;
+      longint rise;
+      port = 8 + trial % 8;
+      rate = trial < 8 ? random_rate() : longint'($urandom_range(SHAPER_RATE_MIN, 2 ** RATE_W - 1));
+      burst = $urandom_range(1, 100);
+      set_bucket(2 * NUM_NODES + port, 1'b1, rate, burst);
+      idle(4 * LAG);
+      direct_node = port * NUM_CLASSES;
+      direct_len = $urandom_range(200, MTU_BYTES);
+      // Away from the clock edge, so the driver takes it at the next one
+      @(negedge clk);
+      direct_valid = 1'b1;
+      @(posedge clk);
+      while (direct_valid) @(posedge clk);
+      debt = (longint'(direct_len + int'($signed(cfg.port[port].overhead))) - burst) * ONE;
+      wait_cycles = (debt + rate - 1) / rate;
+      if (wait_cycles > 2000000) begin
+        // Too slow to wait for here: only the closing is checked
+        idle(4 * LAG);
+        if (port_ok[port]) begin
+          $display("ERROR port bucket %0d open right after a charge of %0d bytes", port, debt / ONE);
+          errors++;
+        end
+      end else if (wait_cycles >= 2 * LAG) begin
+        rise = -1;
+        while (rise < 0 && cycle < direct_cycle + wait_cycles + 4 * LAG) begin
+          @(posedge clk);
+          if (port_ok[port] && cycle > direct_cycle + LAG) rise = cycle;
+        end
+        if (rise - direct_cycle != EDGE_DELAY + wait_cycles) begin
+          $display("ERROR port bucket %0d rate %0d debt %0d/2^24 opened %0d cycles after the drive, expected %0d",
+                   port, rate, debt, rise - direct_cycle, EDGE_DELAY + wait_cycles);
+          errors++;
+        end
+        edges_checked++;
+      end
+      set_bucket(2 * NUM_NODES + port, 1'b0, 0, 0);
+    end
+    $display("MEASURED shaper exact open cycle: %0d single charges checked", edges_checked);
+
     $display("MEASURED shaper bucket closed after its exact level is back at zero: %0d cycles at most, %0d checks",
              worst_late, checks);
     $display("MEASURED shaper largest debt: %0d bytes", worst_debt / ONE);
     $display("MEASURED shaper level reads: %0d", reads_done);
-    if (errors == 0 && checks > 100000 && reads_done > 40) begin
+    if (errors == 0 && checks > 100000 && reads_done > 40 && edges_checked > 10) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors, %0d checks, %0d reads", errors, checks, reads_done);
