@@ -34,10 +34,14 @@ top_smoke_RANDOM_START := gtm_top
 
 TESTS :=
 
+# Flow-control and shaping references, linked into every model build
+SHAPING_MODEL_C := dv/model/gtm_model_pfc.c dv/model/gtm_model_shaper.c
+
 TESTS += model_selftest
 model_selftest_TOP := tb_model
 model_selftest_FILES := dv/model/tb_model.f
-model_selftest_C := dv/model/gtm_model.c dv/model/gtm_model_test.c
+model_selftest_C := dv/model/gtm_model.c dv/model/gtm_model_test.c $(SHAPING_MODEL_C) \
+  dv/model/gtm_model_shaping_test.c
 model_selftest_SIMS := verilator sim
 
 # Queue manager unit testbench
@@ -84,6 +88,23 @@ admission_full_FILES := dv/unit/admission/tb_admission_full.f
 admission_full_SEED := 3
 admission_full_SIMS := verilator sim
 
+# WRED ramps and the random number register, against the admission model
+TESTS += admission_wred admission_wred_seed2
+admission_wred_TOP := tb_admission
+admission_wred_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_SEED := 4
+admission_wred_SIMS := verilator sim
+admission_wred_seed2_TOP := tb_admission
+admission_wred_seed2_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_seed2_SEED := 5
+
+# Per-queue counters with reads under traffic
+TESTS += stats
+stats_TOP := tb_stats
+stats_FILES := dv/unit/stats/tb_stats.f
+stats_SEED := 1
+stats_SIMS := verilator sim
+
 # Egress with random ready, pause and cell buffer stalls
 TESTS += egress
 egress_TOP := tb_egress
@@ -117,7 +138,7 @@ TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queu
 TESTS += $(TOP_TESTS:%=top_%)
 $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
-  $(eval top_$(test)_C := dv/model/gtm_model.c)\
+  $(eval top_$(test)_C := dv/model/gtm_model.c $(SHAPING_MODEL_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_smoke_SIMS := verilator sim
 top_smoke_RANDOM_START := gtm_top
@@ -133,7 +154,7 @@ TOP_BUILD_TESTS := smoke_lite random_lite smoke_reduced random_reduced
 TESTS += $(TOP_BUILD_TESTS:%=top_%)
 $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
-  $(eval top_$(test)_C := dv/model/gtm_model.c)\
+  $(eval top_$(test)_C := dv/model/gtm_model.c $(SHAPING_MODEL_C))\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
 
 # RAM wrappers, as flip-flop arrays and tiled onto the macros' models
@@ -143,3 +164,16 @@ ram_FILES := dv/unit/ram/tb_ram.f
 ram_macros_TOP := tb_ram
 ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
 ram_macros_SIMS := verilator sim
+
+# Flow control at the top level, and the lossless test on the build without
+# flow control, where no XOFF may rise
+PFC_TOP_TESTS := pfc_stop pfc_resume pfc_lossless pfc_lossless_slow pfc_unstarted pfc_lossy pfc_reset
+TESTS += $(PFC_TOP_TESTS:%=top_%) top_pfc_lossless_lite
+$(foreach test,$(PFC_TOP_TESTS) pfc_lossless_lite,$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := dv/model/gtm_model.c $(SHAPING_MODEL_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
+top_pfc_lossless_ARGS += +packets=2000
+top_pfc_lossless_slow_ARGS := +TEST=pfc_lossless +packets=2000 +answer=400
+top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
+top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
