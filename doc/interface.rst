@@ -726,7 +726,11 @@ length they send. A bucket is never opened before its level is back to
 zero, and at most 24 cycles after.
 
 The long-run rate of a class or port that is kept closed is ``R`` exactly,
-because every charge is made in full and no refill is lost. A charge that
+because every charge is made in full and no refill is lost, as long as
+``BURST`` is at least the largest charge plus 24 cycles of the rate. A
+smaller burst can fill up while the bucket waits to be opened, and the refill
+above it is lost. For example, 64-byte packets on a port shaped to 100 Gb/s
+need a burst of at least 84 + 24 x 29.4, that is 790 bytes. A charge that
 is delayed while the bucket is full loses the refill of those cycles (at
 most 24 cycles of ``R``), so the first packets after an idle time can leave
 up to 24 cycles later than an ideal bucket would send them. Once the level

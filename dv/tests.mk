@@ -129,6 +129,7 @@ TESTS += shaper shaper_narrow
 shaper_TOP := tb_shaper
 shaper_FILES := dv/unit/shaper/tb_shaper.f
 shaper_SEED := 1
+shaper_SIMS := verilator sim
 shaper_narrow_TOP := tb_shaper
 shaper_narrow_FILES := dv/unit/shaper/tb_shaper_narrow.f
 shaper_narrow_SEED := 2
