@@ -574,7 +574,7 @@ module tb_shaper
     end
     $display("MEASURED shaper exact open cycle: %0d single charges checked", edges_checked);
 
-    $display("MEASURED shaper bucket closed after its exact level is back at zero: %0d cycles at most, %0d checks",
+    $display("MEASURED shaper bucket seen closed while its exact level has stayed at zero or more: %0d cycles at most, %0d checks",
              worst_late, checks);
     $display("MEASURED shaper largest debt: %0d bytes", worst_debt / ONE);
     $display("MEASURED shaper level reads: %0d", reads_done);
