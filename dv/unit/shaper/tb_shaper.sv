@@ -81,13 +81,11 @@ module tb_shaper
   bucket_t model_all[NUM_BUCKETS];
   bucket_t model_old[NUM_BUCKETS];
   charge_t young[NUM_BUCKETS][$];
-  longint  open_since[NUM_BUCKETS];
   longint  hold_until[NUM_BUCKETS];
   longint  last_charge[NUM_BUCKETS];
   longint  cycle;
   int      errors;
   int      checks;
-  longint  worst_late;
   longint  worst_debt;
   longint  opens;
   bit      traffic_on;
@@ -126,7 +124,6 @@ module tb_shaper
     model_all[b] = '{shaped: shaped, rate: rate, burst: burst, level: burst * ONE, since: when};
     model_old[b] = model_all[b];
     young[b].delete();
-    open_since[b] = when;
     hold_until[b] = when + 2 * LAG;
     last_charge[b] = when;
   endfunction
@@ -166,13 +163,8 @@ module tb_shaper
           end
           continue;
         end
-        if (level_at(model_all[b], cycle) < 0) begin
-          open_since[b] = -1;
-          if (-level_at(model_all[b], cycle) > worst_debt) begin
-            worst_debt = -level_at(model_all[b], cycle);
-          end
-        end else if (open_since[b] < 0) begin
-          open_since[b] = cycle;
+        if (-level_at(model_all[b], cycle) > worst_debt) begin
+          worst_debt = -level_at(model_all[b], cycle);
         end
         if (cycle < hold_until[b]) begin
           continue;
@@ -187,9 +179,6 @@ module tb_shaper
         // Open again soon after the level is back to zero. A charge taken
         // late at a full bucket loses a few cycles of refill, so the level
         // may lag the exact one by CAP_LOSS cycles of the rate.
-        if (!dut_open(b) && open_since[b] >= 0 && cycle - open_since[b] + 1 > worst_late) begin
-          worst_late = cycle - open_since[b] + 1;
-        end
         if (!dut_open(b) && cycle - last_charge[b] > LAG
             && level_at(model_all[b], cycle - LAG) >= CAP_LOSS * model_all[b].rate) begin
           $display("ERROR cycle %0d: bucket %0d closed, its level %0d/2^24 %0d cycles ago", cycle, b,
@@ -384,7 +373,6 @@ module tb_shaper
     void'($urandom(seed));
     errors = 0;
     checks = 0;
-    worst_late = 0;
     worst_debt = 0;
     reads_done = 0;
     traffic_on = 1'b0;
@@ -574,8 +562,7 @@ module tb_shaper
     end
     $display("MEASURED shaper exact open cycle: %0d single charges checked", edges_checked);
 
-    $display("MEASURED shaper bucket seen closed while its exact level has stayed at zero or more: %0d cycles at most, %0d checks",
-             worst_late, checks);
+    $display("MEASURED shaper open-flag checks: %0d", checks);
     $display("MEASURED shaper largest debt: %0d bytes", worst_debt / ONE);
     $display("MEASURED shaper level reads: %0d", reads_done);
     if (errors == 0 && checks > 100000 && reads_done > 40 && edges_checked > 10) begin
