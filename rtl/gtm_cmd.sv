@@ -1,8 +1,9 @@
 // Command queue. Commands pushed from the register block wait in a 16-entry
 // FIFO and run one at a time: we fetch the head, look up the queue's live bit
-// and node, check the arguments, then hand the settings to the scheduler and
-// to admission in that order. Every command ends with one completion entry,
-// and a command only starts while the completion FIFO has room for it.
+// and node, check the arguments, then hand queue settings to the scheduler and
+// to admission in that order, or shaper settings to the shaper. Every command
+// ends with one completion entry, and a command only starts while the
+// completion FIFO has room for it.
 module gtm_cmd
   import gtm_pkg::*;
 #(
@@ -95,6 +96,10 @@ module gtm_cmd
     logic [ARG_FIELD_W-1:0] cls;
     logic [QUANTUM_W-1:0]   quantum;
     logic [ARG_FIELD_W-1:0] profile;
+    shape_target_e          target;
+    logic [RATE_W-1:0]      rate;
+    logic [BURST_W-1:0]     burst;
+    logic                   shaped;
   } cmd_t;
 
   typedef struct packed {
@@ -109,6 +114,7 @@ module gtm_cmd
     EXEC_CHECK,
     EXEC_SCHED,
     EXEC_ADM,
+    EXEC_SHAPER,
     EXEC_DONE
   } exec_e;
 
@@ -133,6 +139,8 @@ module gtm_cmd
   logic live_hit_nxt;
   qcfg_t qcfg_r;
   qcfg_t qcfg_nxt;
+  shaper_cfg_t shaper_r;
+  shaper_cfg_t shaper_nxt;
 
   logic [NUM_QUEUES-1:0] live_r;
   logic [NUM_QUEUES-1:0] live_nxt;
@@ -147,8 +155,11 @@ module gtm_cmd
 
   logic is_create;
   logic is_modify;
+  logic is_shaper;
   logic is_reserved;
+  logic is_node_target;
   status_e check_status;
+  qid_t shaper_index;
 
   // Command FIFO
   always_comb begin
@@ -159,7 +170,11 @@ module gtm_cmd
         port: i_push_arg0[23:16],
         cls: i_push_arg0[31:24],
         quantum: i_push_arg1[15:0],
-        profile: i_push_arg1[23:16]
+        profile: i_push_arg1[23:16],
+        target: shape_target_e'(i_push_arg1[25:24]),
+        rate: i_push_arg2[RATE_W-1:0],
+        burst: i_push_arg3[BURST_W-1:0],
+        shaped: i_push_arg3[BURST_W]
     };
   end
 
@@ -223,7 +238,9 @@ module gtm_cmd
   // Argument checks
   assign is_create   = cur_r.opcode == OP_CREATE;
   assign is_modify   = cur_r.opcode == OP_MODIFY;
-  assign is_reserved = cur_r.opcode inside {OP_DELETE, OP_FLUSH, OP_MOVE, OP_SET_SHAPER};
+  assign is_shaper   = cur_r.opcode == OP_SET_SHAPER;
+  assign is_reserved = cur_r.opcode inside {OP_DELETE, OP_FLUSH, OP_MOVE};
+  assign is_node_target = cur_r.target inside {SHAPE_CIR, SHAPE_EIR};
 
   always_comb begin
     check_status = ST_OK;
@@ -231,6 +248,14 @@ module gtm_cmd
       check_status = ST_BAD_OPCODE;
     end else if (is_reserved) begin
       check_status = ST_UNSUPPORTED;
+    end else if (is_shaper) begin
+      if (cur_r.target == SHAPE_QUEUE && cur_r.qid >= ARG_QID_W'(NUM_QUEUES)) begin
+        check_status = ST_BAD_QUEUE;
+      end else if (cur_r.target != SHAPE_QUEUE && cur_r.port >= ARG_FIELD_W'(NUM_PORTS)) begin
+        check_status = ST_BAD_PORT;
+      end else if (is_node_target && cur_r.cls >= ARG_FIELD_W'(NUM_CLASSES)) begin
+        check_status = ST_BAD_CLASS;
+      end
     end else if (is_create || is_modify) begin
       if (cur_r.qid >= ARG_QID_W'(NUM_QUEUES)) begin
         check_status = ST_BAD_QUEUE;
@@ -250,6 +275,15 @@ module gtm_cmd
     end
   end
 
+  // Shaper index by target
+  always_comb begin
+    case (cur_r.target)
+      SHAPE_QUEUE: shaper_index = QID_W'(cur_r.qid);
+      SHAPE_PORT:  shaper_index = QID_W'(cur_r.port[PORT_W-1:0]);
+      default:     shaper_index = QID_W'(node_of(PORT_W'(cur_r.port), CLASS_W'(cur_r.cls)));
+    endcase
+  end
+
   // Execution
   always_comb begin
     exec_nxt     = exec_r;
@@ -257,6 +291,7 @@ module gtm_cmd
     status_nxt   = status_r;
     live_hit_nxt = live_hit_r;
     qcfg_nxt     = qcfg_r;
+    shaper_nxt   = shaper_r;
     live_nxt     = live_r;
     cmd_pop      = 1'b0;
     cpl_push     = 1'b0;
@@ -284,8 +319,17 @@ module gtm_cmd
             quantum: cur_r.quantum,
             profile: PROFILE_W'(cur_r.profile)
         };
+        shaper_nxt = '{
+            target: cur_r.target,
+            index: shaper_index,
+            shaped: cur_r.shaped,
+            rate: cur_r.rate,
+            burst: cur_r.burst
+        };
         if (check_status == ST_OK && (is_create || is_modify)) begin
           exec_nxt = EXEC_SCHED;
+        end else if (check_status == ST_OK && is_shaper) begin
+          exec_nxt = EXEC_SHAPER;
         end else begin
           exec_nxt = EXEC_DONE;
         end
@@ -299,6 +343,12 @@ module gtm_cmd
 
       EXEC_ADM: begin
         if (i_qcfg_adm_ready) begin
+          exec_nxt = EXEC_DONE;
+        end
+      end
+
+      EXEC_SHAPER: begin
+        if (i_shaper_cfg_ready) begin
           exec_nxt = EXEC_DONE;
         end
       end
@@ -324,6 +374,7 @@ module gtm_cmd
       status_r   <= ST_OK;
       live_hit_r <= 1'b0;
       qcfg_r     <= '0;
+      shaper_r   <= '0;
     end else begin
       exec_r     <= exec_nxt;
       live_r     <= live_nxt;
@@ -331,6 +382,7 @@ module gtm_cmd
       status_r   <= status_nxt;
       live_hit_r <= live_hit_nxt;
       qcfg_r     <= qcfg_nxt;
+      shaper_r   <= shaper_nxt;
     end
   end
 
@@ -339,20 +391,20 @@ module gtm_cmd
   assign o_qcfg_sched       = qcfg_r;
   assign o_qcfg_adm_valid   = exec_r == EXEC_ADM;
   assign o_qcfg_adm         = qcfg_r;
+  assign o_shaper_cfg_valid = exec_r == EXEC_SHAPER;
+  assign o_shaper_cfg       = shaper_r;
 
   // Completion events
   assign o_done             = cpl_push;
   assign o_error            = cpl_push && status_r != ST_OK;
 
-  // Barriers and shaper settings are not issued by any command yet
+  // Barriers are not issued by any command yet
   logic unused_cmd_inputs;
 
-  assign o_barrier_valid    = 1'b0;
-  assign o_barrier          = '0;
-  assign o_shaper_cfg_valid = 1'b0;
-  assign o_shaper_cfg       = '0;
-  assign unused_cmd_inputs  = ^{i_barrier_ready, i_shaper_cfg_ready, i_push_arg1[31:24],
-                                i_push_arg2, i_push_arg3};
+  assign o_barrier_valid   = 1'b0;
+  assign o_barrier         = '0;
+  assign unused_cmd_inputs = ^{i_barrier_ready, i_push_arg1[31:26], i_push_arg2[31:RATE_W],
+                               i_push_arg3[31:BURST_W+1]};
 
 `ifndef SYNTHESIS
   a_push_needs_room :
@@ -375,7 +427,7 @@ module gtm_cmd
 
   a_one_setting_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_qcfg_sched_valid && o_qcfg_adm_valid));
+      $onehot0({o_qcfg_sched_valid, o_qcfg_adm_valid, o_shaper_cfg_valid}));
 
   a_start_needs_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -392,6 +444,17 @@ module gtm_cmd
       o_qcfg_adm_valid && !i_qcfg_adm_ready |=> o_qcfg_adm_valid && $stable(
       o_qcfg_adm
   ));
+
+  a_shaper_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_shaper_cfg_valid && !i_shaper_cfg_ready |=> o_shaper_cfg_valid && $stable(
+      o_shaper_cfg
+  ));
+
+  a_shaper_index_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_shaper_cfg_valid |-> int'(o_shaper_cfg.index) < (o_shaper_cfg.target == SHAPE_QUEUE ?
+      NUM_QUEUES : o_shaper_cfg.target == SHAPE_PORT ? NUM_PORTS : NUM_NODES));
 
   a_adm_after_sched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

@@ -23,6 +23,8 @@ module tb_csr;
   localparam logic [15:0] A_DROP_COUNT = 16'h0048;
   localparam logic [15:0] A_CMD_ARG0 = 16'h0080;
   localparam logic [15:0] A_CMD_ARG1 = 16'h0084;
+  localparam logic [15:0] A_CMD_ARG2 = 16'h0088;
+  localparam logic [15:0] A_CMD_ARG3 = 16'h008C;
   localparam logic [15:0] A_CMD = 16'h0090;
   localparam logic [15:0] A_CMD_STATUS = 16'h0094;
   localparam logic [15:0] A_CMD_CPL = 16'h0098;
@@ -62,6 +64,8 @@ module tb_csr;
     int          tag;
     logic [31:0] arg0;
     logic [31:0] arg1;
+    logic [31:0] arg2;
+    logic [31:0] arg3;
   } cmd_t;
 
   // Clock, reset and the device
@@ -97,6 +101,7 @@ module tb_csr;
   enq_t             barrier;
   logic             shaper_cfg_valid;
   shaper_cfg_t      shaper_cfg;
+  logic             shaper_cfg_ready = 1'b0;
   logic [NUM_WINDOWS-1:0] win_valid;
   win_req_t         win_req;
   logic [NUM_WINDOWS-1:0] win_ready = '0;
@@ -134,7 +139,7 @@ module tb_csr;
       .i_barrier_ready   (1'b1),
       .o_shaper_cfg_valid(shaper_cfg_valid),
       .o_shaper_cfg      (shaper_cfg),
-      .i_shaper_cfg_ready(1'b1),
+      .i_shaper_cfg_ready(shaper_cfg_ready),
       .o_win_valid       (win_valid),
       .o_win_req         (win_req),
       .i_win_ready       (win_ready),
@@ -192,6 +197,7 @@ module tb_csr;
   int completions = 0;
   int sched_writes = 0;
   int adm_writes = 0;
+  int shaper_writes = 0;
   int event_count[3];
   logic [31:0] model[logic [15:0]];
   bit live[int];
@@ -200,6 +206,7 @@ module tb_csr;
   int cpl_model[$];
   qcfg_t sched_expect[$];
   qcfg_t adm_expect[$];
+  shaper_cfg_t shaper_expect[$];
   int ready_percent = 60;
   logic [3:0] irq_model = '0;
   int pulse_phase = -1;
@@ -264,11 +271,11 @@ module tb_csr;
         r.kind = K_RW;
         r.mask = 32'h03FF_FFFF;
       end
-      16'h0088: begin
+      A_CMD_ARG2: begin
         r.kind = K_RW;
         r.mask = 32'h3FFF_FFFF;
       end
-      16'h008C: begin
+      A_CMD_ARG3: begin
         r.kind = K_RW;
         r.mask = 32'h01FF_FFFF;
       end
@@ -415,6 +422,16 @@ module tb_csr;
     if (rst_n) begin
       qcfg_sched_ready = $urandom_range(99, 0) < ready_percent;
       qcfg_adm_ready   = $urandom_range(99, 0) < ready_percent;
+      shaper_cfg_ready = $urandom_range(99, 0) < ready_percent;
+      if (shaper_cfg_valid && shaper_cfg_ready) begin
+        shaper_writes++;
+        if (shaper_expect.size() == 0) fail("unexpected shaper setting");
+        else begin
+          automatic shaper_cfg_t expected = shaper_expect.pop_front();
+          if (shaper_cfg !== expected)
+            fail($sformatf("shaper setting %h, expected %h", shaper_cfg, expected));
+        end
+      end
       if (qcfg_sched_valid && qcfg_sched_ready) begin
         sched_writes++;
         if (sched_expect.size() == 0) fail("unexpected scheduler setting");
@@ -446,8 +463,15 @@ module tb_csr;
     int cls = int'(c.arg0[31:24]);
     int quantum = int'(c.arg1[15:0]);
     int profile = int'(c.arg1[23:16]);
+    int target = int'(c.arg1[25:24]);
     bit create = c.opcode == OP_CREATE;
     if (c.opcode > OP_SET_SHAPER) return ST_BAD_OPCODE;
+    if (c.opcode == OP_SET_SHAPER) begin
+      if (target == SHAPE_QUEUE && qid >= NUM_QUEUES) return ST_BAD_QUEUE;
+      if (target != SHAPE_QUEUE && port >= NUM_PORTS) return ST_BAD_PORT;
+      if ((target == SHAPE_CIR || target == SHAPE_EIR) && cls >= NUM_CLASSES) return ST_BAD_CLASS;
+      return ST_OK;
+    end
     if (c.opcode > OP_MODIFY) return ST_UNSUPPORTED;
     if (c.opcode == OP_NOP) return ST_OK;
     if (qid >= NUM_QUEUES) return ST_BAD_QUEUE;
@@ -480,6 +504,19 @@ module tb_csr;
       sched_expect.push_back(q);
       adm_expect.push_back(q);
     end
+    if (status == ST_OK && c.opcode == OP_SET_SHAPER) begin
+      automatic shaper_cfg_t s;
+      s.target = shape_target_e'(c.arg1[25:24]);
+      case (s.target)
+        SHAPE_QUEUE: s.index = qid_t'(qid);
+        SHAPE_PORT:  s.index = qid_t'(c.arg0[19:16]);
+        default:     s.index = qid_t'({c.arg0[19:16], c.arg0[26:24]});
+      endcase
+      s.shaped = c.arg3[24];
+      s.rate   = c.arg2[29:0];
+      s.burst  = c.arg3[23:0];
+      shaper_expect.push_back(s);
+    end
     irq_model[0] = 1'b1;
     if (status != ST_OK) irq_model[1] = 1'b1;
     cpl_model.push_back({1'b1, 7'd0, 8'(c.tag), 4'd0, 4'(c.opcode), 4'd0, 4'(status)});
@@ -491,8 +528,12 @@ module tb_csr;
     bit err;
     write_ok(A_CMD_ARG0, c.arg0);
     write_ok(A_CMD_ARG1, c.arg1);
+    write_ok(A_CMD_ARG2, c.arg2);
+    write_ok(A_CMD_ARG3, c.arg3);
     model[A_CMD_ARG0] = c.arg0;
     model[A_CMD_ARG1] = c.arg1 & 32'h03FF_FFFF;
+    model[A_CMD_ARG2] = c.arg2 & 32'h3FFF_FFFF;
+    model[A_CMD_ARG3] = c.arg3 & 32'h01FF_FFFF;
     apb(1'b1, A_CMD, {$urandom} & 32'hFFFF_00F0 | (c.tag << 8) | c.opcode, 4'hF, rdata, err);
     if (err != expect_refused)
       fail($sformatf(
@@ -517,6 +558,8 @@ module tb_csr;
     c.arg1[23:16] = $urandom_range(99, 0) < 5 ? 8'($urandom_range(255, 8)) :
         8'($urandom_range(7, 0));
     c.arg1[31:24] = 8'($urandom);
+    c.arg2 = $urandom;
+    c.arg3 = $urandom;
     return c;
   endfunction
 
@@ -601,6 +644,8 @@ module tb_csr;
       c.tag    = i;
       c.arg0   = {8'(i % 8), 8'(i), 16'(i)};
       c.arg1   = {8'd0, 8'(i % 8), 16'(100 + i)};
+      c.arg2 = '0;
+      c.arg3 = '0;
       push_command(c, 1'b0);
     end
     check_cmd_status(CMD_DEPTH, 0);
@@ -755,6 +800,8 @@ module tb_csr;
       c.tag = first;
       c.arg0 = {8'd2, 8'd3, 16'(1000 + first)};
       c.arg1 = {8'd0, 8'd1, 16'd64};
+      c.arg2 = '0;
+      c.arg3 = '0;
       if (first == ST_QUEUE_LIVE) c.arg0[15:0] = 16'd0;
       if (first <= ST_BAD_QUEUE) c.arg0[15:0] = 16'(NUM_QUEUES);
       if (first <= ST_BAD_PORT) c.arg0[23:16] = 8'd16;
@@ -773,7 +820,28 @@ module tb_csr;
       c.tag = opcode;
       c.arg0 = {8'd0, 8'd0, 16'(NUM_QUEUES)};
       c.arg1 = '0;
+      c.arg2 = '0;
+      c.arg3 = '0;
       push_command(c, 1'b0);
+    end
+    wait_commands_idle();
+    while (cpl_model.size() != 0) pop_completion();
+
+    // Shaper settings of every target, with each argument check at its bound
+    for (int target = 0; target < 4; target++) begin
+      for (int bad = 0; bad < 4; bad++) begin
+        automatic cmd_t c;
+        c.opcode = OP_SET_SHAPER;
+        c.tag = 16 * target + bad;
+        c.arg0 = {8'd7, 8'd15, 16'(NUM_QUEUES - 1)};
+        if (bad == 1) c.arg0[15:0] = 16'(NUM_QUEUES);
+        if (bad == 2) c.arg0[23:16] = 8'd16;
+        if (bad == 3) c.arg0[31:24] = 8'd8;
+        c.arg1 = {6'd0, 2'(target), 24'($urandom)};
+        c.arg2 = $urandom;
+        c.arg3 = $urandom;
+        push_command(c, 1'b0);
+      end
     end
     wait_commands_idle();
     while (cpl_model.size() != 0) pop_completion();
@@ -795,8 +863,8 @@ module tb_csr;
     wait_commands_idle();
     pop_completion();
     check_cmd_status(0, 0);
-    if (sched_expect.size() != 0 || adm_expect.size() != 0)
-      fail("queue settings missing at the ports");
+    if (sched_expect.size() != 0 || adm_expect.size() != 0 || shaper_expect.size() != 0)
+      fail("queue or shaper settings missing at the ports");
 
     // Reset in mid-operation: a create held at the scheduler port and a write in its access phase
     ready_percent = 0;
@@ -806,6 +874,8 @@ module tb_csr;
       c.tag = i;
       c.arg0 = {8'd1, 8'd2, 16'(2000 + i)};
       c.arg1 = {8'd0, 8'd3, 16'd500};
+      c.arg2 = '0;
+      c.arg3 = '0;
       push_command(c, 1'b0);
     end
     run_events(20, 50);
@@ -842,6 +912,7 @@ module tb_csr;
     cpl_model.delete();
     sched_expect.delete();
     adm_expect.delete();
+    shaper_expect.delete();
     irq_model = '0;
     ready_percent = 60;
     expect_read(A_IRQ_ENABLE, 32'h0);
@@ -858,6 +929,8 @@ module tb_csr;
       c.tag = 10 + i;
       c.arg0 = {8'd1, 8'd2, 16'(i == 0 ? 2000 : 0)};
       c.arg1 = {8'd0, 8'd3, 16'd500};
+      c.arg2 = '0;
+      c.arg3 = '0;
       push_command(c, 1'b0);
     end
     pending_writes = sched_writes;
@@ -872,6 +945,8 @@ module tb_csr;
              real'(access_cycles) / accesses, slverrs);
     $display("MEASURED commands %0d, completions %0d, scheduler writes %0d, admission writes %0d",
              commands, completions, sched_writes, adm_writes);
+    $display("MEASURED shaper writes %0d", shaper_writes);
+    if (shaper_writes == 0) fail("no shaper setting was issued");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
