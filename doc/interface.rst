@@ -429,8 +429,7 @@ Among the ports that can take a packet and have an eligible class, ports are
 served round robin. Within a port, the classes that hold packets, are not
 paused and are under their limit are served in this order:
 
-#. classes within their committed rate, highest first (where the class
-   shaper is built);
+#. classes within their committed rate, highest first (see Shaping);
 #. strict-priority classes, highest first;
 #. weighted classes, by deficit round robin over the class quantum.
 
@@ -462,6 +461,201 @@ A change to a class quantum applies from that class's next charge.
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
 
+Shaping
+-------
+
+Every queue, every class and every port has token buckets that can limit
+its rate. A queue has one bucket (its maximum rate). A class has two, the
+committed rate (CIR) and the excess rate (EIR). A port has one. Each bucket
+is set by the ``SET_SHAPER`` command (see Commands), and after reset every
+bucket is unshaped, so it limits nothing.
+
+Buckets
+~~~~~~~
+
+A shaped bucket has a rate ``R``, a burst ``B`` and a level ``T``. The rate
+is in bytes per cycle of ``i_clk``, an unsigned 30-bit number with 24
+fraction bits, so one LSB is 2^-24 bytes per cycle. At 425 MHz a rate of
+``r`` bits per second is ``R = round(r / 8 / 425e6 * 2^24)``. For example
+1 Mb/s is 4,934, 1 Gb/s is 4,934,475 and 100 Gb/s is 493,447,529. The burst
+is in bytes, 1 to 2^24 - 1. The level is in bytes with 24 fraction bits and
+can be negative. It is computed exactly: no rounding ever enters a level.
+
+The level follows these rules:
+
+* Setting the bucket shaped fills it, ``T = B``.
+* Between charges it rises by ``R`` per cycle and stops at ``B``. So from a
+  cycle ``t0``, ``T(t) = min(B, T(t0) + R * (t - t0))``.
+* A charge subtracts ``L + OVERHEAD`` bytes, where ``L`` is the packet
+  length and ``OVERHEAD`` is the signed field of ``PORT_CFG`` of the port
+  the packet leaves by. A sum below zero charges zero.
+
+A bucket is *open* in a cycle when it is unshaped or its level is zero or
+more, and *closed* otherwise. A packet is sent only from a node whose
+buckets are open, and it may take the level below zero by up to its own
+charge. The bucket then closes, and opens again at the first cycle in which
+the level is back to zero, which is ``ceil(-T / R)`` cycles (``T`` and ``R``
+in LSB) after the charge. A stream that keeps a bucket closed is therefore
+sent at ``R`` bytes per cycle over the long run, counting ``L + OVERHEAD``
+per packet. A bucket is never opened early.
+
+For example, take a port shaped to 25 Gb/s (``R`` = 123,361,882, about
+7.353 bytes per cycle) with ``OVERHEAD`` 20 and a burst of 1,538. It sends
+one 1,518-byte packet, its level is -1,538 bytes and it opens again 210
+cycles later at 6.1 bytes. The next packet takes it to -1,531.9 bytes, so
+the gap after it is 209 cycles. The gaps of a backlogged stream alternate
+in this way and average 209.17 cycles, because the level keeps its
+fraction and the rounding never accumulates.
+
+Every shaped bucket is refreshed by the block at least once every
+2^(``TIME_W`` - 2) cycles, so a bucket that stays idle for any length of
+time, even many times the wrap of the cycle counter, is exactly full when it
+is next used. ``TIME_W`` must be 16 or more.
+
+Which buckets a decision charges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every shaped bucket is charged at the dequeue decision of the packet
+(when the queue's packet is taken for its port, as the first beat on the
+egress shows a fixed delay later). A decision charges:
+
+* the queue's bucket;
+* the port's bucket;
+* the EIR bucket of the class;
+* the CIR bucket of the class, only when the class was picked as a class
+  within its committed rate (the first tier below).
+
+With shapers the class order of a port (see Queues and scheduling) reads
+as follows. A class whose EIR bucket is closed is not picked at all. A
+class whose CIR bucket is shaped and open is within its committed rate, and
+these classes are served first, highest class first, whether they are
+strict or weighted. An unshaped CIR bucket gives the class no committed
+rate. The other classes follow as before, strict classes by priority, then
+weighted classes by their quanta. A port whose bucket is closed is not
+picked, so its classes wait.
+
+Class and port buckets
+~~~~~~~~~~~~~~~~~~~~~~
+
+A class or port bucket does not see a charge at once. The charge reaches
+the level, and a level that crosses zero closes or opens the bucket for
+the pick, at most 24 cycles after the decision or the crossing. A class or
+port can therefore be picked for up to 24 cycles after the decision that
+closed its bucket. On a congested port this is at most 12 packets of one
+class (a class is picked at most every second cycle) or 24 packets of the
+port. The tests bound the over-service by that many packets at the largest
+length they send. A bucket is never opened before its level is back to
+zero, and at most 24 cycles after.
+
+The long-run rate of a class or port that is kept closed is ``R`` exactly,
+because every charge is made in full and no refill is lost. A charge that
+is delayed while the bucket is full loses the refill of those cycles (at
+most 24 cycles of ``R``), so the first packets after an idle time can leave
+up to 24 cycles later than an ideal bucket would send them. Once the level
+is below ``B``, nothing is lost.
+
+Queue buckets
+~~~~~~~~~~~~~
+
+A shaped queue is sent only while its bucket is open. A queue whose bucket
+closes with its charge leaves its class list, keeps its deficit and waits.
+At the cycle its bucket opens, it rejoins the tail of its class list if it
+holds packets. A shaped-out queue that has emptied does not rejoin when its
+next packet arrives: it rejoins when its bucket opens, so a queue with sparse
+arrivals is held to its rate as well.
+
+A queue whose bucket stays open after a charge stays at the head while it
+has deficit, as without a shaper. When its previous charge was more than
+eight cycles before (the bucket is cold), the queue leaves the head for a
+few cycles while its refill is computed, and the class goes on with the
+queues behind it. It then returns to the front of its class list with its
+deficit kept, not to the tail. So the order of queues within a class is
+free within the fairness bound of Queues and scheduling, which holds for a
+shaped queue beside unshaped queues in one class as long as the shaped
+queue is backlogged and its bucket open.
+
+The departure of a shaped packet is its dequeue decision. For a lone
+backlogged queue on its port (every other bucket unshaped or open, the
+port's ready held high, no other traffic on the port), the decision of
+packet ``k`` is at most 8 cycles after its ideal time ``I(k)``, and never
+before it. The ideal times follow the bucket rules above with every charge
+made at its ideal time: ``I(0)`` is the decision of the first packet, and
+``I(k+1)`` is the first cycle after ``I(k)`` at which the level, after the
+charge of packet ``k`` at ``I(k)``, is zero or more. A test observes the
+first beats on the egress, which follow the decisions by a delay that
+varies by a few cycles, so it checks ``F(k) - F(0)`` against
+``I(k) - I(0)`` with the 8 cycles plus that variation. The bound holds while
+the packets are spaced by the shaper rather than by the port, so a test
+sets a burst no larger than one packet charge and a rate below what the
+port carries for that packet size.
+
+Reading shaper state
+~~~~~~~~~~~~~~~~~~~~
+
+The class and port buckets can be read in the shaper window (0x1000 to
+0x1FFF). Every register there is read only. A write, or a read of an
+address in the window that is not listed, completes with ``o_pslverr``
+high. A node number ``n`` is ``8p + c`` for class ``c`` of port ``p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Reset
+   * - 0x1000 + 4n
+     - ``CIR_RATE[n]``
+     - 0
+   * - 0x1200 + 4n
+     - ``CIR_BURST[n]``
+     - 0
+   * - 0x1400 + 4n
+     - ``CIR_LEVEL[n]``
+     - 0
+   * - 0x1600 + 4n
+     - ``EIR_RATE[n]``
+     - 0
+   * - 0x1800 + 4n
+     - ``EIR_BURST[n]``
+     - 0
+   * - 0x1A00 + 4n
+     - ``EIR_LEVEL[n]``
+     - 0
+   * - 0x1C00 + 4p
+     - ``PORT_RATE[p]``
+     - 0
+   * - 0x1C40 + 4p
+     - ``PORT_BURST[p]``
+     - 0
+   * - 0x1C80 + 4p
+     - ``PORT_LEVEL[p]``
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``*_RATE``
+     - 29:0, 31
+     - ``RATE``, ``SHAPED``
+     - Rate and shaped flag as last set
+   * - ``*_BURST``
+     - 23:0
+     - ``BURST``
+     - Burst in bytes as last set
+   * - ``*_LEVEL``
+     - 31:0
+     - ``LEVEL``
+     - Level in whole bytes, signed, rounded down, as refreshed by the read.
+       Zero for an unshaped bucket.
+
+A read of a level refreshes that bucket and returns the level at a cycle
+between the start of the access phase and its end, so that a bucket left
+idle reads as its burst. Such a read takes up to 40 cycles.
+
 Where requests meet
 -------------------
 
@@ -487,6 +681,12 @@ Where requests meet
      - A create completes before the queue accepts packets; packets that
        arrive before the create's completion may be dropped as arrivals to a
        disabled queue.
+   * - ``SET_SHAPER`` of a bucket that is being charged
+     - A decision in the 24 cycles before the completion is charged to the
+       old setting or not at all. Every decision after the completion is
+       charged to the new setting.
+   * - Read of a bucket level during traffic
+     - The level read includes or misses the charges of the last 24 cycles.
    * - Pause and a packet being committed on the same port
      - The packet's first beat does not leave later than 12 cycles after the
        pause frame (where flow control is built).
@@ -518,11 +718,11 @@ are settled, and the block will follow them when the parts land.
   XOFF in the same way, so lossless fan-out cannot use up the descriptors.
   Every copy completion, from the egress and from a flush, goes through one
   read-modify-write pipeline, which alone hands the chain back.
-* **Shaping.** A queue whose shaper is not limiting it keeps the rest of its
-  visit. A queue whose bucket is cold leaves the head while its refill is
-  computed, so its class goes on with the next queue, and returns to the
-  front of its class list (not the tail) when the result is non-negative.
-* **Commands** to delete, flush and move a queue and to set a shaper, and
+* **Queue shapers.** The queue buckets and the wheel that holds shaped-out
+  queues (see Shaping) are not built yet. A ``SET_SHAPER`` with ``TARGET``
+  0 is checked and completes like the others, and the queue stays
+  unshaped.
+* **Commands** to delete, flush and move a queue, and
   the statistics counters.
 
 Until multicast is built, a packet with the ``mcast`` sideband flag is
@@ -940,8 +1140,9 @@ after that is refused with ``o_pslverr``. A refused push changes nothing.
      - Completes with ``UNSUPPORTED`` and changes nothing
    * - 6
      - ``SET_SHAPER``
-     - reserved
-     - Completes with ``UNSUPPORTED`` and changes nothing
+     - ``QID``, ``PORT``, ``CLASS``, ``TARGET``, ``RATE``, ``BURST``,
+       ``SHAPED``
+     - Sets one shaper bucket (see below)
    * - 7 to 15
      - none
      - none
@@ -958,6 +1159,41 @@ it keeps. The ``PORT`` and ``CLASS`` fields of ``CMD_ARG0`` are ignored and
 not checked. The scheduler uses the new quantum for every quantum that it
 adds to the queue after step 1, and admission uses the new profile for every
 decision after step 2.
+
+A ``SET_SHAPER`` sets one bucket. ``TARGET`` in ``CMD_ARG1`` names it, and
+``CMD_ARG0`` names its owner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``TARGET``
+     - Bucket
+     - Owner fields
+   * - 0
+     - Queue maximum rate
+     - ``QID``
+   * - 1
+     - Class committed rate (CIR)
+     - ``PORT``, ``CLASS``
+   * - 2
+     - Class excess rate (EIR)
+     - ``PORT``, ``CLASS``
+   * - 3
+     - Port
+     - ``PORT``
+
+With ``SHAPED`` set in ``CMD_ARG3`` the bucket takes ``RATE`` from
+``CMD_ARG2`` and ``BURST`` from ``CMD_ARG3``, and is full from the
+command's completion. With ``SHAPED`` clear the bucket becomes unshaped and
+``RATE`` and ``BURST`` are neither checked nor used. A queue's bucket can be
+set whether or not the queue is live, and it keeps its setting through
+``CREATE``. Fields of ``CMD_ARG0`` that the target does not use are ignored
+and not checked.
+
+Setting a bucket discards charges of decisions made before the command
+completes that the bucket had not yet taken. A decision after the
+completion is charged to the new setting. The command holds the
+command queue for up to 60 cycles while the block prepares the bucket.
 
 Checks
 ~~~~~~
@@ -979,19 +1215,22 @@ gives the completion status, and the command then changes nothing.
    * - 2
      - ``UNSUPPORTED``
      - 2
-     - The opcode is ``DELETE``, ``FLUSH``, ``MOVE`` or ``SET_SHAPER``
+     - The opcode is ``DELETE``, ``FLUSH`` or ``MOVE``
    * - 3
      - ``BAD_QUEUE``
      - 3
-     - ``QID`` is ``NUM_QUEUES`` or above (``CREATE``, ``MODIFY``)
+     - ``QID`` is ``NUM_QUEUES`` or above (``CREATE``, ``MODIFY``,
+       ``SET_SHAPER`` with ``TARGET`` 0)
    * - 4
      - ``BAD_PORT``
      - 4
-     - ``PORT`` is 16 or above (``CREATE``)
+     - ``PORT`` is 16 or above (``CREATE``, ``SET_SHAPER`` with ``TARGET``
+       1 to 3)
    * - 5
      - ``BAD_CLASS``
      - 5
-     - ``CLASS`` is 8 or above (``CREATE``)
+     - ``CLASS`` is 8 or above (``CREATE``, ``SET_SHAPER`` with ``TARGET``
+       1 or 2)
    * - 6
      - ``BAD_QUANTUM``
      - 6
@@ -1008,6 +1247,15 @@ gives the completion status, and the command then changes nothing.
      - ``QUEUE_NOT_LIVE``
      - 9
      - ``MODIFY`` of a queue that is not live
+   * - 10
+     - ``BAD_RATE``
+     - 10
+     - ``SET_SHAPER`` with ``SHAPED`` set and ``RATE`` below 4,096 (about
+       0.83 Mb/s)
+   * - 11
+     - ``BAD_BURST``
+     - 11
+     - ``SET_SHAPER`` with ``SHAPED`` set and ``BURST`` zero
    * - none
      - ``OK``
      - 0

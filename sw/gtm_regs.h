@@ -125,6 +125,8 @@
 #define GTM_CPL_BAD_PROFILE          0x7u
 #define GTM_CPL_QUEUE_LIVE           0x8u
 #define GTM_CPL_QUEUE_NOT_LIVE       0x9u
+#define GTM_CPL_BAD_RATE             0xAu
+#define GTM_CPL_BAD_BURST            0xBu
 
 /* Ports, p = 0..15 */
 #define GTM_PORT_CFG(p)              (0x0100u + 4u * (uint32_t)(p))
@@ -173,5 +175,21 @@
 #define GTM_WIN_STATS_END            0x0C3Fu
 #define GTM_WIN_SHAPER_BASE          0x1000u
 #define GTM_WIN_SHAPER_END           0x1FFFu
+
+/* Shaper window, node n = 8 * port + class, all read only */
+#define GTM_SHAPER_CIR_RATE(n)       (0x1000u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_CIR_BURST(n)      (0x1200u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_CIR_LEVEL(n)      (0x1400u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_EIR_RATE(n)       (0x1600u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_EIR_BURST(n)      (0x1800u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_EIR_LEVEL(n)      (0x1A00u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_PORT_RATE(p)      (0x1C00u + 4u * (uint32_t)(p))
+#define GTM_SHAPER_PORT_BURST(p)     (0x1C40u + 4u * (uint32_t)(p))
+#define GTM_SHAPER_PORT_LEVEL(p)     (0x1C80u + 4u * (uint32_t)(p))
+#define GTM_SHAPER_RATE_MASK         0x3FFFFFFFu
+#define GTM_SHAPER_RATE_SHAPED       0x80000000u
+#define GTM_SHAPER_BURST_MASK        0x00FFFFFFu
+#define GTM_SHAPER_RATE_MIN          4096u
+#define GTM_SHAPER_RATE_FRAC_BITS    24u
 
 #endif
