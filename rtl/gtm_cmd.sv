@@ -64,6 +64,7 @@ module gtm_cmd
   localparam int ARG_QID_W = 16;
   localparam int ARG_FIELD_W = 8;
   localparam int NODE_ENTRY_W = PORT_W + CLASS_W;
+  localparam logic [RATE_W-1:0] MIN_RATE = RATE_W'(4096);
 
   typedef enum logic [OPCODE_W-1:0] {
     OP_NOP        = 4'd0,
@@ -85,7 +86,9 @@ module gtm_cmd
     ST_BAD_QUANTUM    = 4'd6,
     ST_BAD_PROFILE    = 4'd7,
     ST_QUEUE_LIVE     = 4'd8,
-    ST_QUEUE_NOT_LIVE = 4'd9
+    ST_QUEUE_NOT_LIVE = 4'd9,
+    ST_BAD_RATE       = 4'd10,
+    ST_BAD_BURST      = 4'd11
   } status_e;
 
   typedef struct packed {
@@ -255,6 +258,10 @@ module gtm_cmd
         check_status = ST_BAD_PORT;
       end else if (is_node_target && cur_r.cls >= ARG_FIELD_W'(NUM_CLASSES)) begin
         check_status = ST_BAD_CLASS;
+      end else if (cur_r.shaped && cur_r.rate < MIN_RATE) begin
+        check_status = ST_BAD_RATE;
+      end else if (cur_r.shaped && cur_r.burst == '0) begin
+        check_status = ST_BAD_BURST;
       end
     end else if (is_create || is_modify) begin
       if (cur_r.qid >= ARG_QID_W'(NUM_QUEUES)) begin

@@ -44,6 +44,8 @@ module tb_csr;
   localparam int ST_BAD_PROFILE = 7;
   localparam int ST_QUEUE_LIVE = 8;
   localparam int ST_QUEUE_NOT_LIVE = 9;
+  localparam int ST_BAD_RATE = 10;
+  localparam int ST_BAD_BURST = 11;
 
   typedef enum {
     K_UNMAPPED,
@@ -470,6 +472,8 @@ module tb_csr;
       if (target == SHAPE_QUEUE && qid >= NUM_QUEUES) return ST_BAD_QUEUE;
       if (target != SHAPE_QUEUE && port >= NUM_PORTS) return ST_BAD_PORT;
       if ((target == SHAPE_CIR || target == SHAPE_EIR) && cls >= NUM_CLASSES) return ST_BAD_CLASS;
+      if (c.arg3[24] && c.arg2[29:0] < 4096) return ST_BAD_RATE;
+      if (c.arg3[24] && c.arg3[23:0] == 0) return ST_BAD_BURST;
       return ST_OK;
     end
     if (c.opcode > OP_MODIFY) return ST_UNSUPPORTED;
@@ -558,8 +562,9 @@ module tb_csr;
     c.arg1[23:16] = $urandom_range(99, 0) < 5 ? 8'($urandom_range(255, 8)) :
         8'($urandom_range(7, 0));
     c.arg1[31:24] = 8'($urandom);
-    c.arg2 = $urandom;
+    c.arg2 = $urandom_range(99, 0) < 10 ? $urandom_range(4096, 0) : $urandom;
     c.arg3 = $urandom;
+    if ($urandom_range(99, 0) < 10) c.arg3[23:0] = '0;
     return c;
   endfunction
 
@@ -829,22 +834,31 @@ module tb_csr;
 
     // Shaper settings of every target, with each argument check at its bound
     for (int target = 0; target < 4; target++) begin
-      for (int bad = 0; bad < 4; bad++) begin
+      for (int bad = 0; bad < 8; bad++) begin
         automatic cmd_t c;
         c.opcode = OP_SET_SHAPER;
         c.tag = 16 * target + bad;
+        c.arg2 = '0;
+        c.arg3 = '0;
         c.arg0 = {8'd7, 8'd15, 16'(NUM_QUEUES - 1)};
         if (bad == 1) c.arg0[15:0] = 16'(NUM_QUEUES);
         if (bad == 2) c.arg0[23:16] = 8'd16;
         if (bad == 3) c.arg0[31:24] = 8'd8;
         c.arg1 = {6'd0, 2'(target), 24'($urandom)};
-        c.arg2 = $urandom;
-        c.arg3 = $urandom;
+        c.arg2 = $urandom_range(32'h3FFF_FFFF, 4096);
+        c.arg3 = {7'd0, 1'b1, 24'($urandom_range(32'hFF_FFFF, 1))};
+        if (bad == 4) c.arg2 = 4095;
+        if (bad == 5) c.arg2 = $urandom_range(4095, 0);
+        if (bad == 6) c.arg3[23:0] = 24'd0;
+        if (bad == 7) begin
+          c.arg2 = 0;
+          c.arg3 = 0;
+        end
         push_command(c, 1'b0);
       end
+      wait_commands_idle();
+      while (cpl_model.size() != 0) pop_completion();
     end
-    wait_commands_idle();
-    while (cpl_model.size() != 0) pop_completion();
     ready_percent = 60;
 
     // Random command stream against the model, with stalls on both settings ports
