@@ -680,7 +680,8 @@ Where requests meet
    * - Command and packet arrival for one queue
      - A create completes before the queue accepts packets; packets that
        arrive before the create's completion may be dropped as arrivals to a
-       disabled queue.
+       disabled queue. Commands meeting other traffic (under Commands) gives
+       the outcomes of the other commands.
    * - ``SET_SHAPER`` of a bucket that is being charged
      - A decision in the 24 cycles before the completion is charged to the
        old setting or not at all. Every decision after the completion is
@@ -722,8 +723,7 @@ are settled, and the block will follow them when the parts land.
   queues (see Shaping) are not built yet. A ``SET_SHAPER`` with ``TARGET``
   0 is checked and completes like the others, and the queue stays
   unshaped.
-* **Commands** to delete, flush and move a queue, and
-  the statistics counters.
+* **Statistics.** The statistics counters.
 
 Until multicast is built, a packet with the ``mcast`` sideband flag is
 treated as malformed: it makes no admission request and no event, is
@@ -1128,16 +1128,16 @@ after that is refused with ``o_pslverr``. A refused push changes nothing.
      - Changes the quantum and profile of a live queue
    * - 3
      - ``DELETE``
-     - reserved
-     - Completes with ``UNSUPPORTED`` and changes nothing
+     - ``QID``
+     - Discards the packets of a live queue and makes it not live
    * - 4
      - ``FLUSH``
-     - reserved
-     - Completes with ``UNSUPPORTED`` and changes nothing
+     - ``QID``
+     - Discards the packets of a live queue, which stays live
    * - 5
      - ``MOVE``
-     - reserved
-     - Completes with ``UNSUPPORTED`` and changes nothing
+     - ``QID``, ``PORT``, ``CLASS``
+     - Moves a live queue to node (``PORT``, ``CLASS``) with its packets
    * - 6
      - ``SET_SHAPER``
      - ``QID``, ``PORT``, ``CLASS``, ``TARGET``, ``RATE``, ``BURST``,
@@ -1159,6 +1159,76 @@ it keeps. The ``PORT`` and ``CLASS`` fields of ``CMD_ARG0`` are ignored and
 not checked. The scheduler uses the new quantum for every quantum that it
 adds to the queue after step 1, and admission uses the new profile for every
 decision after step 2.
+
+Flush, delete and move
+~~~~~~~~~~~~~~~~~~~~~~
+
+These three commands act on the packets of a queue, so they take a place in
+the stream of packets that the ingress takes. When the command starts, it
+enters the stream as a marker behind every packet whose first beat the
+ingress has already taken, and ahead of every packet whose first beat comes
+later. We say a packet is ahead of the command or behind it. Software cannot
+see the exact place, but every packet whose first beat was taken before the
+write to ``CMD`` is ahead, and every packet whose first beat is taken after
+software has read the completion is behind.
+
+A ``FLUSH`` takes these steps in order:
+
+#. The marker enters the stream.
+#. When the marker reaches the queue, every packet of the queue that is
+   ahead and has not yet been dequeued is discarded. Its cells return to the
+   free lists, and admission releases it with one release event per packet,
+   with ``rel_queue`` and ``rel_shared`` set, the packet's cell count and its
+   headroom bit (see Releases). The discarded packets are counted in the
+   queue's ``DROPS`` statistics counter.
+#. The command completes with ``OK`` after the last release event.
+
+A packet that was dequeued before the marker reached the queue is not
+discarded and leaves the egress as usual, so each packet ahead of the flush
+either leaves once or is discarded once. Packets behind the flush are kept
+and leave as usual, and the queue keeps its node, quantum, profile and
+shaper. Its deficit is kept too.
+
+A ``DELETE`` takes these steps in order:
+
+#. Admission makes the queue not live. Every request decided from then on
+   is dropped as an arrival to a disabled queue (``ADM_DROP_DISABLED``).
+#. The marker enters the stream and discards the packets ahead of it, as
+   for a ``FLUSH``.
+#. The queue leaves its class list, and the scheduler forgets it.
+#. The command completes with ``OK``.
+
+Because step 1 comes first, no packet behind the delete is admitted. A
+deleted queue can be created again, on any node, with a new ``CREATE``.
+
+A ``MOVE`` takes these steps in order:
+
+#. The marker enters the stream.
+#. When the marker reaches the scheduler, the queue takes its new port and
+   class. Every later dequeue of the queue goes to the new node.
+#. The command completes with ``OK``.
+
+The queue keeps its packets, their order, its quantum, profile, shaper and
+deficit. A packet dequeued before step 2 leaves by the old port, and every
+other packet by the new port. Each port sends the packets of the queue in
+their order, but a packet on the new port can leave before an older one that
+is still waiting on the old port. The queue leaves its old class and joins
+the tail of its new class list within 16 cycles of step 2, or when it
+reaches the head of its old class if that comes first. This holds even when
+the old port is disabled, its ready stays low, or the old class is paused or
+shaped out. A queue that is shaped out when it is moved joins its new class
+when its shaper makes it eligible again. A ``MOVE`` to the node that the
+queue already has completes with ``OK`` and changes nothing.
+
+These commands never stall the enqueue or dequeue of other queues. A flush
+takes at most one decision slot in four from the scheduler while it
+discards, and one cell read slot in 16 from the egress while the free
+engine hands back its cells. It discards at least one packet every 4
+cycles and hands back at least one cell every 16 cycles, so a ``FLUSH`` or
+``DELETE`` completes within 16 cycles per discarded cell plus 200 cycles.
+For a full buffer (16,384 cells) that is 262,344 cycles (617 µs at
+425 MHz). With the egress idle the free engine hands back one cell per
+cycle, and the discards set the pace.
 
 A ``SET_SHAPER`` sets one bucket. ``TARGET`` in ``CMD_ARG1`` names it, and
 ``CMD_ARG0`` names its owner:
@@ -1215,22 +1285,22 @@ gives the completion status, and the command then changes nothing.
    * - 2
      - ``UNSUPPORTED``
      - 2
-     - The opcode is ``DELETE``, ``FLUSH`` or ``MOVE``
+     - No opcode of this build fails this check
    * - 3
      - ``BAD_QUEUE``
      - 3
      - ``QID`` is ``NUM_QUEUES`` or above (``CREATE``, ``MODIFY``,
-       ``SET_SHAPER`` with ``TARGET`` 0)
+       ``DELETE``, ``FLUSH``, ``MOVE``, ``SET_SHAPER`` with ``TARGET`` 0)
    * - 4
      - ``BAD_PORT``
      - 4
-     - ``PORT`` is 16 or above (``CREATE``, ``SET_SHAPER`` with ``TARGET``
-       1 to 3)
+     - ``PORT`` is 16 or above (``CREATE``, ``MOVE``, ``SET_SHAPER`` with
+       ``TARGET`` 1 to 3)
    * - 5
      - ``BAD_CLASS``
      - 5
-     - ``CLASS`` is 8 or above (``CREATE``, ``SET_SHAPER`` with ``TARGET``
-       1 or 2)
+     - ``CLASS`` is 8 or above (``CREATE``, ``MOVE``, ``SET_SHAPER`` with
+       ``TARGET`` 1 or 2)
    * - 6
      - ``BAD_QUANTUM``
      - 6
@@ -1246,7 +1316,8 @@ gives the completion status, and the command then changes nothing.
    * - 9
      - ``QUEUE_NOT_LIVE``
      - 9
-     - ``MODIFY`` of a queue that is not live
+     - ``MODIFY``, ``DELETE``, ``FLUSH`` or ``MOVE`` of a queue that is
+       not live
    * - 10
      - ``BAD_RATE``
      - 10
@@ -1256,13 +1327,17 @@ gives the completion status, and the command then changes nothing.
      - ``BAD_BURST``
      - 11
      - ``SET_SHAPER`` with ``SHAPED`` set and ``BURST`` zero
+   * - 12
+     - ``PORT_DISABLED``
+     - 12
+     - ``MOVE`` to a port whose ``PORT_CFG.ENABLE`` is 0
    * - none
      - ``OK``
      - 0
      - Every check passed
 
-Every queue is not live after reset, and only ``CREATE`` makes a queue live.
-No command makes a queue not live yet.
+Every queue is not live after reset. ``CREATE`` makes a queue live, and
+``DELETE`` makes it not live.
 
 Commands meeting other traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1277,10 +1352,24 @@ Commands meeting other traffic
        dropped as an arrival to a disabled queue. A packet sent after
        software has read the ``OK`` completion is admitted by the normal
        rules. Between the two the outcome is free.
+   * - Packet for a queue that is being flushed
+     - A packet ahead of the flush leaves or is discarded, and a packet
+       behind it is kept (see Flush, delete and move). Every packet is
+       admitted by the normal rules.
+   * - Packet for a queue that is being deleted
+     - A packet whose admission request is decided before step 1 leaves or
+       is discarded. Every later packet is dropped as an arrival to a
+       disabled queue. A packet sent after software has read the ``OK``
+       completion is always dropped.
+   * - Packet for a queue that is being moved
+     - A packet ahead of the move leaves by the old or the new port, and a
+       packet behind it by the new port.
+   * - Dequeue of the packet at the head of a queue that is being flushed
+     - The packet either leaves or is discarded, never both.
    * - Packet for a queue that is being modified
      - The packet is decided with the old or the new profile. Packets
        decided after the completion use the new one.
-   * - Write to ``CMD_ARG0`` or ``CMD_ARG1`` while commands are pending
+   * - Write to an argument register while commands are pending
      - No effect on pending commands, which hold their own copy.
    * - Push during the initialization walk
      - Accepted. The command waits in the queue and runs when the walk ends.
@@ -1289,4 +1378,5 @@ Commands meeting other traffic
        of the same queue always finds it live if the create succeeded.
    * - Reset
      - Pending commands and completions are discarded, and every queue is
-       not live.
+       not live. A flush in progress ends with the reset, which discards
+       every packet anyway.

@@ -127,6 +127,7 @@
 #define GTM_CPL_QUEUE_NOT_LIVE       0x9u
 #define GTM_CPL_BAD_RATE             0xAu
 #define GTM_CPL_BAD_BURST            0xBu
+#define GTM_CPL_PORT_DISABLED        0xCu
 
 /* Ports, p = 0..15 */
 #define GTM_PORT_CFG(p)              (0x0100u + 4u * (uint32_t)(p))
