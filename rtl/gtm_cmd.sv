@@ -1,9 +1,11 @@
 // Command queue. Commands pushed from the register block wait in a 16-entry
 // FIFO and run one at a time: we fetch the head, look up the queue's live bit
 // and node, check the arguments, then hand queue settings to the scheduler and
-// to admission in that order, or shaper settings to the shaper. Every command
-// ends with one completion entry, and a command only starts while the
-// completion FIFO has room for it.
+// to admission in that order, or shaper settings to the shaper. A flush or
+// delete enters the ordered enqueue stream as a barrier and waits until the
+// queue manager has discarded the packets ahead of it. Every command ends with
+// one completion entry, and a command only starts while the completion FIFO
+// has room for it.
 module gtm_cmd
   import gtm_pkg::*;
 #(
@@ -39,7 +41,8 @@ module gtm_cmd
     output logic                   o_done,
     output logic                   o_error,
 
-    input logic i_init_done,
+    input logic                 i_init_done,
+    input logic [NUM_PORTS-1:0] i_port_enable,
 
     // Queue settings
     output logic  o_qcfg_adm_valid,
@@ -53,6 +56,7 @@ module gtm_cmd
     output logic o_barrier_valid,
     output enq_t o_barrier,
     input  logic i_barrier_ready,
+    input  logic i_barrier_done,
 
     // Shaper settings
     output logic        o_shaper_cfg_valid,
@@ -88,7 +92,8 @@ module gtm_cmd
     ST_QUEUE_LIVE     = 4'd8,
     ST_QUEUE_NOT_LIVE = 4'd9,
     ST_BAD_RATE       = 4'd10,
-    ST_BAD_BURST      = 4'd11
+    ST_BAD_BURST      = 4'd11,
+    ST_PORT_DISABLED  = 4'd12
   } status_e;
 
   typedef struct packed {
@@ -111,13 +116,15 @@ module gtm_cmd
     logic [CMD_TAG_W-1:0] tag;
   } cpl_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     EXEC_IDLE,
     EXEC_LOOKUP,
     EXEC_CHECK,
     EXEC_SCHED,
     EXEC_ADM,
     EXEC_SHAPER,
+    EXEC_BARRIER,
+    EXEC_WAIT,
     EXEC_DONE
   } exec_e;
 
@@ -159,6 +166,10 @@ module gtm_cmd
   logic is_create;
   logic is_modify;
   logic is_shaper;
+  logic is_delete;
+  logic is_flush;
+  logic is_move;
+  logic is_queue_cmd;
   logic is_reserved;
   logic is_node_target;
   status_e check_status;
@@ -222,7 +233,7 @@ module gtm_cmd
   // Node of each live queue
   assign cur_index  = cur_r.qid[QIDX_W-1:0];
   assign node_en    = exec_r == EXEC_LOOKUP || node_we;
-  assign node_we    = exec_r == EXEC_DONE && status_r == ST_OK && is_create;
+  assign node_we    = exec_r == EXEC_DONE && status_r == ST_OK && (is_create || is_move);
   assign node_wdata = {qcfg_r.port, qcfg_r.cls};
   assign {node_port, node_cls} = node_rdata;
 
@@ -242,7 +253,11 @@ module gtm_cmd
   assign is_create   = cur_r.opcode == OP_CREATE;
   assign is_modify   = cur_r.opcode == OP_MODIFY;
   assign is_shaper   = cur_r.opcode == OP_SET_SHAPER;
-  assign is_reserved = cur_r.opcode inside {OP_DELETE, OP_FLUSH, OP_MOVE};
+  assign is_delete   = cur_r.opcode == OP_DELETE;
+  assign is_flush    = cur_r.opcode == OP_FLUSH;
+  assign is_move     = cur_r.opcode == OP_MOVE;
+  assign is_queue_cmd = is_delete || is_flush || is_move;
+  assign is_reserved = is_move;
   assign is_node_target = cur_r.target inside {SHAPE_CIR, SHAPE_EIR};
 
   always_comb begin
@@ -251,6 +266,18 @@ module gtm_cmd
       check_status = ST_BAD_OPCODE;
     end else if (is_reserved) begin
       check_status = ST_UNSUPPORTED;
+    end else if (is_queue_cmd) begin
+      if (cur_r.qid >= ARG_QID_W'(NUM_QUEUES)) begin
+        check_status = ST_BAD_QUEUE;
+      end else if (is_move && cur_r.port >= ARG_FIELD_W'(NUM_PORTS)) begin
+        check_status = ST_BAD_PORT;
+      end else if (is_move && cur_r.cls >= ARG_FIELD_W'(NUM_CLASSES)) begin
+        check_status = ST_BAD_CLASS;
+      end else if (!live_hit_r) begin
+        check_status = ST_QUEUE_NOT_LIVE;
+      end else if (is_move && !i_port_enable[cur_r.port[PORT_W-1:0]]) begin
+        check_status = ST_PORT_DISABLED;
+      end
     end else if (is_shaper) begin
       if (cur_r.target == SHAPE_QUEUE && cur_r.qid >= ARG_QID_W'(NUM_QUEUES)) begin
         check_status = ST_BAD_QUEUE;
@@ -320,9 +347,9 @@ module gtm_cmd
         status_nxt = check_status;
         qcfg_nxt = '{
             qid: QID_W'(cur_r.qid),
-            enable: 1'b1,
-            port: is_create ? PORT_W'(cur_r.port) : node_port,
-            cls: is_create ? CLASS_W'(cur_r.cls) : node_cls,
+            enable: !is_delete,
+            port: is_create || is_move ? PORT_W'(cur_r.port) : node_port,
+            cls: is_create || is_move ? CLASS_W'(cur_r.cls) : node_cls,
             quantum: cur_r.quantum,
             profile: PROFILE_W'(cur_r.profile)
         };
@@ -337,6 +364,10 @@ module gtm_cmd
           exec_nxt = EXEC_SCHED;
         end else if (check_status == ST_OK && is_shaper) begin
           exec_nxt = EXEC_SHAPER;
+        end else if (check_status == ST_OK && is_delete) begin
+          exec_nxt = EXEC_ADM;
+        end else if (check_status == ST_OK && is_queue_cmd) begin
+          exec_nxt = EXEC_BARRIER;
         end else begin
           exec_nxt = EXEC_DONE;
         end
@@ -344,13 +375,26 @@ module gtm_cmd
 
       EXEC_SCHED: begin
         if (i_qcfg_sched_ready) begin
-          exec_nxt = EXEC_ADM;
+          exec_nxt = is_delete ? EXEC_DONE : EXEC_ADM;
         end
       end
 
       EXEC_ADM: begin
         if (i_qcfg_adm_ready) begin
-          exec_nxt = EXEC_DONE;
+          exec_nxt = is_delete ? EXEC_BARRIER : EXEC_DONE;
+        end
+      end
+
+      EXEC_BARRIER: begin
+        if (i_barrier_ready) begin
+          exec_nxt = EXEC_WAIT;
+        end
+      end
+
+      // A delete makes the scheduler forget the queue once its packets are gone
+      EXEC_WAIT: begin
+        if (i_barrier_done) begin
+          exec_nxt = is_delete ? EXEC_SCHED : EXEC_DONE;
         end
       end
 
@@ -365,6 +409,9 @@ module gtm_cmd
         cpl_push = 1'b1;
         if (status_r == ST_OK && is_create) begin
           live_nxt[cur_index] = 1'b1;
+        end
+        if (status_r == ST_OK && is_delete) begin
+          live_nxt[cur_index] = 1'b0;
         end
         exec_nxt = EXEC_IDLE;
       end
@@ -405,12 +452,21 @@ module gtm_cmd
   assign o_done             = cpl_push;
   assign o_error            = cpl_push && status_r != ST_OK;
 
-  // Barriers are not issued by any command yet
+  // Barrier into the ordered enqueue stream
+  always_comb begin
+    o_barrier = '0;
+    o_barrier.op = is_delete ? ENQ_DELETE : is_move ? ENQ_MOVE : ENQ_FLUSH;
+    o_barrier.qid = qcfg_r.qid;
+    o_barrier.port = qcfg_r.port;
+    o_barrier.cls = qcfg_r.cls;
+    o_barrier.tag = cur_r.tag;
+  end
+
+  assign o_barrier_valid = exec_r == EXEC_BARRIER;
+
   logic unused_cmd_inputs;
 
-  assign o_barrier_valid   = 1'b0;
-  assign o_barrier         = '0;
-  assign unused_cmd_inputs = ^{i_barrier_ready, i_push_arg1[31:26], i_push_arg2[31:RATE_W],
+  assign unused_cmd_inputs = ^{i_push_arg1[31:26], i_push_arg2[31:RATE_W],
                                i_push_arg3[31:BURST_W+1]};
 
 `ifndef SYNTHESIS
@@ -466,16 +522,23 @@ module gtm_cmd
   a_adm_after_sched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_qcfg_adm_valid
-  ) |-> $past(
+  ) && o_qcfg_adm.enable |-> $past(
       o_qcfg_sched_valid && i_qcfg_sched_ready
   ));
 
   a_settings_carry_checked_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_qcfg_sched_valid |-> int'(o_qcfg_sched.qid) < NUM_QUEUES && o_qcfg_sched.quantum != '0);
+      o_qcfg_sched_valid |-> int'(o_qcfg_sched.qid) < NUM_QUEUES
+      && (o_qcfg_sched.quantum != '0 || !o_qcfg_sched.enable));
 
-  a_no_barrier :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_barrier_valid);
+  a_barrier_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_barrier_valid && !i_barrier_ready |=> o_barrier_valid && $stable(
+      o_barrier
+  ));
+
+  a_done_only_while_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_barrier_done |-> exec_r == EXEC_WAIT);
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(exec_r));

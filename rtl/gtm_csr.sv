@@ -44,6 +44,7 @@ module gtm_csr
     output logic o_barrier_valid,
     output enq_t o_barrier,
     input  logic i_barrier_ready,
+    input  logic i_barrier_done,
 
     // Shaper settings
     output logic        o_shaper_cfg_valid,
@@ -655,6 +656,15 @@ module gtm_csr
   assign o_cfg = cfg_r;
   assign o_irq = irq_r;
 
+  // Port enables for the move check
+  logic [NUM_PORTS-1:0] port_enable;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_enable[port] = cfg_r.port[port].enable;
+    end
+  end
+
   // Command queue
   gtm_cmd #(
       .NUM_QUEUES(NUM_QUEUES)
@@ -679,6 +689,7 @@ module gtm_csr
       .o_done            (cmd_done),
       .o_error           (cmd_error),
       .i_init_done       (i_init_done),
+      .i_port_enable     (port_enable),
       .o_qcfg_adm_valid  (o_qcfg_adm_valid),
       .o_qcfg_adm        (o_qcfg_adm),
       .i_qcfg_adm_ready  (i_qcfg_adm_ready),
@@ -688,6 +699,7 @@ module gtm_csr
       .o_barrier_valid   (o_barrier_valid),
       .o_barrier         (o_barrier),
       .i_barrier_ready   (i_barrier_ready),
+      .i_barrier_done    (i_barrier_done),
       .o_shaper_cfg_valid(o_shaper_cfg_valid),
       .o_shaper_cfg      (o_shaper_cfg),
       .i_shaper_cfg_ready(i_shaper_cfg_ready)

@@ -366,6 +366,9 @@ module gtm_ingress
   logic         fault_room;
   logic         packet_enq;
   logic         barrier_push;
+  logic         barrier_armed_r;
+  pkt_count_t   barrier_ahead_r;
+  logic         barrier_go;
   logic         enq_push;
   enq_t         enq_in;
   desc_t        desc;
@@ -375,8 +378,9 @@ module gtm_ingress
   assign head_verdict = beat_head.first ? verdict_head : verdict_r;
   assign head_admitted = beat_head.first ? adm_admitted(verdict_head.code) : code_admitted_r;
 
-  // A barrier takes the enqueue slot first, and the last cell waits a cycle.
-  assign enq_room = !enq_full && !i_barrier_valid;
+  // A barrier waits for the packets whose first beat came before it, then
+  // takes the enqueue slot first, and the last cell waits a cycle.
+  assign enq_room = !enq_full && !barrier_go;
   assign fault_room = !o_rel_valid && !o_chain_valid;
 
   assign o_cw_valid = head_valid && head_admitted && !beat_head.fault
@@ -441,9 +445,24 @@ module gtm_ingress
 
   // Ordered enqueue stream
   assign packet_enq = cw_fire && beat_head.last;
-  assign barrier_push = i_barrier_valid && !enq_full;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      barrier_armed_r <= 1'b0;
+      barrier_ahead_r <= '0;
+    end else if (barrier_push) begin
+      barrier_armed_r <= 1'b0;
+    end else if (i_barrier_valid && !barrier_armed_r) begin
+      barrier_armed_r <= 1'b1;
+      barrier_ahead_r <= info_count - pkt_count_t'(info_pop);
+    end else if (barrier_armed_r && info_pop && barrier_ahead_r != '0) begin
+      barrier_ahead_r <= barrier_ahead_r - 1'b1;
+    end
+  end
+
+  assign barrier_go = barrier_armed_r && barrier_ahead_r == '0;
+  assign barrier_push = barrier_go && !enq_full;
   assign enq_push = packet_enq || barrier_push;
-  assign o_barrier_ready = !enq_full;
+  assign o_barrier_ready = barrier_push;
 
   always_comb begin
     enq_in = i_barrier;
@@ -596,6 +615,15 @@ module gtm_ingress
 
   a_one_enqueue_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(packet_enq && barrier_push));
+
+  a_barrier_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_barrier_valid && !o_barrier_ready |=> i_barrier_valid && $stable(
+      i_barrier
+  ));
+
+  a_barrier_armed_while_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) barrier_armed_r |-> i_barrier_valid);
 
   a_drop_pending_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pend_r < drop_pend_t'(PKT_DEPTH + 4));

@@ -3,7 +3,10 @@
 // a popped sub-list has four cycles to refill its head from the link RAM. The
 // enqueue side and the dequeue side each own their RAMs and read the other's
 // counter through a copy, and a queue's occupancy is the difference of the two
-// counters. Within one cycle an enqueue is ordered before a pop.
+// counters. Within one cycle an enqueue is ordered before a pop. A flush or
+// delete barrier freezes its queue and discards the packets ahead of it by
+// pops of our own, in decision slots taken from the scheduler, and hands each
+// discarded packet to the free engine and to admission.
 module gtm_queue_manager
   import gtm_pkg::*;
 #(
@@ -28,10 +31,23 @@ module gtm_queue_manager
     input  qid_t  i_peek_qid,
     output len_t  o_peek_len,
     output logic  o_peek_more,
+    output logic  o_peek_present,
     input  logic  i_pop_valid,
     input  qid_t  i_pop_qid,
     output logic  o_pop_desc_valid,
     output desc_t o_pop_desc,
+
+    // Flush: the frozen queue, held decision slots and discarded packets
+    output logic   o_frozen_valid,
+    output qid_t   o_frozen_qid,
+    output logic   o_pick_hold,
+    output logic   o_flush_chain_valid,
+    output chain_t o_flush_chain,
+    input  logic   i_flush_chain_ready,
+    output logic   o_flush_rel_valid,
+    output rel_t   o_flush_rel,
+    input  logic   i_flush_rel_ready,
+    output logic   o_flush_done,
 
     output logic o_init_done
 );
@@ -41,6 +57,10 @@ module gtm_queue_manager
   localparam int ACT_FIFO_DEPTH = 4;
   localparam int ACT_CNT_W = $clog2(ACT_FIFO_DEPTH + 1);
   localparam int DESC_FREE_W = $clog2(NUM_DESCS + 1);
+  localparam int FLUSH_DEPTH = 4;
+  localparam int FLUSH_COUNT_W = $clog2(FLUSH_DEPTH + 1);
+  localparam int FLUSH_SLOT_PERIOD = 4;
+  localparam int FLUSH_GAP_W = $clog2(FLUSH_SLOT_PERIOD);
 
   typedef logic [DESC_CNT_W-1:0] desc_cnt_t;
   typedef logic [QUEUE_ADDR_W-1:0] queue_addr_t;
@@ -78,6 +98,7 @@ module gtm_queue_manager
   logic                          enq_fire;
   logic                          enq_packet;
   logic                          enq_move;
+  logic                          enq_flush;
   logic                          desc_head_valid;
   desc_idx_t                     desc_head;
   logic        [DESC_FREE_W-1:0] desc_free_count;
@@ -87,6 +108,7 @@ module gtm_queue_manager
   // Enqueue update stage, one cycle after accept
   logic                          upd_valid_r;
   logic                          upd_move_r;
+  logic                          upd_flush_r;
   qid_t                          upd_qid_r;
   link_t                         upd_new_r;
   port_t                         upd_port_r;
@@ -122,6 +144,8 @@ module gtm_queue_manager
   logic                          act_empty;
 
   // Peek stage
+  logic                          peek_valid;
+  qid_t                          peek_qid;
   logic                          peek_valid_r;
   qid_t                          peek_qid_r;
   desc_cnt_t                     enq_count_peek_rdata;
@@ -150,6 +174,35 @@ module gtm_queue_manager
   link_t                         link_rdata;
   link_t                         refill_next;
   desc_t                         desc_rdata;
+
+  // Flush walk
+  typedef struct packed {
+    qid_t  qid;
+    desc_t desc;
+  } flush_entry_t;
+
+  logic                          flush_active_r;
+  logic                          flush_walk_r;
+  qid_t                          flush_qid_r;
+  desc_cnt_t                     flush_until_r;
+  logic [FLUSH_GAP_W-1:0]        flush_gap_r;
+  logic                          flush_hold_r;
+  logic                          flush_hold_nxt;
+  logic                          flush_peek_r;
+  logic                          flush_discard;
+  logic                          out_flush_r;
+  logic                          flush_push;
+  logic                          flush_pop;
+  logic                          flush_full;
+  logic                          flush_empty;
+  logic [FLUSH_COUNT_W-1:0]      flush_count;
+  flush_entry_t                  flush_in;
+  flush_entry_t                  flush_head;
+  logic                          flush_chain_sent_r;
+  logic                          flush_rel_sent_r;
+  logic                          flush_chain_done;
+  logic                          flush_rel_done;
+  logic                          flush_idle;
 
   // Refill write stage
   logic                          refill_valid_r;
@@ -194,14 +247,17 @@ module gtm_queue_manager
   assign enq_fire = i_enq_valid && o_enq_ready;
   assign enq_packet = enq_fire && i_enq.op == ENQ_PACKET;
   assign enq_move = enq_fire && i_enq.op == ENQ_MOVE;
+  assign enq_flush = enq_fire && (i_enq.op == ENQ_FLUSH || i_enq.op == ENQ_DELETE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_valid_r <= 1'b0;
       upd_move_r  <= 1'b0;
+      upd_flush_r <= 1'b0;
     end else begin
       upd_valid_r <= enq_packet;
       upd_move_r  <= enq_move;
+      upd_flush_r <= enq_flush;
     end
   end
 
@@ -251,7 +307,7 @@ module gtm_queue_manager
       .WIDTH($bits(enq_state_t))
   ) u_enq_state (
       .i_clk  (i_clk),
-      .i_re   (enq_packet),
+      .i_re   (enq_packet || enq_flush),
       .i_raddr(queue_addr(i_enq.qid)),
       .o_rdata(enq_state_rdata),
       .i_we   (init_r || upd_valid_r),
@@ -332,8 +388,8 @@ module gtm_queue_manager
       .WIDTH(DESC_CNT_W)
   ) u_enq_count_peek (
       .i_clk  (i_clk),
-      .i_re   (i_peek_valid),
-      .i_raddr(queue_addr(i_peek_qid)),
+      .i_re   (peek_valid),
+      .i_raddr(queue_addr(peek_qid)),
       .o_rdata(enq_count_peek_rdata),
       .i_we   (init_r || upd_valid_r),
       .i_waddr(init_r ? init_addr_r : queue_addr(upd_qid_r)),
@@ -346,8 +402,8 @@ module gtm_queue_manager
         .WIDTH($bits(link_t))
     ) u_first (
         .i_clk  (i_clk),
-        .i_re   (i_peek_valid),
-        .i_raddr(queue_addr(i_peek_qid)),
+        .i_re   (peek_valid),
+        .i_raddr(queue_addr(peek_qid)),
         .o_rdata(first_rdata[sub]),
         .i_we   (upd_first_we[sub]),
         .i_waddr(queue_addr(upd_qid_r)),
@@ -360,8 +416,8 @@ module gtm_queue_manager
         .WIDTH($bits(head_t))
     ) u_head (
         .i_clk  (i_clk),
-        .i_re   (i_peek_valid),
-        .i_raddr(queue_addr(i_peek_qid)),
+        .i_re   (peek_valid),
+        .i_raddr(queue_addr(peek_qid)),
         .o_rdata(head_rdata[sub]),
         .i_we   (init_r || (refill_valid_r && refill_sub_r == sub[0])),
         .i_waddr(init_r ? init_addr_r : queue_addr(refill_qid_r)),
@@ -374,8 +430,8 @@ module gtm_queue_manager
       .WIDTH(DESC_CNT_W)
   ) u_deq_count_peek (
       .i_clk  (i_clk),
-      .i_re   (i_peek_valid),
-      .i_raddr(queue_addr(i_peek_qid)),
+      .i_re   (peek_valid),
+      .i_raddr(queue_addr(peek_qid)),
       .o_rdata(deq_count_peek_rdata),
       .i_we   (init_r || pop_fire),
       .i_waddr(init_r ? init_addr_r : queue_addr(peek_qid_r)),
@@ -412,17 +468,21 @@ module gtm_queue_manager
   // Peek. The RAMs hold every enqueue accepted up to two cycles before the
   // peek; the last two and the one in this cycle are counted from the
   // pipeline. A packet not yet in the RAMs is taken from the pipeline too.
+  // A held slot carries the flush peek, which no scheduler peek can meet.
+  assign peek_valid = i_peek_valid || flush_hold_r;
+  assign peek_qid = flush_hold_r ? flush_qid_r : i_peek_qid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       peek_valid_r <= 1'b0;
     end else begin
-      peek_valid_r <= i_peek_valid;
+      peek_valid_r <= peek_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_peek_valid) begin
-      peek_qid_r <= i_peek_qid;
+    if (peek_valid) begin
+      peek_qid_r <= peek_qid;
     end
   end
 
@@ -466,15 +526,20 @@ module gtm_queue_manager
 
   assign o_peek_len = peek_head.length;
   assign o_peek_more = peek_more;
+  assign o_peek_present = peek_present;
 
-  // Pop commit
-  assign pop_fire = i_pop_valid;
+  // Pop commit. A flush peek discards the head while it is still ahead of
+  // the barrier, and the scheduler pops nothing of a frozen queue.
+  assign flush_discard = flush_peek_r && deq_count_peek_rdata != flush_until_r;
+  assign pop_fire = i_pop_valid || flush_discard;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
+      out_flush_r <= 1'b0;
     end else begin
       out_valid_r <= pop_fire;
+      out_flush_r <= flush_discard;
     end
   end
 
@@ -487,8 +552,105 @@ module gtm_queue_manager
     end
   end
 
-  assign o_pop_desc_valid = out_valid_r;
+  assign o_pop_desc_valid = out_valid_r && !out_flush_r;
   assign o_pop_desc = desc_rdata;
+
+  // Flush barrier. The enqueue count at the barrier marks the end of the
+  // packets ahead of it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_active_r <= 1'b0;
+      flush_walk_r   <= 1'b0;
+      flush_gap_r    <= '0;
+      flush_hold_r   <= 1'b0;
+      flush_peek_r   <= 1'b0;
+    end else begin
+      if (upd_flush_r) begin
+        flush_active_r <= 1'b1;
+        flush_walk_r   <= 1'b1;
+      end else if (o_flush_done) begin
+        flush_active_r <= 1'b0;
+      end
+      if (flush_peek_r && !flush_discard) begin
+        flush_walk_r <= 1'b0;
+      end
+      if (flush_hold_nxt) begin
+        flush_gap_r <= FLUSH_GAP_W'(FLUSH_SLOT_PERIOD - 1);
+      end else if (flush_gap_r != '0) begin
+        flush_gap_r <= flush_gap_r - 1'b1;
+      end
+      flush_hold_r <= flush_hold_nxt;
+      flush_peek_r <= flush_hold_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (upd_flush_r) begin
+      flush_qid_r   <= upd_qid_r;
+      flush_until_r <= upd_state.count;
+    end
+  end
+
+  // One held slot in FLUSH_SLOT_PERIOD cycles, while the discards have room
+  assign flush_hold_nxt = flush_walk_r && !upd_flush_r && flush_gap_r == '0 && !flush_hold_r
+      && !flush_peek_r && !out_flush_r && 32'(flush_count) < FLUSH_DEPTH;
+  assign o_pick_hold = flush_hold_r;
+  assign o_frozen_valid = flush_active_r;
+  assign o_frozen_qid = flush_qid_r;
+
+  // Discarded packets
+  assign flush_push = out_valid_r && out_flush_r;
+  assign flush_in = '{qid: out_qid_r, desc: desc_rdata};
+
+  gtm_fifo #(
+      .DEPTH(FLUSH_DEPTH),
+      .WIDTH($bits(flush_entry_t))
+  ) u_flush_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (flush_push),
+      .i_data (flush_in),
+      .o_full (flush_full),
+      .i_pop  (flush_pop),
+      .o_data (flush_head),
+      .o_empty(flush_empty),
+      .o_count(flush_count)
+  );
+
+  // Each discarded packet goes to the free engine and to admission, in either order
+  assign o_flush_chain_valid = !flush_empty && !flush_chain_sent_r;
+  assign o_flush_chain = '{
+          first_cell: flush_head.desc.first_cell,
+          cells: cells_of(flush_head.desc.length)
+      };
+  assign o_flush_rel_valid = !flush_empty && !flush_rel_sent_r;
+  assign o_flush_rel = '{
+          qid: flush_head.qid,
+          iport: flush_head.desc.iport,
+          prio: flush_head.desc.prio,
+          cells: cells_of(flush_head.desc.length),
+          headroom: flush_head.desc.headroom,
+          rel_queue: 1'b1,
+          rel_shared: 1'b1
+      };
+  assign flush_chain_done = flush_chain_sent_r || (o_flush_chain_valid && i_flush_chain_ready);
+  assign flush_rel_done = flush_rel_sent_r || (o_flush_rel_valid && i_flush_rel_ready);
+  assign flush_pop = !flush_empty && flush_chain_done && flush_rel_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_chain_sent_r <= 1'b0;
+      flush_rel_sent_r   <= 1'b0;
+    end else begin
+      flush_chain_sent_r <= flush_chain_done && !flush_pop;
+      flush_rel_sent_r   <= flush_rel_done && !flush_pop;
+    end
+  end
+
+  // Done once the walk has ended and every discard has left
+  assign flush_idle = !flush_walk_r && !flush_hold_r && !flush_peek_r && !out_flush_r
+      && flush_empty;
+  assign o_flush_done = flush_active_r && flush_idle && !upd_flush_r;
 
   // Refill. The link of the popped packet may have been written in the pop
   // cycle or the one after, too late for the RAM read.
@@ -525,14 +687,26 @@ module gtm_queue_manager
   logic unused_signals;
 
   assign unused_signals = ^{
-      i_enq.tag, i_pop_qid, desc_free_count, act_full, peek_valid_r, peek_present
+      i_enq.tag, i_pop_qid, desc_free_count, act_full, peek_valid_r, flush_full
   };
 
 `ifndef SYNTHESIS
   // Stream and scheduler rules
-  a_no_flush_or_delete :
+  a_one_flush_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_flush |-> !flush_active_r);
+
+  a_hold_keeps_scheduler_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_hold_r |-> !i_peek_valid);
+
+  a_no_pop_of_frozen_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_enq_valid |-> i_enq.op == ENQ_PACKET || i_enq.op == ENQ_MOVE);
+      i_pop_valid |-> !(flush_active_r && i_pop_qid == flush_qid_r) && !flush_peek_r);
+
+  a_discard_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_discard |-> peek_present);
+
+  a_flush_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_push |-> !flush_full);
 
   a_enq_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -554,7 +728,8 @@ module gtm_queue_manager
 
   a_peek_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_peek_valid && peek_valid_r |-> i_peek_qid != peek_qid_r);
+      i_peek_valid && peek_valid_r && !(flush_active_r && i_peek_qid == flush_qid_r)
+      |-> i_peek_qid != peek_qid_r);
 
   a_pop_after_peek :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -562,10 +737,6 @@ module gtm_queue_manager
 
   a_pop_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> peek_present);
-
-  a_peek_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      peek_valid_r |-> 32'(peek_stored) + 32'(hit_last) + 32'(hit_upd) >= 1);
 
   a_enq_qid_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -578,7 +749,7 @@ module gtm_queue_manager
   // RAM write ports: the initialization walk has each one to itself
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      init_r |-> !upd_valid_r && !pop_fire && !refill_valid_r && !upd_move_r);
+      init_r |-> !upd_valid_r && !pop_fire && !refill_valid_r && !upd_move_r && !upd_flush_r);
 
   // Descriptor pool conservation
   int held_descs;

@@ -41,10 +41,16 @@ module gtm_queue_sched
     output qid_t  o_peek_qid,
     input  len_t  i_peek_len,
     input  logic  i_peek_more,
+    input  logic  i_peek_present,
     output logic  o_pop_valid,
     output qid_t  o_pop_qid,
     input  logic  i_pop_desc_valid,
     input  desc_t i_pop_desc,
+
+    // Queue frozen by a flush, and decision slots it takes
+    input logic i_frozen_valid,
+    input qid_t i_frozen_qid,
+    input logic i_pick_hold,
 
     // Dequeued copies
     output logic o_deq_valid,
@@ -145,6 +151,8 @@ module gtm_queue_sched
   logic             [   QUANTUM_W-1:0] upd_quantum;
   deficit_t                            upd_deficit;
   logic                                upd_served;
+  logic                                upd_frozen;
+  logic                                upd_gone;
   deficit_t                            upd_after_send;
   deficit_t                            upd_after_rotate;
   logic                                upd_leave;
@@ -228,10 +236,13 @@ module gtm_queue_sched
   // The request completes when it is applied, so that an activation of a
   // queue just created always finds its node written.
   assign o_qcfg_ready = qcfg_apply;
-  assign qcfg_take = i_qcfg_valid && !init_busy_r && !qcfg_valid_r;
+  // A delete waits until its queue has left its class list.
+  assign qcfg_take = i_qcfg_valid && !init_busy_r && !qcfg_valid_r
+      && (i_qcfg.enable
+          || !(append_tog_r[qaddr_t'(i_qcfg.qid)] ^ leave_tog_r[qaddr_t'(i_qcfg.qid)]));
   assign qcfg_addr = qaddr_t'(qcfg_r.qid);
   assign qcfg_apply = qcfg_looked_r && !deficit_wr_r.valid;
-  assign o_pick_enable = !init_busy_r && !qcfg_valid_r;
+  assign o_pick_enable = !init_busy_r && !qcfg_valid_r && !i_pick_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -342,12 +353,15 @@ module gtm_queue_sched
       ? deficit_wr_prev_r.data : deficit_rdata;
   assign upd_quantum = setting_rdata.quantum;
 
-  // Head loop: subtract and choice
-  assign upd_served = upd_valid_r && upd_deficit > 0;
+  // Head loop: subtract and choice. A queue that a flush has emptied leaves
+  // without service, and the frozen queue rotates with its deficit kept.
+  assign upd_frozen = i_frozen_valid && upd_qid_r == i_frozen_qid;
+  assign upd_gone = upd_valid_r && !i_peek_present;
+  assign upd_served = upd_valid_r && upd_deficit > 0 && i_peek_present && !upd_frozen;
   assign upd_after_send = upd_deficit - (upd_served ? deficit_t'(i_peek_len) : '0);
   // This sum can wrap only when the queue stays, where it is not used
   assign upd_after_rotate = upd_after_send + deficit_t'(upd_quantum);
-  assign upd_leave = upd_served && !i_peek_more;
+  assign upd_leave = upd_served && !i_peek_more || upd_gone;
   assign upd_stay = upd_served && i_peek_more && upd_after_send > 0;
   assign upd_rotate = upd_valid_r && !upd_leave && !upd_stay;
 
@@ -357,6 +371,8 @@ module gtm_queue_sched
   always_comb begin
     if (upd_stay) begin
       upd_store = upd_after_send;
+    end else if (upd_frozen && !upd_gone) begin
+      upd_store = upd_deficit;
     end else if (upd_leave && upd_after_send > 0) begin
       upd_store = deficit_t'(upd_quantum);
     end else begin

@@ -23,10 +23,16 @@ module gtm_sched
     output qid_t  o_peek_qid,
     input  len_t  i_peek_len,
     input  logic  i_peek_more,
+    input  logic  i_peek_present,
     output logic  o_pop_valid,
     output qid_t  o_pop_qid,
     input  logic  i_pop_desc_valid,
     input  desc_t i_pop_desc,
+
+    // Queue frozen by a flush, and decision slots it takes
+    input logic i_frozen_valid,
+    input qid_t i_frozen_qid,
+    input logic i_pick_hold,
 
     // Eligibility from flow control and the shapers
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
@@ -95,10 +101,14 @@ module gtm_sched
       .o_peek_qid      (o_peek_qid),
       .i_peek_len      (i_peek_len),
       .i_peek_more     (i_peek_more),
+      .i_peek_present  (i_peek_present),
       .o_pop_valid     (o_pop_valid),
       .o_pop_qid       (o_pop_qid),
       .i_pop_desc_valid(i_pop_desc_valid),
       .i_pop_desc      (i_pop_desc),
+      .i_frozen_valid  (i_frozen_valid),
+      .i_frozen_qid    (i_frozen_qid),
+      .i_pick_hold     (i_pick_hold),
       .o_deq_valid     (o_deq_valid),
       .o_deq           (o_deq),
       .o_pick_enable   (pick_enable),

@@ -89,6 +89,7 @@ module gtm_top
   logic barrier_valid;
   enq_t barrier;
   logic barrier_ready;
+  logic flush_done;
   logic shaper_cfg_valid;
   shaper_cfg_t shaper_cfg;
   logic shaper_cfg_ready;
@@ -132,6 +133,7 @@ module gtm_top
       .o_barrier_valid(barrier_valid),
       .o_barrier(barrier),
       .i_barrier_ready(barrier_ready),
+      .i_barrier_done(flush_done),
       .o_shaper_cfg_valid(shaper_cfg_valid),
       .o_shaper_cfg(shaper_cfg),
       .i_shaper_cfg_ready(shaper_cfg_ready),
@@ -166,6 +168,18 @@ module gtm_top
   logic rel_aux_valid;
   rel_t rel_aux;
   logic rel_aux_ready;
+  logic ingress_chain_valid;
+  chain_t ingress_chain;
+  logic ingress_chain_ready;
+  logic ingress_rel_valid;
+  rel_t ingress_rel;
+  logic ingress_rel_ready;
+  logic flush_chain_valid;
+  chain_t flush_chain;
+  logic flush_chain_ready;
+  logic flush_rel_valid;
+  rel_t flush_rel;
+  logic flush_rel_ready;
   logic enq_valid;
   enq_t enq;
   logic enq_ready;
@@ -192,12 +206,12 @@ module gtm_top
       .o_cw(cw),
       .i_cw_ready(cw_ready),
       .i_cw_cell(cw_cell),
-      .o_chain_valid(chain_valid),
-      .o_chain(chain),
-      .i_chain_ready(chain_ready),
-      .o_rel_valid(rel_aux_valid),
-      .o_rel(rel_aux),
-      .i_rel_ready(rel_aux_ready),
+      .o_chain_valid(ingress_chain_valid),
+      .o_chain(ingress_chain),
+      .i_chain_ready(ingress_chain_ready),
+      .o_rel_valid(ingress_rel_valid),
+      .o_rel(ingress_rel),
+      .i_rel_ready(ingress_rel_ready),
       .i_barrier_valid(barrier_valid),
       .i_barrier(barrier),
       .o_barrier_ready(barrier_ready),
@@ -206,6 +220,16 @@ module gtm_top
       .i_enq_ready(enq_ready),
       .o_events(ingress_events)
   );
+
+  // Chains and releases of malformed packets go ahead of those of a flush
+  assign chain_valid = ingress_chain_valid || flush_chain_valid;
+  assign chain = ingress_chain_valid ? ingress_chain : flush_chain;
+  assign ingress_chain_ready = chain_ready;
+  assign flush_chain_ready = chain_ready && !ingress_chain_valid;
+  assign rel_aux_valid = ingress_rel_valid || flush_rel_valid;
+  assign rel_aux = ingress_rel_valid ? ingress_rel : flush_rel;
+  assign ingress_rel_ready = rel_aux_ready;
+  assign flush_rel_ready = rel_aux_ready && !ingress_rel_valid;
 
   logic rel_egr_valid;
   rel_t rel_egr;
@@ -284,6 +308,10 @@ module gtm_top
   qid_t  pop_qid;
   logic  pop_desc_valid;
   desc_t pop_desc;
+  logic  peek_present;
+  logic  frozen_valid;
+  qid_t  frozen_qid;
+  logic  pick_hold;
 
   gtm_queue_manager #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -301,10 +329,21 @@ module gtm_top
       .i_peek_qid(peek_qid),
       .o_peek_len(peek_len),
       .o_peek_more(peek_more),
+      .o_peek_present(peek_present),
       .i_pop_valid(pop_valid),
       .i_pop_qid(pop_qid),
       .o_pop_desc_valid(pop_desc_valid),
       .o_pop_desc(pop_desc),
+      .o_frozen_valid(frozen_valid),
+      .o_frozen_qid(frozen_qid),
+      .o_pick_hold(pick_hold),
+      .o_flush_chain_valid(flush_chain_valid),
+      .o_flush_chain(flush_chain),
+      .i_flush_chain_ready(flush_chain_ready),
+      .o_flush_rel_valid(flush_rel_valid),
+      .o_flush_rel(flush_rel),
+      .i_flush_rel_ready(flush_rel_ready),
+      .o_flush_done(flush_done),
       .o_init_done(qm_init_done)
   );
 
@@ -330,10 +369,14 @@ module gtm_top
       .o_peek_qid(peek_qid),
       .i_peek_len(peek_len),
       .i_peek_more(peek_more),
+      .i_peek_present(peek_present),
       .o_pop_valid(pop_valid),
       .o_pop_qid(pop_qid),
       .i_pop_desc_valid(pop_desc_valid),
       .i_pop_desc(pop_desc),
+      .i_frozen_valid(frozen_valid),
+      .i_frozen_qid(frozen_qid),
+      .i_pick_hold(pick_hold),
       .i_pause(pause),
       .i_cir_ok(cir_ok),
       .i_eir_ok(eir_ok),

@@ -32,6 +32,9 @@ module tb_csr;
   localparam int OP_NOP = 0;
   localparam int OP_CREATE = 1;
   localparam int OP_MODIFY = 2;
+  localparam int OP_DELETE = 3;
+  localparam int OP_FLUSH = 4;
+  localparam int OP_MOVE = 5;
   localparam int OP_SET_SHAPER = 6;
 
   localparam int ST_OK = 0;
@@ -46,6 +49,7 @@ module tb_csr;
   localparam int ST_QUEUE_NOT_LIVE = 9;
   localparam int ST_BAD_RATE = 10;
   localparam int ST_BAD_BURST = 11;
+  localparam int ST_PORT_DISABLED = 12;
 
   typedef enum {
     K_UNMAPPED,
@@ -60,6 +64,21 @@ module tb_csr;
     logic [31:0] mask;
     logic [31:0] reset;
   } reg_info_t;
+
+  // One step of a command at the unit ports, in the order they must come
+  typedef enum {
+    STEP_SCHED,
+    STEP_ADM,
+    STEP_SHAPER,
+    STEP_BARRIER
+  } step_kind_e;
+
+  typedef struct {
+    step_kind_e  kind;
+    qcfg_t       qcfg;
+    shaper_cfg_t shaper;
+    enq_t        barrier;
+  } step_t;
 
   typedef struct {
     int          opcode;
@@ -101,6 +120,8 @@ module tb_csr;
   logic             qcfg_sched_ready = 1'b0;
   logic             barrier_valid;
   enq_t             barrier;
+  logic             barrier_ready = 1'b0;
+  logic             barrier_done = 1'b0;
   logic             shaper_cfg_valid;
   shaper_cfg_t      shaper_cfg;
   logic             shaper_cfg_ready = 1'b0;
@@ -138,7 +159,8 @@ module tb_csr;
       .i_qcfg_sched_ready(qcfg_sched_ready),
       .o_barrier_valid   (barrier_valid),
       .o_barrier         (barrier),
-      .i_barrier_ready   (1'b1),
+      .i_barrier_ready   (barrier_ready),
+      .i_barrier_done    (barrier_done),
       .o_shaper_cfg_valid(shaper_cfg_valid),
       .o_shaper_cfg      (shaper_cfg),
       .i_shaper_cfg_ready(shaper_cfg_ready),
@@ -206,9 +228,9 @@ module tb_csr;
   int node_port[int];
   int node_class[int];
   int cpl_model[$];
-  qcfg_t sched_expect[$];
-  qcfg_t adm_expect[$];
-  shaper_cfg_t shaper_expect[$];
+  step_t steps[$];
+  int barrier_writes = 0;
+  int done_delay = -1;
   int ready_percent = 60;
   logic [3:0] irq_model = '0;
   int pulse_phase = -1;
@@ -425,38 +447,47 @@ module tb_csr;
       qcfg_sched_ready = $urandom_range(99, 0) < ready_percent;
       qcfg_adm_ready   = $urandom_range(99, 0) < ready_percent;
       shaper_cfg_ready = $urandom_range(99, 0) < ready_percent;
+      barrier_ready    = $urandom_range(99, 0) < ready_percent;
+      barrier_done     = done_delay == 0;
+      if (done_delay >= 0) done_delay--;
       if (shaper_cfg_valid && shaper_cfg_ready) begin
         shaper_writes++;
-        if (shaper_expect.size() == 0) fail("unexpected shaper setting");
-        else begin
-          automatic shaper_cfg_t expected = shaper_expect.pop_front();
-          if (shaper_cfg !== expected)
-            fail($sformatf("shaper setting %h, expected %h", shaper_cfg, expected));
-        end
+        check_step(STEP_SHAPER, "shaper setting", shaper_cfg);
       end
       if (qcfg_sched_valid && qcfg_sched_ready) begin
         sched_writes++;
-        if (sched_expect.size() == 0) fail("unexpected scheduler setting");
-        else begin
-          automatic qcfg_t expected = sched_expect.pop_front();
-          if (qcfg_sched !== expected)
-            fail($sformatf("scheduler setting %h, expected %h", qcfg_sched, expected));
-        end
+        check_step(STEP_SCHED, "scheduler setting", qcfg_sched);
       end
       if (qcfg_adm_valid && qcfg_adm_ready) begin
         adm_writes++;
-        if (adm_expect.size() == 0) fail("unexpected admission setting");
-        else if (sched_expect.size() >= adm_expect.size())
-          fail("admission setting ahead of the scheduler setting");
-        else begin
-          automatic qcfg_t expected = adm_expect.pop_front();
-          if (qcfg_adm !== expected)
-            fail($sformatf("admission setting %h, expected %h", qcfg_adm, expected));
-        end
+        check_step(STEP_ADM, "admission setting", qcfg_adm);
       end
-      if (barrier_valid) fail("barrier issued");
+      if (barrier_valid && barrier_ready) begin
+        barrier_writes++;
+        check_step(STEP_BARRIER, "barrier", barrier);
+        done_delay = $urandom_range(40, 1);
+      end
+    end else begin
+      done_delay   = -1;
+      barrier_done = 1'b0;
     end
   end
+
+  // The next expected step must be of this kind and carry this record
+  task automatic check_step(step_kind_e kind, string name, logic [127:0] seen);
+    logic [127:0] expected;
+    if (steps.size() == 0 || steps[0].kind != kind) begin
+      fail($sformatf("unexpected %s %h", name, seen));
+      return;
+    end
+    case (kind)
+      STEP_SCHED, STEP_ADM: expected = 128'(steps[0].qcfg);
+      STEP_SHAPER: expected = 128'(steps[0].shaper);
+      default: expected = 128'(steps[0].barrier);
+    endcase
+    if (seen !== expected) fail($sformatf("%s %h, expected %h", name, seen, expected));
+    void'(steps.pop_front());
+  endtask
 
   // Command model
   function automatic int cmd_status(cmd_t c);
@@ -476,7 +507,12 @@ module tb_csr;
       if (c.arg3[24] && c.arg3[23:0] == 0) return ST_BAD_BURST;
       return ST_OK;
     end
-    if (c.opcode > OP_MODIFY) return ST_UNSUPPORTED;
+    if (c.opcode == OP_MOVE) return ST_UNSUPPORTED;
+    if (c.opcode == OP_DELETE || c.opcode == OP_FLUSH) begin
+      if (qid >= NUM_QUEUES) return ST_BAD_QUEUE;
+      if (!live.exists(qid)) return ST_QUEUE_NOT_LIVE;
+      return ST_OK;
+    end
     if (c.opcode == OP_NOP) return ST_OK;
     if (qid >= NUM_QUEUES) return ST_BAD_QUEUE;
     if (create && port >= NUM_PORTS) return ST_BAD_PORT;
@@ -505,8 +541,28 @@ module tb_csr;
       q.cls     = class_t'(node_class[qid]);
       q.quantum = c.arg1[15:0];
       q.profile = c.arg1[18:16];
-      sched_expect.push_back(q);
-      adm_expect.push_back(q);
+      steps.push_back('{kind: STEP_SCHED, qcfg: q, shaper: '0, barrier: '0});
+      steps.push_back('{kind: STEP_ADM, qcfg: q, shaper: '0, barrier: '0});
+    end
+    if (status == ST_OK && (c.opcode == OP_DELETE || c.opcode == OP_FLUSH)) begin
+      automatic enq_t b = '0;
+      q.qid     = qid_t'(qid);
+      q.enable  = c.opcode != OP_DELETE;
+      q.port    = port_t'(node_port[qid]);
+      q.cls     = class_t'(node_class[qid]);
+      q.quantum = c.arg1[15:0];
+      q.profile = c.arg1[18:16];
+      b.op      = c.opcode == OP_DELETE ? ENQ_DELETE : ENQ_FLUSH;
+      b.qid     = qid_t'(qid);
+      b.port    = q.port;
+      b.cls     = q.cls;
+      b.tag     = 8'(c.tag);
+      if (c.opcode == OP_DELETE) steps.push_back('{kind: STEP_ADM, qcfg: q, shaper: '0, barrier: '0});
+      steps.push_back('{kind: STEP_BARRIER, qcfg: '0, shaper: '0, barrier: b});
+      if (c.opcode == OP_DELETE) begin
+        steps.push_back('{kind: STEP_SCHED, qcfg: q, shaper: '0, barrier: '0});
+        live.delete(qid);
+      end
     end
     if (status == ST_OK && c.opcode == OP_SET_SHAPER) begin
       automatic shaper_cfg_t s;
@@ -519,7 +575,7 @@ module tb_csr;
       s.shaped = c.arg3[24];
       s.rate   = c.arg2[29:0];
       s.burst  = c.arg3[23:0];
-      shaper_expect.push_back(s);
+      steps.push_back('{kind: STEP_SHAPER, qcfg: '0, shaper: s, barrier: '0});
     end
     irq_model[0] = 1'b1;
     if (status != ST_OK) irq_model[1] = 1'b1;
@@ -877,8 +933,7 @@ module tb_csr;
     wait_commands_idle();
     pop_completion();
     check_cmd_status(0, 0);
-    if (sched_expect.size() != 0 || adm_expect.size() != 0 || shaper_expect.size() != 0)
-      fail("queue or shaper settings missing at the ports");
+    if (steps.size() != 0) fail("settings or barriers missing at the ports");
 
     // Reset in mid-operation: a create held at the scheduler port and a write in its access phase
     ready_percent = 0;
@@ -924,9 +979,7 @@ module tb_csr;
     node_port.delete();
     node_class.delete();
     cpl_model.delete();
-    sched_expect.delete();
-    adm_expect.delete();
-    shaper_expect.delete();
+    steps.delete();
     irq_model = '0;
     ready_percent = 60;
     expect_read(A_IRQ_ENABLE, 32'h0);
@@ -959,8 +1012,9 @@ module tb_csr;
              real'(access_cycles) / accesses, slverrs);
     $display("MEASURED commands %0d, completions %0d, scheduler writes %0d, admission writes %0d",
              commands, completions, sched_writes, adm_writes);
-    $display("MEASURED shaper writes %0d", shaper_writes);
+    $display("MEASURED shaper writes %0d, barriers %0d", shaper_writes, barrier_writes);
     if (shaper_writes == 0) fail("no shaper setting was issued");
+    if (barrier_writes == 0) fail("no barrier was issued");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

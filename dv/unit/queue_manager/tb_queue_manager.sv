@@ -27,11 +27,22 @@ module tb_queue_manager;
   qid_t  peek_qid;
   len_t  peek_len;
   logic  peek_more;
+  logic  peek_present;
   logic  pop_valid;
   qid_t  pop_qid;
   logic  pop_desc_valid;
   desc_t pop_desc;
   logic  init_done;
+  logic  frozen_valid;
+  qid_t  frozen_qid;
+  logic  pick_hold;
+  logic  flush_chain_valid;
+  chain_t flush_chain;
+  logic  flush_chain_ready;
+  logic  flush_rel_valid;
+  rel_t  flush_rel;
+  logic  flush_rel_ready;
+  logic  flush_done;
 
   gtm_queue_manager #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -49,16 +60,31 @@ module tb_queue_manager;
       .i_peek_qid      (peek_qid),
       .o_peek_len      (peek_len),
       .o_peek_more     (peek_more),
+      .o_peek_present  (peek_present),
       .i_pop_valid     (pop_valid),
       .i_pop_qid       (pop_qid),
       .o_pop_desc_valid(pop_desc_valid),
       .o_pop_desc      (pop_desc),
+      .o_frozen_valid  (frozen_valid),
+      .o_frozen_qid    (frozen_qid),
+      .o_pick_hold     (pick_hold),
+      .o_flush_chain_valid(flush_chain_valid),
+      .o_flush_chain   (flush_chain),
+      .i_flush_chain_ready(flush_chain_ready),
+      .o_flush_rel_valid(flush_rel_valid),
+      .o_flush_rel     (flush_rel),
+      .i_flush_rel_ready(flush_rel_ready),
+      .o_flush_done    (flush_done),
       .o_init_done     (init_done)
   );
 
-  // Model: queued descriptors, scheduler membership, expected activations
+  // Model: queued descriptors, scheduler membership, expected activations.
+  // A queue emptied by a flush stays listed until its next peek finds it
+  // empty, as in the scheduler.
   desc_t model_queue[NUM_QUEUES][$];
   bit in_sched[NUM_QUEUES];
+  bit listed[NUM_QUEUES];
+  bit flushed[NUM_QUEUES];
   act_t expected_act[$];
   int model_total;
 
@@ -67,6 +93,7 @@ module tb_queue_manager;
     bit   valid;
     qid_t qid;
     bit   pop;
+    bit   frozen;
   } peek_rec_t;
 
   qid_t active[$];
@@ -84,6 +111,21 @@ module tb_queue_manager;
   enq_rec_t enq_pending[$];
   int unsigned serial;
 
+  // Flush in progress: packets still ahead of the barrier, and the discards
+  // expected at the chain and release ports
+  bit flush_pending;
+  qid_t flush_qid;
+  int flush_ahead;
+  longint flush_start;
+  chain_t chain_expected[$];
+  rel_t rel_expected[$];
+  int flush_percent;
+  int flush_ready_percent;
+  longint flush_count;
+  longint discard_count;
+  longint flush_cycles_max;
+  longint flush_discards_max;
+  int flush_discards_now;
   // Knobs of the running phase
   int enq_percent;
   int peek_percent;
@@ -125,6 +167,14 @@ module tb_queue_manager;
     return item;
   endfunction
 
+  function automatic enq_t make_flush(qid_t qid);
+    enq_t item;
+    item = enq_t'({$urandom, $urandom, $urandom});
+    item.op = $urandom_range(0, 1) == 0 ? ENQ_FLUSH : ENQ_DELETE;
+    item.qid = qid;
+    return item;
+  endfunction
+
   function automatic enq_t make_move(qid_t qid);
     enq_t item;
     item = enq_t'({$urandom, $urandom, $urandom});
@@ -154,7 +204,7 @@ module tb_queue_manager;
       if (enq.op == ENQ_PACKET) begin
         if (model_queue[qid].size() == 0) begin
           act_t activation;
-          if (in_sched[qid]) begin
+          if (in_sched[qid] && !flushed[qid]) begin
             fail($sformatf("queue %0d is empty but still scheduled", qid));
           end
           activation = '{op: ACT_QUEUE, qid: qid, port: enq.port, cls: enq.cls};
@@ -163,6 +213,14 @@ module tb_queue_manager;
         end
         model_queue[qid].push_back(enq.desc);
         model_total++;
+      end else if (enq.op == ENQ_FLUSH || enq.op == ENQ_DELETE) begin
+        if (flush_pending) fail("second flush while one is in progress");
+        flush_pending = 1'b1;
+        flush_qid = qid;
+        flush_ahead = model_queue[qid].size();
+        flush_start = cycle;
+        flush_discards_now = 0;
+        flush_count++;
       end else begin
         expected_act.push_back('{op: ACT_MOVE, qid: qid, port: enq.port, cls: enq.cls});
       end
@@ -179,13 +237,47 @@ module tb_queue_manager;
     end
     desc_due = 1'b0;
 
-    // Entry of the peek one cycle back, and its pop in this cycle
+    // Discard by the flush walk, ordered after the enqueue of this cycle
+    if (dut.flush_discard) begin
+      qid = dut.peek_qid_r;
+      if (!flush_pending || qid != flush_qid || flush_ahead == 0 || model_queue[qid].size() == 0)
+      begin
+        fail($sformatf("discard of queue %0d with no packet ahead of a flush", qid));
+      end else begin
+        desc_t gone;
+        gone = model_queue[qid].pop_front();
+        model_total--;
+        flush_ahead--;
+        flush_discards_now++;
+        discard_count++;
+        flushed[qid] = 1'b1;
+        chain_expected.push_back('{first_cell: gone.first_cell, cells: cells_of(gone.length)});
+        rel_expected.push_back('{
+            qid: qid,
+            iport: gone.iport,
+            prio: gone.prio,
+            cells: cells_of(gone.length),
+            headroom: gone.headroom,
+            rel_queue: 1'b1,
+            rel_shared: 1'b1
+        });
+      end
+    end
+
+    // Entry of the peek one cycle back, and its pop in this cycle. A peek of
+    // the frozen queue may read counts that a discard is writing, so only
+    // its presence is followed.
     resolved = peek_resolve;
     if (resolved.valid) begin
       qid = resolved.qid;
-      if (model_queue[qid].size() == 0) begin
-        fail($sformatf("peek of empty queue %0d", qid));
+      if (resolved.frozen) begin
+        if (resolved.pop) fail($sformatf("pop of frozen queue %0d", qid));
+      end else if (model_queue[qid].size() == 0) begin
+        if (peek_present !== 1'b0) fail($sformatf("queue %0d present when empty", qid));
+        if (resolved.pop) fail($sformatf("pop of empty queue %0d", qid));
+        if (!flushed[qid]) fail($sformatf("peek of empty queue %0d never flushed", qid));
       end else begin
+        if (peek_present !== 1'b1) fail($sformatf("queue %0d not present", qid));
         if (peek_len !== model_queue[qid][0].length) begin
           fail($sformatf(
                "queue %0d peek length %0d, expected %0d", qid, peek_len, model_queue[qid][0].length
@@ -200,12 +292,18 @@ module tb_queue_manager;
           desc_due = 1'b1;
           model_total--;
           pop_count++;
+          if (flush_pending && qid == flush_qid) begin
+            if (flush_ahead == 0) fail($sformatf("pop of queue %0d behind its flush", qid));
+            else flush_ahead--;
+          end
         end
       end
 
       // The driver follows the device, as the scheduler does
-      if (resolved.pop && !peek_more) begin
+      if (resolved.pop && !peek_more || peek_present === 1'b0) begin
         in_sched[qid] = 1'b0;
+        listed[qid] = 1'b0;
+        flushed[qid] = 1'b0;
       end else if ($urandom_range(0, 1) == 0) begin
         active.push_front(qid);
       end else begin
@@ -225,8 +323,35 @@ module tb_queue_manager;
           fail($sformatf("activation %p, expected %p", act, want));
         end
       end
-      if (act.op == ACT_QUEUE) begin
+      if (act.op == ACT_QUEUE && !listed[act.qid]) begin
         active.push_back(act.qid);
+        listed[act.qid] = 1'b1;
+      end
+    end
+
+    // Discarded packets at the free engine and admission ports
+    if (flush_chain_valid && flush_chain_ready) begin
+      if (chain_expected.size() == 0) fail($sformatf("unexpected chain %p", flush_chain));
+      else if (flush_chain !== chain_expected.pop_front())
+        fail($sformatf("chain %p out of order or wrong", flush_chain));
+    end
+    if (flush_rel_valid && flush_rel_ready) begin
+      if (rel_expected.size() == 0) fail($sformatf("unexpected release %p", flush_rel));
+      else if (flush_rel !== rel_expected.pop_front())
+        fail($sformatf("release %p out of order or wrong", flush_rel));
+    end
+
+    // End of a flush: every packet ahead was popped or discarded and handed on
+    if (flush_done) begin
+      if (!flush_pending) begin
+        fail("flush done with no flush");
+      end else begin
+        if (flush_ahead != 0) fail($sformatf("flush done with %0d packets ahead", flush_ahead));
+        if (chain_expected.size() != 0 || rel_expected.size() != 0)
+          fail("flush done before its discards left");
+        if (cycle - flush_start > flush_cycles_max) flush_cycles_max = cycle - flush_start;
+        if (flush_discards_now > flush_discards_max) flush_discards_max = flush_discards_now;
+        flush_pending = 1'b0;
       end
     end
   endtask
@@ -235,11 +360,17 @@ module tb_queue_manager;
   task automatic drive_next();
     peek_rec_t next_peek;
 
+    // Frozen queue and held slot of the next cycle, as the scheduler sees them
+    frozen_next = dut.upd_flush_r || (dut.flush_active_r && !flush_done);
+    frozen_qid_next = dut.upd_flush_r ? dut.upd_qid_r : dut.flush_qid_r;
+
     // Enqueue stream
     if (random_enq && enq_pending.size() == 0 && $urandom_range(0, 99) < enq_percent) begin
       qid_t qid;
       qid = qid_t'($urandom_range(0, num_queues_used - 1));
-      if ($urandom_range(0, 99) < move_percent) begin
+      if (!flush_pending && !frozen_next && $urandom_range(0, 999) < flush_percent) begin
+        enq_pending.push_back('{cycle: cycle + 1, item: make_flush(qid)});
+      end else if ($urandom_range(0, 99) < move_percent) begin
         enq_pending.push_back('{cycle: cycle + 1, item: make_move(qid)});
       end else begin
         enq_pending.push_back('{cycle: cycle + 1, item: make_packet(qid)});
@@ -253,16 +384,23 @@ module tb_queue_manager;
       enq <= enq_t'({$urandom, $urandom, $urandom});
     end
 
-    // Pop of the peek made in the cycle that just ended
+    // Pop of the peek made in the cycle that just ended, never of the frozen
+    // queue, nor of a queue that will be found empty
     peek_resolve = peek_now;
+    if (peek_resolve.valid) begin
+      peek_resolve.frozen = frozen_next && peek_resolve.qid == frozen_qid_next;
+      if (peek_resolve.frozen || !will_hold(peek_resolve.qid)) peek_resolve.pop = 1'b0;
+    end
     pop_valid <= peek_resolve.valid && peek_resolve.pop;
     pop_qid   <= peek_resolve.valid && peek_resolve.pop ? peek_resolve.qid : qid_t'($urandom);
 
-    // Next peek
-    next_peek = '{valid: 1'b0, qid: '0, pop: 1'b0};
-    if (script_peek_cycle == cycle + 1) begin
+    // Next peek, none in a slot held by the flush
+    next_peek = '{valid: 1'b0, qid: '0, pop: 1'b0, frozen: 1'b0};
+    if (dut.flush_hold_nxt) begin
+      next_peek.valid = 1'b0;
+    end else if (script_peek_cycle == cycle + 1) begin
       remove_active(script_peek_qid);
-      next_peek = '{valid: 1'b1, qid: script_peek_qid, pop: script_pop};
+      next_peek = '{valid: 1'b1, qid: script_peek_qid, pop: script_pop, frozen: 1'b0};
     end else if (random_peek && active.size() != 0 && $urandom_range(0, 99) < peek_percent) begin
       next_peek.valid = 1'b1;
       next_peek.qid   = active.pop_front();
@@ -273,14 +411,24 @@ module tb_queue_manager;
     peek_qid   <= next_peek.valid ? next_peek.qid : qid_t'($urandom);
 
     act_ready  <= $urandom_range(0, 99) < act_ready_percent;
+    flush_chain_ready <= $urandom_range(0, 99) < flush_ready_percent;
+    flush_rel_ready <= $urandom_range(0, 99) < flush_ready_percent;
   endtask
+
+  // The queue holds a packet now; one that only an enqueue of the next cycle
+  // fills is left for a later visit
+  function automatic bit will_hold(qid_t qid);
+    return model_queue[qid].size() != 0;
+  endfunction
 
   task automatic drive_idle();
     enq_valid  <= 1'b0;
     peek_valid <= 1'b0;
     pop_valid  <= 1'b0;
     act_ready  <= 1'b0;
-    peek_now = '{valid: 1'b0, qid: '0, pop: 1'b0};
+    flush_chain_ready <= 1'b0;
+    flush_rel_ready <= 1'b0;
+    peek_now = '{valid: 1'b0, qid: '0, pop: 1'b0, frozen: 1'b0};
   endtask
 
   // Hazard paths of the device, counted so that a run that misses one fails
@@ -296,6 +444,8 @@ module tb_queue_manager;
       "activation into the last FIFO entry"
   };
   longint cover_count[NUM_COVERS];
+  bit frozen_next;
+  qid_t frozen_qid_next;
   qid_t pop_qid_prev[2];
   bit pop_prev[2];
 
@@ -345,7 +495,8 @@ module tb_queue_manager;
 
   function automatic bit idle();
     return model_total == 0 && expected_act.size() == 0 && enq_pending.size() == 0 &&
-        !peek_now.valid && !peek_resolve.valid && !desc_due && !enq_valid;
+        !peek_now.valid && !peek_resolve.valid && !desc_due && !enq_valid && !flush_pending &&
+        active.size() == 0;
   endfunction
 
   // Stop new traffic and let the scheduler empty every queue
@@ -356,6 +507,7 @@ module tb_queue_manager;
     peek_percent = 100;
     pop_percent = 100;
     act_ready_percent = 100;
+    flush_ready_percent = 100;
     start = cycle;
     while (!idle() && cycle - start < DRAIN_CYCLES) begin
       @(posedge clk);
@@ -454,11 +606,16 @@ module tb_queue_manager;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       model_queue[queue].delete();
       in_sched[queue] = 1'b0;
+      listed[queue] = 1'b0;
+      flushed[queue] = 1'b0;
     end
+    flush_pending = 1'b0;
+    chain_expected.delete();
+    rel_expected.delete();
     expected_act.delete();
     active.delete();
     enq_pending.delete();
-    peek_resolve = '{valid: 1'b0, qid: '0, pop: 1'b0};
+    peek_resolve = '{valid: 1'b0, qid: '0, pop: 1'b0, frozen: 1'b0};
     desc_due = 1'b0;
     model_total = 0;
     enq_pending.push_back('{cycle: cycle + 1, item: make_packet(qid_t'(7))});
@@ -469,6 +626,31 @@ module tb_queue_manager;
     end
     $display("initialized again after %0d cycles", cycle);
     random_phase("after reset", 64, 20_000, 80, 80, 80, 70, 1);
+  endtask
+
+  // A queue of 4,000 packets flushed while the scheduler pops other queues
+  // in every free slot
+  task automatic flush_long();
+    longint start;
+    random_enq = 1'b0;
+    random_peek = 1'b0;
+    act_ready_percent = 100;
+    flush_ready_percent = 100;
+    for (int i = 0; i < 4000; i++) begin
+      enq_pending.push_back('{cycle: cycle + 1, item: make_packet(qid_t'(i < 3000 ? 9 : 10 + i % 8))});
+    end
+    while (enq_pending.size() != 0) @(posedge clk);
+    num_queues_used = 1;
+    peek_percent = 100;
+    pop_percent = 100;
+    random_peek = 1'b1;
+    enq_pending.push_back('{cycle: cycle + 1, item: make_flush(qid_t'(9))});
+    start = cycle;
+    while (enq_pending.size() != 0 || flush_pending) @(posedge clk);
+    $display("MEASURED flush of %0d packets ahead in %0d cycles, with pops of other queues",
+             flush_discards_now, cycle - start);
+    if (flush_discards_now < 2000) fail("the long flush discarded too few packets");
+    drain("long flush");
   endtask
 
   // Back-to-back traffic: an enqueue and a pop offered in every cycle
@@ -522,9 +704,12 @@ module tb_queue_manager;
     errors = 0;
     serial = 0;
     script_peek_cycle = -1;
+    flush_percent = 0;
+    flush_ready_percent = 100;
+    flush_pending = 1'b0;
     random_enq = 1'b0;
     random_peek = 1'b0;
-    peek_now = '{valid: 1'b0, qid: '0, pop: 1'b0};
+    peek_now = '{valid: 1'b0, qid: '0, pop: 1'b0, frozen: 1'b0};
     peek_resolve = peek_now;
     desc_due = 1'b0;
     model_total = 0;
@@ -562,11 +747,28 @@ module tb_queue_manager;
     random_phase("all queues", NUM_QUEUES, 60_000, 80, 70, 70, 50, 1);
     random_phase("all queues, pool full", NUM_QUEUES, 60_000, 100, 30, 90, 80, 0);
 
+    // Flushes and deletes among enqueues and pops of their own queue
+    flush_ready_percent = 70;
+    flush_percent = 30;
+    random_phase("flush, one queue", 1, 20_000, 70, 60, 70, 70, 0);
+    random_phase("flush, four queues", 4, 30_000, 90, 90, 90, 80, 1);
+    flush_ready_percent = 20;
+    flush_percent = 10;
+    random_phase("flush, sixteen queues, slow ports", 16, 40_000, 80, 50, 60, 60, 1);
+    flush_ready_percent = 90;
+    flush_percent = 2;
+    random_phase("flush, all queues", NUM_QUEUES, 60_000, 100, 90, 90, 80, 0);
+    flush_long();
+    flush_percent = 0;
+
     reset_in_traffic(5_000);
 
     rate_phase();
 
     $display("MEASURED %0d enqueues, %0d pops, %0d activations", enq_count, pop_count, act_count);
+    $display("MEASURED %0d flushes, %0d packets discarded, longest flush %0d cycles for %0d discards",
+             flush_count, discard_count, flush_cycles_max, flush_discards_max);
+    if (flush_count == 0 || discard_count == 0) fail("no flush discarded a packet");
     for (int index = 0; index < NUM_COVERS; index++) begin
       $display("cover %-52s %0d", COVER_NAMES[index], cover_count[index]);
       if (cover_count[index] == 0) begin

@@ -48,6 +48,7 @@ module tb_sched;
   qid_t                                   peek_qid;
   len_t                                   peek_len;
   logic                                   peek_more;
+  logic                                   peek_present;
   logic                                   pop_valid;
   qid_t                                   pop_qid;
   logic                                   pop_desc_valid;
@@ -78,10 +79,14 @@ module tb_sched;
       .o_peek_qid       (peek_qid),
       .i_peek_len       (peek_len),
       .i_peek_more      (peek_more),
+      .i_peek_present   (peek_present),
       .o_pop_valid      (pop_valid),
       .o_pop_qid        (pop_qid),
       .i_pop_desc_valid (pop_desc_valid),
       .i_pop_desc       (pop_desc),
+      .i_frozen_valid   (1'b0),
+      .i_frozen_qid     ('0),
+      .i_pick_hold      (1'b0),
       .i_pause          (pause),
       .i_cir_ok         (cir_ok),
       .i_eir_ok         (eir_ok),
@@ -462,9 +467,11 @@ module tb_sched;
       int qid = int'(peek_qid);
       peek_len  <= len_t'(qm_q[qid].size() != 0 ? qm_q[qid][0].len : 0);
       peek_more <= qm_q[qid].size() > 1;
+      peek_present <= qm_q[qid].size() != 0;
     end else begin
       peek_len  <= 'x;
       peek_more <= 1'bx;
+      peek_present <= 1'bx;
     end
 
     // Descriptor of the pop
@@ -909,6 +916,7 @@ module tb_sched;
     qcfg = '0;
     peek_len = '0;
     peek_more = 1'b0;
+    peek_present = 1'b0;
     pop_desc_valid = 1'b0;
     pop_desc = '0;
     pause = '0;
