@@ -69,6 +69,7 @@ struct packet {
   int headroom;
   int released;
   int received;
+  int discarded;
   int next_in_queue;
   int next_unreleased;
 };
@@ -94,6 +95,8 @@ struct queue {
   int live_seen;
   int modify_pending;
   int new_profile;
+  int flush_pending;
+  int delete_pending;
   int cells;
   int head;
   int tail;
@@ -167,6 +170,7 @@ struct model {
   int malformed;
   int drop_count;
   int received;
+  int discarded;
   int lost;
   int mismatches;
   int errors;
@@ -305,7 +309,12 @@ static int command_status(const struct command *command)
 
   if (command->opcode >= 7)
     return CPL_BAD_OPCODE;
-  if (command->opcode >= OP_DELETE)
+  if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH) {
+    if (command->qid >= gm.num_queues)
+      return CPL_BAD_QUEUE;
+    return gm.queues[command->qid].will_be_live ? CPL_OK : CPL_QUEUE_NOT_LIVE;
+  }
+  if (command->opcode >= OP_MOVE)
     return CPL_UNSUPPORTED;
   if (command->opcode == OP_NOP)
     return CPL_OK;
@@ -349,8 +358,19 @@ static void push_command(long long cycle, int data)
   if (command->status != CPL_OK || command->opcode == OP_NOP)
     return;
 
-  /* The queue is not live yet, so its settings can be taken now */
+  /* A flush or delete may discard the queue's packets until it completes, and
+     a delete makes arrivals free until then */
   queue = &gm.queues[command->qid];
+  if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH) {
+    queue->flush_pending++;
+    if (command->opcode == OP_DELETE) {
+      queue->will_be_live = 0;
+      queue->delete_pending = 1;
+    }
+    return;
+  }
+
+  /* The queue is not live yet, so its settings can be taken now */
   if (command->opcode == OP_CREATE) {
     queue->will_be_live = 1;
     queue->create_pending = 1;
@@ -518,7 +538,8 @@ static int is_open(const struct packet *packet)
 {
   return packet->state == PKT_WAIT_REQUEST ||
          (packet->state == PKT_ADMITTED &&
-          (!packet->released || (!packet->received && !packet->framing_error)));
+          (!packet->released ||
+           (!packet->received && !packet->framing_error && !packet->discarded)));
 }
 
 static struct packet *match_request(long long cycle, int qid, int iport, int prio, int cells,
@@ -723,6 +744,13 @@ int gm_cmd_cpl(long long cycle, int cpl)
     queue->quantum = command->quantum;
     queue->profile = command->profile;
     queue->modify_pending--;
+  } else if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH) {
+    queue->flush_pending--;
+    if (command->opcode == OP_DELETE) {
+      queue->live = 0;
+      queue->live_seen = 0;
+      queue->delete_pending = 0;
+    }
   }
   return status != command->status;
 }
@@ -759,7 +787,7 @@ int gm_adm(long long cycle, long long adm)
                 (queue->create_pending ||
                  (queue->live && packet != NULL && packet->sent_cycle <= queue->create_read_cycle));
   live_choices[0] = qid < gm.num_queues && (queue->live || queue->live_seen);
-  if (free_create)
+  if (free_create || (queue->delete_pending && live_choices[0]))
     live_choices[live_count++] = !live_choices[0];
   profile_choices[0] = queue->profile;
   if (queue->modify_pending && queue->new_profile != queue->profile)
@@ -865,6 +893,23 @@ int gm_rel(long long cycle, int rel)
   if (found < 0) {
     error(cycle, "release (queue %d, port %d, priority %d, %d cells, headroom %d) matches no "
           "admitted packet", qid, iport, prio, cells, headroom);
+  } else if (!gm.packets[found].received && !gm.packets[found].framing_error) {
+    /* Egress releases follow the packet's tlast, so this one was discarded */
+    struct packet *packet = &gm.packets[found];
+
+    if (!queue->flush_pending)
+      error(cycle, "seq %d (queue %d) released without leaving and with no flush", packet->seq,
+            qid);
+    gm.open_packets -= is_open(packet);
+    packet->released = 1;
+    packet->discarded = 1;
+    gm.open_packets += is_open(packet);
+    gm.discarded++;
+    unlink_packet(&queue->unreleased, found, 0);
+    unlink_packet(&queue->head, found, 1);
+    fix_tail(queue);
+    queue->flow.backlog--;
+    gm.classes[queue->port & 0xF][queue->cls & 7].backlog--;
   } else {
     gm.open_packets -= is_open(&gm.packets[found]);
     gm.packets[found].released = 1;
@@ -942,6 +987,45 @@ static void serve(struct flow *flow, int length)
     flow->gaps++;
 }
 
+/* A discard release names its packet by queue, ingress port, priority, cells
+   and headroom only, so it may have been put on an older twin that was
+   already dequeued. When that twin leaves, the discard moves to the oldest
+   twin still waiting in the queue. */
+static int swap_discard(struct packet *packet)
+{
+  struct queue *queue = &gm.queues[packet->qid];
+  int index;
+
+  for (index = queue->head; index >= 0; index = gm.packets[index].next_in_queue) {
+    struct packet *twin = &gm.packets[index];
+
+    if (twin->iport == packet->iport && twin->prio == packet->prio &&
+        twin->cells == packet->cells && twin->headroom == packet->headroom && !twin->received) {
+      int packet_index = (int)(packet - gm.packets);
+      int *link;
+
+      gm.open_packets -= is_open(twin) + is_open(packet);
+      twin->discarded = 1;
+      twin->released = 1;
+      packet->discarded = 0;
+      unlink_packet(&queue->head, index, 1);
+      unlink_packet(&queue->unreleased, index, 0);
+      link = &queue->unreleased;
+      while (*link > packet_index)
+        link = &gm.packets[*link].next_unreleased;
+      packet->next_unreleased = *link;
+      *link = packet_index;
+      packet->released = 0;
+      packet->next_in_queue = queue->head;
+      queue->head = packet_index;
+      fix_tail(queue);
+      gm.open_packets += is_open(twin) + is_open(packet);
+      return 1;
+    }
+  }
+  return 0;
+}
+
 void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int data_ok)
 {
   struct packet *packet = find_packet(seq);
@@ -957,6 +1041,10 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
   }
   if (packet->received) {
     error(cycle, "seq %d left the egress twice", seq);
+    return;
+  }
+  if (packet->discarded && !swap_discard(packet)) {
+    error(cycle, "seq %d (queue %d) left the egress after a flush discarded it", seq, packet->qid);
     return;
   }
   gm.open_packets -= is_open(packet);
@@ -1031,7 +1119,7 @@ int gm_final(long long cycle)
       error(cycle, "seq %d (queue %d) never got an admission request", packet->seq, packet->qid);
     if (packet->state != PKT_ADMITTED)
       continue;
-    if (!packet->received && !packet->framing_error && ++stuck <= LIST_LIMIT)
+    if (!packet->received && !packet->framing_error && !packet->discarded && ++stuck <= LIST_LIMIT)
       error(cycle, "seq %d (queue %d) was admitted and never left", packet->seq, packet->qid);
     if (!packet->released && ++unreleased <= LIST_LIMIT)
       error(cycle, "seq %d (queue %d) was admitted and never released", packet->seq, packet->qid);
@@ -1048,8 +1136,9 @@ void gm_report(void)
 
   for (code = 0; code < NUM_CODES; code++)
     dropped += gm.dropped[code];
-  printf("gm: sent %d, admitted %d, dropped %d, malformed %d, received %d, lost to reset %d\n",
-         gm.sent, gm.admitted, dropped, gm.malformed, gm.received, gm.lost);
+  printf("gm: sent %d, admitted %d, dropped %d, malformed %d, received %d, discarded %d, "
+         "lost to reset %d\n",
+         gm.sent, gm.admitted, dropped, gm.malformed, gm.received, gm.discarded, gm.lost);
   for (code = ADM_DROP_DISABLED; code < NUM_CODES; code++)
     if (gm.dropped[code] != 0)
       printf("gm: dropped for %s: %d\n", code_name(code), gm.dropped[code]);
@@ -1096,6 +1185,11 @@ int gm_malformed(void)
 int gm_received(void)
 {
   return gm.received;
+}
+
+int gm_discarded(void)
+{
+  return gm.discarded;
 }
 
 int gm_queue_cells(int qid)

@@ -145,7 +145,7 @@ task automatic test_smoke();
 
   // Command checks, each with its own status
   cmd_push(9, 5, MTU_BYTES);
-  cmd_push(3, 5, MTU_BYTES);
+  cmd_push(OP_DELETE, 7, MTU_BYTES);
   cmd_push(OP_CREATE, NUM_QUEUES, MTU_BYTES);
   cmd_push(OP_CREATE, 6 | 16 << 16, MTU_BYTES);
   cmd_push(OP_CREATE, 6 | 8 << 24, MTU_BYTES);
@@ -607,6 +607,133 @@ function automatic longint served_bytes(bit classes_mode, int port, int cls, int
   return classes_mode ? class_bytes[port][cls] : queue_bytes[qid];
 endfunction
 
+// Flush and delete
+
+// Packets to one queue, from random ingress ports and priorities
+task automatic offer_to(int qid, int count, int length = 0);
+  for (int index = 0; index < count; index++)
+    offer(make_packet(qid, random_range(RNG_TEST, 0, NUM_PORTS - 1), random_range(RNG_TEST, 0, NUM_CLASSES - 1),
+                      length > 0 ? length : random_length(), FAULT_NONE));
+endtask
+
+// One command, waited for; returns the cycles from the push to the completion read
+task automatic cmd_run(int opcode, int qid, output longint cycles);
+  longint start = cycle;
+  cmd_push(opcode, qid, MTU_BYTES);
+  cmd_collect(0);
+  cycles = cycle - start;
+endtask
+
+task automatic test_flush();
+  localparam int STALLED = 3;
+  longint cycles;
+  longint longest = 0;
+  int failures;
+  int discarded;
+  int flushes = 0;
+  int deletes = 0;
+  bit traffic_on;
+
+  enable_ports('1);
+  set_ready_all(READY_ALWAYS);
+  set_ready(1, READY_DUTY, 300);
+  set_ready(STALLED, READY_NEVER);
+  create_queue(20, STALLED, 2);
+  create_queue(21, 1, 5);
+  create_queue(22, 1, 5);
+  create_queue(23, 2, 0);
+  create_queue(24, 4, 7);
+  for (int qid = 30; qid < 46; qid++) begin
+    create_queue(qid, qid % 8, qid % NUM_CLASSES, random_range(RNG_TEST, 256, 2 * MTU_BYTES));
+    active_queues.push_back(qid);
+  end
+  cmd_collect(0);
+
+  // Empty queue: flush and delete complete, then the queue is not live
+  failures = cmd_failures;
+  cmd_run(OP_FLUSH, 23, cycles);
+  cmd_run(OP_DELETE, 23, cycles);
+  cmd_run(OP_FLUSH, 23, cycles);
+  cmd_run(OP_DELETE, 23, cycles);
+  if (cmd_failures - failures != 2) tb_error("flush or delete of a deleted queue did not fail");
+  create_queue(23, 2, 0);
+  cmd_collect(0);
+
+  // Jumbo backlog on a port whose ready stays low: all but the dequeued ones go
+  offer_to(20, 40, MTU_BYTES);
+  wait_ingress_idle();
+  wait_cycles(200);
+  discarded = gm_discarded();
+  cmd_run(OP_FLUSH, 20, cycles);
+  discarded = gm_discarded() - discarded;
+  measured($sformatf("flush of %0d jumbo packets (%0d cells) on a stalled port: %0d cycles from push to completion read",
+                     discarded, discarded * MTU_CELLS, cycles));
+  if (discarded < 40 - 2 * PEND_PER_CLASS) tb_error($sformatf("flush of the stalled queue discarded %0d", discarded));
+  flushes++;
+
+  // Head of a busy class and a queue receiving traffic, each during the command
+  traffic_on = 1'b1;
+  fork
+    while (traffic_on) begin
+      offer_to(21, 1);
+      offer_to(22, 1);
+      offer_to(24, 1);
+    end
+    begin
+      wait_cycles(3000);
+      cmd_run(OP_FLUSH, 21, cycles);
+      flushes++;
+      wait_cycles(1000);
+      cmd_run(OP_FLUSH, 24, cycles);
+      flushes++;
+      wait_cycles(1000);
+      cmd_run(OP_DELETE, 24, cycles);
+      deletes++;
+      wait_cycles(2000);
+      cmd_run(OP_DELETE, 21, cycles);
+      deletes++;
+      wait_cycles(1000);
+      traffic_on = 1'b0;
+    end
+  join
+
+  // Random commands among random traffic: every queue is flushed, deleted
+  // and created again now and then, while the others carry on
+  set_ready_random();
+  set_ready(STALLED, READY_STALLS, 500, 200, 3000);
+  ingress_gap_per_mille = 200;
+  ingress_gap_max = 10;
+  traffic_on = 1'b1;
+  fork
+    begin
+      for (int index = 0; index < packet_count; index++)
+        offer_to(random_chance(RNG_TEST, 30) ? dead_queue() : random_queue(), 1);
+      traffic_on = 1'b0;
+    end
+    while (traffic_on) begin
+      int qid = random_queue();
+      wait_cycles(random_range(RNG_TEST, 0, 3000));
+      case (random_range(RNG_TEST, 0, 3))
+        0, 1: begin
+          cmd_run(OP_FLUSH, qid, cycles);
+          flushes++;
+        end
+        default: begin
+          cmd_run(OP_DELETE, qid, cycles);
+          deletes++;
+          wait_cycles(random_range(RNG_TEST, 0, 500));
+          create_queue(qid, random_range(RNG_TEST, 0, 7), random_range(RNG_TEST, 0, NUM_CLASSES - 1));
+          cmd_collect(0);
+        end
+      endcase
+      if (cycles > longest) longest = cycles;
+    end
+  join
+  measured($sformatf("%0d flushes and %0d deletes, %0d packets discarded, longest command %0d cycles",
+                     flushes, deletes, gm_discarded(), longest));
+  if (gm_discarded() == 0) tb_error("no packet was discarded");
+endtask
+
 // Selection
 initial begin
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -636,6 +763,7 @@ initial begin
     "strict": test_strict();
     "fair_queues": test_fair(1'b0);
     "fair_classes": test_fair(1'b1);
+    "flush": test_flush();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
