@@ -94,7 +94,7 @@ egress_SIMS := verilator sim
 
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes \
-  flush
+  flush move
 TESTS += $(TOP_TESTS:%=top_%)
 $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -108,6 +108,7 @@ top_exhaust_ARGS += +packets=1500
 top_reset_ARGS += +packets=1000
 top_reset_SIMS := verilator sim
 top_flush_ARGS += +packets=4000
+top_move_ARGS += +packets=4000
 
 # Top level on the build without flow control, WRED and multicast, and on the
 # reduced build

@@ -170,7 +170,6 @@ module gtm_cmd
   logic is_flush;
   logic is_move;
   logic is_queue_cmd;
-  logic is_reserved;
   logic is_node_target;
   status_e check_status;
   qid_t shaper_index;
@@ -257,15 +256,12 @@ module gtm_cmd
   assign is_flush    = cur_r.opcode == OP_FLUSH;
   assign is_move     = cur_r.opcode == OP_MOVE;
   assign is_queue_cmd = is_delete || is_flush || is_move;
-  assign is_reserved = is_move;
   assign is_node_target = cur_r.target inside {SHAPE_CIR, SHAPE_EIR};
 
   always_comb begin
     check_status = ST_OK;
     if (cur_r.opcode > OP_SET_SHAPER) begin
       check_status = ST_BAD_OPCODE;
-    end else if (is_reserved) begin
-      check_status = ST_UNSUPPORTED;
     end else if (is_queue_cmd) begin
       if (cur_r.qid >= ARG_QID_W'(NUM_QUEUES)) begin
         check_status = ST_BAD_QUEUE;

@@ -3,7 +3,11 @@
 // the head queue is served by deficit round robin in its surplus form. The
 // head picked in cycle t reads its deficit, quantum and link, and the update in
 // t+1 serves it, keeps it at the head, rotates it to the tail or drops it from
-// the list. Activations from the queue manager are appended at the tail.
+// the list. Activations from the queue manager are appended at the tail. A
+// moved queue is migrated lazily: when it reaches the head of its old list it
+// leaves that list and is activated again on its new node, and a class that
+// holds moved queues gets a visit of our own every 16 cycles, so it migrates
+// even when the class stage cannot pick it.
 module gtm_queue_sched
   import gtm_pkg::*;
 #(
@@ -52,6 +56,9 @@ module gtm_queue_sched
     input qid_t i_frozen_qid,
     input logic i_pick_hold,
 
+    // A move has reached its queue
+    output logic o_move_done,
+
     // Dequeued copies
     output logic o_deq_valid,
     output deq_t o_deq,
@@ -62,6 +69,8 @@ module gtm_queue_sched
 
   localparam int QADDR_W = $clog2(NUM_QUEUES);
   localparam int COUNT_W = $clog2(NUM_QUEUES + 1);
+  localparam int VISIT_PERIOD = 16;
+  localparam int VISIT_GAP_W = $clog2(VISIT_PERIOD);
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -142,6 +151,32 @@ module gtm_queue_sched
   qaddr_t                              pick_addr;
   node_t                               pick_node;
 
+  // Moves and migration visits
+  logic             [  NUM_QUEUES-1:0] moved_r;
+  logic             [  NUM_QUEUES-1:0] moved_nxt;
+  count_t                              moved_count_r      [NUM_NODES];
+  count_t                              moved_count_nxt    [NUM_NODES];
+  logic                                move_pop;
+  logic                                move_member;
+  node_t                               move_node;
+  logic                                migrate_valid_r;
+  qid_t                                migrate_qid_r;
+  logic                                migrate_load;
+  logic                                fifo_load;
+  logic             [ VISIT_GAP_W-1:0] visit_gap_r;
+  logic                                visit_want;
+  node_t                               visit_want_node;
+  logic                                visit_hold_r;
+  node_t                               visit_node_r;
+  logic                                visit_pick;
+  qid_t                                visit_qid;
+  logic                                read_valid;
+  qaddr_t                              read_addr;
+  logic                                upd_visit_r;
+  logic                                upd_moved;
+  logic                                upd_migrate;
+  logic                                upd_keep;
+
   // Update stage
   logic                                upd_valid_r;
   qid_t                                upd_qid_r;
@@ -189,10 +224,7 @@ module gtm_queue_sched
   node_t                               act_node_rdata;
   node_t                               setting_node_wdata;
   act_stage_t                          act_r;
-  // Port and class of an activation are read by moves, which are not built
-  /* verilator lint_off UNUSEDSIGNAL */
   act_t                                act_head;
-  /* verilator lint_on UNUSEDSIGNAL */
   qaddr_t                              act_addr;
   node_t                               act_node;
   logic                                act_member;
@@ -242,7 +274,7 @@ module gtm_queue_sched
           || !(append_tog_r[qaddr_t'(i_qcfg.qid)] ^ leave_tog_r[qaddr_t'(i_qcfg.qid)]));
   assign qcfg_addr = qaddr_t'(qcfg_r.qid);
   assign qcfg_apply = qcfg_looked_r && !deficit_wr_r.valid;
-  assign o_pick_enable = !init_busy_r && !qcfg_valid_r && !i_pick_hold;
+  assign o_pick_enable = !init_busy_r && !qcfg_valid_r && !i_pick_hold && !visit_hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -287,8 +319,8 @@ module gtm_queue_sched
       .WIDTH($bits(setting_entry_t))
   ) u_setting_ram (
       .i_clk  (i_clk),
-      .i_re   (i_pick_valid),
-      .i_raddr(pick_addr),
+      .i_re   (read_valid),
+      .i_raddr(read_addr),
       .o_rdata(setting_rdata),
       .i_we   (setting_we),
       .i_waddr(setting_waddr),
@@ -308,13 +340,22 @@ module gtm_queue_sched
   assign o_peek_valid = i_pick_valid;
   assign o_peek_qid = pick_qid;
 
+  // A visit takes a held slot, never the node picked in the cycle before,
+  // and reads the head's state as a pick does but asks the queue manager
+  // nothing.
+  assign visit_pick = visit_hold_r && count_r[visit_node_r] != '0
+      && !(upd_valid_r && upd_node_r == visit_node_r);
+  assign visit_qid = head_r[visit_node_r];
+  assign read_valid = i_pick_valid || visit_pick;
+  assign read_addr = visit_hold_r ? qaddr_t'(visit_qid) : pick_addr;
+
   gtm_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
       .WIDTH(DEFICIT_W)
   ) u_deficit_ram (
       .i_clk  (i_clk),
-      .i_re   (i_pick_valid),
-      .i_raddr(pick_addr),
+      .i_re   (read_valid),
+      .i_raddr(read_addr),
       .o_rdata(deficit_rdata),
       .i_we   (deficit_we),
       .i_waddr(deficit_waddr),
@@ -326,8 +367,8 @@ module gtm_queue_sched
       .WIDTH(QID_W)
   ) u_link_ram (
       .i_clk  (i_clk),
-      .i_re   (i_pick_valid),
-      .i_raddr(pick_addr),
+      .i_re   (read_valid),
+      .i_raddr(read_addr),
       .o_rdata(link_rdata),
       .i_we   (link_wr.valid),
       .i_waddr(link_wr.addr),
@@ -337,12 +378,14 @@ module gtm_queue_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_valid_r <= 1'b0;
+      upd_visit_r <= 1'b0;
       upd_qid_r   <= '0;
       upd_node_r  <= '0;
     end else begin
-      upd_valid_r <= i_pick_valid;
-      upd_qid_r   <= pick_qid;
-      upd_node_r  <= pick_node;
+      upd_valid_r <= read_valid;
+      upd_visit_r <= visit_pick;
+      upd_qid_r   <= visit_hold_r ? visit_qid : pick_qid;
+      upd_node_r  <= visit_hold_r ? visit_node_r : pick_node;
     end
   end
 
@@ -356,12 +399,17 @@ module gtm_queue_sched
   // Head loop: subtract and choice. A queue that a flush has emptied leaves
   // without service, and the frozen queue rotates with its deficit kept.
   assign upd_frozen = i_frozen_valid && upd_qid_r == i_frozen_qid;
-  assign upd_gone = upd_valid_r && !i_peek_present;
-  assign upd_served = upd_valid_r && upd_deficit > 0 && i_peek_present && !upd_frozen;
+  assign upd_moved = moved_r[upd_addr];
+  assign upd_gone = upd_valid_r && !upd_visit_r && !i_peek_present;
+  assign upd_served = upd_valid_r && !upd_visit_r && upd_deficit > 0 && i_peek_present
+      && !upd_frozen && !upd_moved;
+  assign upd_migrate = upd_valid_r && upd_moved && !upd_gone && !upd_frozen
+      && (!migrate_valid_r || migrate_load);
+  assign upd_keep = (upd_frozen || upd_moved || upd_visit_r) && !upd_gone;
   assign upd_after_send = upd_deficit - (upd_served ? deficit_t'(i_peek_len) : '0);
   // This sum can wrap only when the queue stays, where it is not used
   assign upd_after_rotate = upd_after_send + deficit_t'(upd_quantum);
-  assign upd_leave = upd_served && !i_peek_more || upd_gone;
+  assign upd_leave = upd_served && !i_peek_more || upd_gone || upd_migrate;
   assign upd_stay = upd_served && i_peek_more && upd_after_send > 0;
   assign upd_rotate = upd_valid_r && !upd_leave && !upd_stay;
 
@@ -371,7 +419,7 @@ module gtm_queue_sched
   always_comb begin
     if (upd_stay) begin
       upd_store = upd_after_send;
-    end else if (upd_frozen && !upd_gone) begin
+    end else if (upd_keep) begin
       upd_store = upd_deficit;
     end else if (upd_leave && upd_after_send > 0) begin
       upd_store = deficit_t'(upd_quantum);
@@ -425,7 +473,7 @@ module gtm_queue_sched
       .i_push (i_act_valid && o_act_ready),
       .i_data (i_act),
       .o_full (act_fifo_full),
-      .i_pop  (act_load),
+      .i_pop  (fifo_load),
       .o_data (act_fifo_data),
       .o_empty(act_fifo_empty),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -441,8 +489,18 @@ module gtm_queue_sched
   // the settings that holds port and class. The read is repeated every cycle
   // while the activation waits, because read data lasts one cycle only.
   assign act_advance = act_read_r.valid && (!act_r.valid || act_pop);
-  assign act_load = !act_fifo_empty && (!act_read_r.valid || act_advance);
-  assign act_read_addr = act_load ? qaddr_t'(act_fifo_head.qid) : qaddr_t'(act_read_r.act.qid);
+  assign migrate_load = migrate_valid_r && (!act_read_r.valid || act_advance);
+  assign fifo_load = !migrate_load && !act_fifo_empty && (!act_read_r.valid || act_advance);
+  assign act_load = migrate_load || fifo_load;
+  always_comb begin
+    if (migrate_load) begin
+      act_read_addr = qaddr_t'(migrate_qid_r);
+    end else if (fifo_load) begin
+      act_read_addr = qaddr_t'(act_fifo_head.qid);
+    end else begin
+      act_read_addr = qaddr_t'(act_read_r.act.qid);
+    end
+  end
   assign setting_node_wdata = node_of(setting_wdata.port, setting_wdata.cls);
 
   gtm_ram_1r1w #(
@@ -453,15 +511,17 @@ module gtm_queue_sched
       .i_re   (act_load || act_read_r.valid),
       .i_raddr(act_read_addr),
       .o_rdata(act_node_rdata),
-      .i_we   (setting_we),
-      .i_waddr(setting_waddr),
-      .i_wdata(setting_node_wdata)
+      .i_we   (setting_we || move_pop),
+      .i_waddr(move_pop ? act_addr : setting_waddr),
+      .i_wdata(move_pop ? move_node : setting_node_wdata)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_read_r <= '0;
-    end else if (act_load) begin
+    end else if (migrate_load) begin
+      act_read_r <= '{valid: 1'b1, act: '{op: ACT_QUEUE, qid: migrate_qid_r, port: '0, cls: '0}};
+    end else if (fifo_load) begin
       act_read_r <= '{valid: 1'b1, act: act_fifo_head};
     end else if (act_advance) begin
       act_read_r.valid <= 1'b0;
@@ -469,8 +529,10 @@ module gtm_queue_sched
   end
 
   // The membership is looked up as the activation enters its last stage, to
-  // keep that lookup out of the append. It cannot change while the
-  // activation waits, because a queue being activated is in no list.
+  // keep that lookup out of the append. Only the activation path appends, so
+  // a queue found in no list stays so. A queue found listed may leave while
+  // the activation waits, but only when a flush has emptied it, and the
+  // activation is then rightly dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_r <= '0;
@@ -481,7 +543,7 @@ module gtm_queue_sched
           append_tog_r[qaddr_t'(act_read_r.act.qid)]
           ^
           leave_tog_r[qaddr_t'(act_read_r.act.qid)],
-          node: act_node_rdata,
+          node: move_pop && act_head.qid == act_read_r.act.qid ? move_node : act_node_rdata,
           act: act_read_r.act
       };
     end else if (act_pop) begin
@@ -500,6 +562,86 @@ module gtm_queue_sched
   assign act_blocked = act_needs_link && rotate_wr_r.valid;
   assign act_pop = act_r.valid && !act_blocked;
   assign act_append = act_pop && !act_member && act_head.op == ACT_QUEUE;
+
+  // A move takes its new node at once. A queue still in its old list is
+  // marked, and leaves that list at its next visit or pick. Its membership
+  // is taken now, since the update of this cycle may drop it.
+  assign move_pop = act_pop && act_head.op == ACT_MOVE;
+  assign move_node = node_of(act_head.port, act_head.cls);
+  assign move_member = (append_tog_r[act_addr] ^ leave_tog_r[act_addr])
+      && !(upd_leave && upd_addr == act_addr) && act_node != move_node;
+  assign o_move_done = move_pop;
+
+  // The node is read from its own RAM, so the settings copy of it is not read
+  logic unused_setting_node;
+
+  assign unused_setting_node = ^{setting_rdata.port, setting_rdata.cls};
+
+  always_comb begin
+    moved_nxt = moved_r;
+    moved_count_nxt = moved_count_r;
+    if (upd_leave && upd_moved) begin
+      moved_nxt[upd_addr] = 1'b0;
+      moved_count_nxt[upd_node_r] = moved_count_nxt[upd_node_r] - 1'b1;
+    end
+    if (move_pop && move_member && !moved_r[act_addr]) begin
+      moved_nxt[act_addr] = 1'b1;
+      moved_count_nxt[act_node] = moved_count_nxt[act_node] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_r <= '0;
+      for (int node = 0; node < NUM_NODES; node++) begin
+        moved_count_r[node] <= '0;
+      end
+    end else begin
+      moved_r <= moved_nxt;
+      moved_count_r <= moved_count_nxt;
+    end
+  end
+
+  // A migrating queue waits here for the activation path, ahead of the FIFO
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      migrate_valid_r <= 1'b0;
+      migrate_qid_r   <= '0;
+    end else if (upd_migrate) begin
+      migrate_valid_r <= 1'b1;
+      migrate_qid_r   <= upd_qid_r;
+    end else if (migrate_load) begin
+      migrate_valid_r <= 1'b0;
+    end
+  end
+
+  // Migration visits, lowest node with moved queues first
+  always_comb begin
+    visit_want = 1'b0;
+    visit_want_node = '0;
+    for (int node = NUM_NODES - 1; node >= 0; node--) begin
+      if (moved_count_r[node] != '0) begin
+        visit_want = 1'b1;
+        visit_want_node = node_t'(node);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      visit_gap_r  <= '0;
+      visit_hold_r <= 1'b0;
+      visit_node_r <= '0;
+    end else begin
+      visit_hold_r <= visit_want && visit_gap_r == '0 && !visit_hold_r;
+      visit_node_r <= visit_want_node;
+      if (visit_want && visit_gap_r == '0 && !visit_hold_r) begin
+        visit_gap_r <= VISIT_GAP_W'(VISIT_PERIOD - 2);
+      end else if (visit_gap_r != '0) begin
+        visit_gap_r <= visit_gap_r - 1'b1;
+      end
+    end
+  end
 
   // An append to the list being updated goes in first, so the update finds
   // the new queue behind the tail. A lone head then has a successor that the
@@ -559,7 +701,7 @@ module gtm_queue_sched
       o_backlog <= '0;
     end else begin
       for (int node = 0; node < NUM_NODES; node++) begin
-        o_backlog[node] <= count_nxt[node] != '0;
+        o_backlog[node] <= count_nxt[node] != '0 && !(visit_pick && node_t'(node) == visit_node_r);
       end
     end
   end
@@ -640,7 +782,18 @@ module gtm_queue_sched
   end
 
   a_backlog_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_backlog == member_nodes);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_backlog == (member_nodes & ~(NUM_NODES'(upd_visit_r) << upd_node_r)));
+
+  a_visit_only_in_held_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_pick |-> !i_pick_valid);
+
+  a_moved_only_members :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (moved_r & ~member_set) == '0);
+
+  a_migration_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_valid_r && upd_moved && !upd_gone && !upd_frozen |-> upd_migrate || !upd_leave);
 
   a_members_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) member_total == $countones(member_set));
@@ -672,12 +825,9 @@ module gtm_queue_sched
       i_qcfg
   ));
 
-  a_no_move_yet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act_valid |-> i_act.op == ACT_QUEUE);
-
-  a_act_queue_not_member :
+  a_append_not_member :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_pop |-> !act_member && !(append_tog_r[act_addr] ^ leave_tog_r[act_addr]));
+      act_append |-> !(append_tog_r[act_addr] ^ leave_tog_r[act_addr]));
 
   a_qid_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -705,10 +855,22 @@ module gtm_queue_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       upd_valid_r |-> live_r[upd_addr] && upd_quantum != '0);
 
+  // Node of each queue as settings and moves give it
+  node_t node_shadow[NUM_QUEUES];
+
+  always_ff @(posedge i_clk) begin
+    if (setting_we) begin
+      node_shadow[setting_waddr] <= setting_node_wdata;
+    end
+    if (move_pop) begin
+      node_shadow[act_addr] <= move_node;
+    end
+  end
+
   a_served_queue_in_node :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_valid_r |-> node_of(
-      setting_rdata.port, setting_rdata.cls
-  ) == upd_node_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_served |-> node_shadow[upd_addr] == upd_node_r);
+
 
   a_length_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,6 +34,9 @@ module gtm_sched
     input qid_t i_frozen_qid,
     input logic i_pick_hold,
 
+    // A move has reached its queue
+    output logic o_move_done,
+
     // Eligibility from flow control and the shapers
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
     input logic [NUM_NODES-1:0]                  i_cir_ok,
@@ -109,6 +112,7 @@ module gtm_sched
       .i_frozen_valid  (i_frozen_valid),
       .i_frozen_qid    (i_frozen_qid),
       .i_pick_hold     (i_pick_hold),
+      .o_move_done     (o_move_done),
       .o_deq_valid     (o_deq_valid),
       .o_deq           (o_deq),
       .o_pick_enable   (pick_enable),

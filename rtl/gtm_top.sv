@@ -90,6 +90,7 @@ module gtm_top
   enq_t barrier;
   logic barrier_ready;
   logic flush_done;
+  logic move_done;
   logic shaper_cfg_valid;
   shaper_cfg_t shaper_cfg;
   logic shaper_cfg_ready;
@@ -133,7 +134,7 @@ module gtm_top
       .o_barrier_valid(barrier_valid),
       .o_barrier(barrier),
       .i_barrier_ready(barrier_ready),
-      .i_barrier_done(flush_done),
+      .i_barrier_done(flush_done || move_done),
       .o_shaper_cfg_valid(shaper_cfg_valid),
       .o_shaper_cfg(shaper_cfg),
       .i_shaper_cfg_ready(shaper_cfg_ready),
@@ -377,6 +378,7 @@ module gtm_top
       .i_frozen_valid(frozen_valid),
       .i_frozen_qid(frozen_qid),
       .i_pick_hold(pick_hold),
+      .o_move_done(move_done),
       .i_pause(pause),
       .i_cir_ok(cir_ok),
       .i_eir_ok(eir_ok),

@@ -50,7 +50,10 @@ enum {
   CPL_BAD_QUANTUM,
   CPL_BAD_PROFILE,
   CPL_QUEUE_LIVE,
-  CPL_QUEUE_NOT_LIVE
+  CPL_QUEUE_NOT_LIVE,
+  CPL_BAD_RATE,
+  CPL_BAD_BURST,
+  CPL_PORT_DISABLED
 };
 
 enum packet_state { PKT_WAIT_REQUEST, PKT_NO_REQUEST, PKT_DROPPED, PKT_ADMITTED, PKT_MISSED, PKT_LOST };
@@ -70,6 +73,7 @@ struct packet {
   int released;
   int received;
   int discarded;
+  int old_ports;
   int next_in_queue;
   int next_unreleased;
 };
@@ -97,6 +101,8 @@ struct queue {
   int new_profile;
   int flush_pending;
   int delete_pending;
+  int move_pending;
+  int move_port;
   int cells;
   int head;
   int tail;
@@ -171,6 +177,8 @@ struct model {
   int drop_count;
   int received;
   int discarded;
+  int moved;
+  int port_enable[NUM_PORTS];
   int lost;
   int mismatches;
   int errors;
@@ -217,6 +225,7 @@ static void reset_config(void)
   int i;
 
   memset(&gm.cfg, 0, sizeof gm.cfg);
+  memset(gm.port_enable, 0, sizeof gm.port_enable);
   for (i = 0; i < NUM_PRIOS; i++) {
     gm.cfg.pg_limit[i] = gm.num_cells;
     gm.cfg.xoff[i] = gm.num_cells;
@@ -309,12 +318,20 @@ static int command_status(const struct command *command)
 
   if (command->opcode >= 7)
     return CPL_BAD_OPCODE;
-  if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH) {
+  if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH || command->opcode == OP_MOVE) {
     if (command->qid >= gm.num_queues)
       return CPL_BAD_QUEUE;
-    return gm.queues[command->qid].will_be_live ? CPL_OK : CPL_QUEUE_NOT_LIVE;
+    if (command->opcode == OP_MOVE && command->port >= NUM_PORTS)
+      return CPL_BAD_PORT;
+    if (command->opcode == OP_MOVE && command->cls >= NUM_CLASSES)
+      return CPL_BAD_CLASS;
+    if (!gm.queues[command->qid].will_be_live)
+      return CPL_QUEUE_NOT_LIVE;
+    if (command->opcode == OP_MOVE && !gm.port_enable[command->port])
+      return CPL_PORT_DISABLED;
+    return CPL_OK;
   }
-  if (command->opcode >= OP_MOVE)
+  if (command->opcode >= OP_SET_SHAPER)
     return CPL_UNSUPPORTED;
   if (command->opcode == OP_NOP)
     return CPL_OK;
@@ -361,6 +378,11 @@ static void push_command(long long cycle, int data)
   /* A flush or delete may discard the queue's packets until it completes, and
      a delete makes arrivals free until then */
   queue = &gm.queues[command->qid];
+  if (command->opcode == OP_MOVE) {
+    queue->move_pending++;
+    queue->move_port = command->port;
+    return;
+  }
   if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH) {
     queue->flush_pending++;
     if (command->opcode == OP_DELETE) {
@@ -695,6 +717,8 @@ int gm_apb_write(long long cycle, int addr, int data, int strb, int slverr)
   } else if (addr >= 0x200 && addr < 0x400) {
     gm.class_quantum[(addr - 0x200) / 32][(addr & 0x1F) / 4] = data & 0xFFFF;
     gm.class_strict[(addr - 0x200) / 32][(addr & 0x1F) / 4] = (data >> 16) & 1;
+  } else if (addr >= 0x100 && addr < 0x140) {
+    gm.port_enable[(addr - 0x100) / 4] = data & 1;
   } else if (addr == 0x80) {
     gm.arg0 = (unsigned)data;
   } else if (addr == 0x84) {
@@ -744,6 +768,16 @@ int gm_cmd_cpl(long long cycle, int cpl)
     queue->quantum = command->quantum;
     queue->profile = command->profile;
     queue->modify_pending--;
+  } else if (command->opcode == OP_MOVE) {
+    int index;
+
+    /* Packets still queued may have been dequeued to the old port */
+    for (index = queue->head; index >= 0; index = gm.packets[index].next_in_queue)
+      gm.packets[index].old_ports |= 1 << (queue->port & 0xF);
+    queue->move_pending--;
+    queue->port = command->port;
+    queue->cls = command->cls;
+    gm.moved++;
   } else if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH) {
     queue->flush_pending--;
     if (command->opcode == OP_DELETE) {
@@ -882,12 +916,14 @@ int gm_rel(long long cycle, int rel)
     error(cycle, "unicast release for queue %d has rel_shared %d and rel_queue %d", qid, shared,
           queue_share);
 
-  /* The unreleased list is newest first, so take the last match */
+  /* The unreleased list is newest first, so take the last match, and one
+     that has left ahead of one that has not */
   for (index = queue->unreleased; index >= 0; index = gm.packets[index].next_unreleased) {
     const struct packet *packet = &gm.packets[index];
 
     if (packet->iport == iport && packet->prio == prio && packet->cells == cells &&
-        packet->headroom == headroom)
+        packet->headroom == headroom &&
+        (found < 0 || packet->received || !gm.packets[found].received))
       found = index;
   }
   if (found < 0) {
@@ -1060,11 +1096,16 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
           qid, length, packet->qid, packet->length);
 
   queue = &gm.queues[packet->qid];
-  if (port != queue->port)
+  if (port != queue->port && !(queue->move_pending && port == queue->move_port) &&
+      !(packet->old_ports & (1 << port)))
     error(cycle, "seq %d of queue %d left by port %d, the queue is on port %d", seq, packet->qid,
           port, queue->port);
   index = (int)(packet - gm.packets);
-  if (queue->head != index && queue->head >= 0)
+
+  /* A move lets a packet on the new port pass older ones on the old port, so
+     order is checked only among packets that no move touched */
+  if (queue->head != index && queue->head >= 0 && !queue->move_pending && !packet->old_ports &&
+      !gm.packets[queue->head].old_ports)
     error(cycle, "seq %d of queue %d left before the older seq %d", seq, packet->qid,
           gm.packets[queue->head].seq);
   unlink_packet(&queue->head, index, 1);
@@ -1190,6 +1231,11 @@ int gm_received(void)
 int gm_discarded(void)
 {
   return gm.discarded;
+}
+
+int gm_moved(void)
+{
+  return gm.moved;
 }
 
 int gm_queue_cells(int qid)

@@ -59,7 +59,7 @@ int gm_errors(void);
  * an adm_code_e value, or -1 for every drop verdict. gm_drop_count is what
  * DROP_COUNT counts: drop verdicts plus malformed packets that no verdict
  * dropped, each packet once. gm_discarded counts the packets that a flush or
- * delete discarded. */
+ * delete discarded, and gm_moved the moves that completed. */
 int gm_sent(void);
 int gm_admitted(void);
 int gm_dropped(int code);
@@ -67,6 +67,7 @@ int gm_drop_count(void);
 int gm_malformed(void);
 int gm_received(void);
 int gm_discarded(void);
+int gm_moved(void);
 int gm_queue_cells(int qid);
 
 /* Fairness over a window of egress records, either of queues of one class or

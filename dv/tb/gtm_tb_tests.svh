@@ -734,6 +734,133 @@ task automatic test_flush();
   if (gm_discarded() == 0) tb_error("no packet was discarded");
 endtask
 
+// Moves
+
+task automatic move_run(int qid, int port, int cls, output longint cycles);
+  longint start = cycle;
+  cmd_push(OP_MOVE, qid | port << 16 | cls << 24, MTU_BYTES);
+  cmd_collect(0);
+  queue_port[qid] = port;
+  queue_class[qid] = cls;
+  cycles = cycle - start;
+endtask
+
+task automatic test_move();
+  localparam int STALLED = 3;
+  longint cycles;
+  longint longest = 0;
+  int failures;
+  int moves = 1;
+  int received;
+  bit traffic_on;
+
+  enable_ports(16'h00FF);
+  set_ready_all(READY_ALWAYS);
+  set_ready(1, READY_DUTY, 400);
+  set_ready(STALLED, READY_NEVER);
+  create_queue(50, 0, 3);
+  create_queue(51, 1, 5);
+  create_queue(52, 1, 5);
+  create_queue(53, STALLED, 6);
+  create_queue(54, STALLED, 6);
+  for (int qid = 60; qid < 76; qid++) begin
+    create_queue(qid, qid % 8, qid % NUM_CLASSES, random_range(RNG_TEST, 256, 2 * MTU_BYTES));
+    active_queues.push_back(qid);
+  end
+  cmd_collect(0);
+
+  // Checks: bad port, bad class, queue not live, disabled port, same node
+  failures = cmd_failures;
+  cmd_push(OP_MOVE, 50 | 16 << 16, 0);
+  cmd_push(OP_MOVE, 50 | 8 << 24, 0);
+  cmd_push(OP_MOVE, 49 | 2 << 16, 0);
+  cmd_push(OP_MOVE, 50 | 12 << 16, 0);
+  cmd_push(OP_MOVE, 50 | 0 << 16 | 3 << 24, 0);
+  cmd_collect(0);
+  if (cmd_failures - failures != 4) tb_error($sformatf("%0d move checks failed, expected 4", cmd_failures - failures));
+
+  // A move in every cycle offset around an enqueue to its queue: the packet
+  // leaves once, by the old or the new port
+  for (int offset = 0; offset < 48; offset++) begin
+    int target = offset % 2 == 0 ? 2 : 0;
+    offer_to(50, 2, 64);
+    fork
+      begin
+        wait_cycles(offset);
+        offer_to(50, 1, random_chance(RNG_TEST, 500) ? 64 : 1500);
+      end
+      begin
+        wait_cycles(20);
+        move_run(50, target, 3, cycles);
+        moves++;
+      end
+    join
+  end
+  wait_ingress_idle();
+
+  // Backlogged queues on a port whose ready stays low move to live ports, and
+  // their packets leave there: the old class is never picked, so only the
+  // migration visits can move them
+  offer_to(53, 30, 1500);
+  offer_to(54, 30, 200);
+  wait_ingress_idle();
+  wait_cycles(500);
+  received = gm_received();
+  move_run(54, 4, 6, cycles);
+  move_run(53, 5, 1, cycles);
+  moves += 2;
+  wait_cycles(20000);
+  measured($sformatf("queues moved off a stalled port: %0d packets left by their new ports within 20000 cycles",
+                     gm_received() - received));
+  if (gm_received() - received < 60 - 2 * PEND_PER_CLASS)
+    tb_error($sformatf("only %0d packets of the moved queues left", gm_received() - received));
+
+  // Move and back under traffic, the queue at the head of a busy class
+  traffic_on = 1'b1;
+  fork
+    while (traffic_on) begin
+      offer_to(51, 1);
+      offer_to(52, 1);
+    end
+    begin
+      for (int round = 0; round < 8; round++) begin
+        wait_cycles(random_range(RNG_TEST, 200, 2000));
+        move_run(51, round % 2 == 0 ? 6 : 1, 5, cycles);
+        moves++;
+      end
+      traffic_on = 1'b0;
+    end
+  join
+
+  // Random moves among random traffic, with ports that stall
+  set_ready_random();
+  ingress_gap_per_mille = 200;
+  ingress_gap_max = 10;
+  traffic_on = 1'b1;
+  fork
+    begin
+      for (int index = 0; index < packet_count; index++) offer_to(random_queue(), 1);
+      traffic_on = 1'b0;
+    end
+    while (traffic_on) begin
+      wait_cycles(random_range(RNG_TEST, 0, 1500));
+      case (random_range(RNG_TEST, 0, 5))
+        0: begin
+          cmd_run(OP_FLUSH, random_queue(), cycles);
+        end
+        default: begin
+          move_run(random_queue(), random_range(RNG_TEST, 0, 7), random_range(RNG_TEST, 0, NUM_CLASSES - 1), cycles);
+          moves++;
+        end
+      endcase
+      if (cycles > longest) longest = cycles;
+    end
+  join
+  measured($sformatf("%0d moves completed, longest command %0d cycles, %0d packets discarded by flushes", gm_moved(),
+                     longest, gm_discarded()));
+  if (gm_moved() != moves) tb_error($sformatf("%0d moves completed, expected %0d", gm_moved(), moves));
+endtask
+
 // Selection
 initial begin
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -764,6 +891,7 @@ initial begin
     "fair_queues": test_fair(1'b0);
     "fair_classes": test_fair(1'b1);
     "flush": test_flush();
+    "move": test_move();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

@@ -507,10 +507,12 @@ module tb_csr;
       if (c.arg3[24] && c.arg3[23:0] == 0) return ST_BAD_BURST;
       return ST_OK;
     end
-    if (c.opcode == OP_MOVE) return ST_UNSUPPORTED;
-    if (c.opcode == OP_DELETE || c.opcode == OP_FLUSH) begin
+    if (c.opcode inside {OP_DELETE, OP_FLUSH, OP_MOVE}) begin
       if (qid >= NUM_QUEUES) return ST_BAD_QUEUE;
+      if (c.opcode == OP_MOVE && port >= NUM_PORTS) return ST_BAD_PORT;
+      if (c.opcode == OP_MOVE && cls >= NUM_CLASSES) return ST_BAD_CLASS;
       if (!live.exists(qid)) return ST_QUEUE_NOT_LIVE;
+      if (c.opcode == OP_MOVE && !model[16'h0100+16'(4*port)][0]) return ST_PORT_DISABLED;
       return ST_OK;
     end
     if (c.opcode == OP_NOP) return ST_OK;
@@ -544,15 +546,19 @@ module tb_csr;
       steps.push_back('{kind: STEP_SCHED, qcfg: q, shaper: '0, barrier: '0});
       steps.push_back('{kind: STEP_ADM, qcfg: q, shaper: '0, barrier: '0});
     end
-    if (status == ST_OK && (c.opcode == OP_DELETE || c.opcode == OP_FLUSH)) begin
+    if (status == ST_OK && c.opcode inside {OP_DELETE, OP_FLUSH, OP_MOVE}) begin
       automatic enq_t b = '0;
+      if (c.opcode == OP_MOVE) begin
+        node_port[qid]  = int'(c.arg0[23:16]);
+        node_class[qid] = int'(c.arg0[31:24]);
+      end
       q.qid     = qid_t'(qid);
       q.enable  = c.opcode != OP_DELETE;
       q.port    = port_t'(node_port[qid]);
       q.cls     = class_t'(node_class[qid]);
       q.quantum = c.arg1[15:0];
       q.profile = c.arg1[18:16];
-      b.op      = c.opcode == OP_DELETE ? ENQ_DELETE : ENQ_FLUSH;
+      b.op      = c.opcode == OP_DELETE ? ENQ_DELETE : c.opcode == OP_MOVE ? ENQ_MOVE : ENQ_FLUSH;
       b.qid     = qid_t'(qid);
       b.port    = q.port;
       b.cls     = q.cls;

@@ -87,6 +87,7 @@ module tb_sched;
       .i_frozen_valid   (1'b0),
       .i_frozen_qid     ('0),
       .i_pick_hold      (1'b0),
+      .o_move_done      (),
       .i_pause          (pause),
       .i_cir_ok         (cir_ok),
       .i_eir_ok         (eir_ok),
