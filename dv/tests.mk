@@ -93,8 +93,7 @@ egress_ARGS := +cycles=60000 +pause=1
 egress_SIMS := verilator sim
 
 # Top level, one testbench and the reference model
-TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes \
-  flush move
+TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)
 $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -107,8 +106,6 @@ top_malformed_ARGS += +packets=500
 top_exhaust_ARGS += +packets=1500
 top_reset_ARGS += +packets=1000
 top_reset_SIMS := verilator sim
-top_flush_ARGS += +packets=4000
-top_move_ARGS += +packets=4000
 
 # Top level on the build without flow control, WRED and multicast, and on the
 # reduced build

@@ -50,10 +50,7 @@ enum {
   CPL_BAD_QUANTUM,
   CPL_BAD_PROFILE,
   CPL_QUEUE_LIVE,
-  CPL_QUEUE_NOT_LIVE,
-  CPL_BAD_RATE,
-  CPL_BAD_BURST,
-  CPL_PORT_DISABLED
+  CPL_QUEUE_NOT_LIVE
 };
 
 enum packet_state { PKT_WAIT_REQUEST, PKT_NO_REQUEST, PKT_DROPPED, PKT_ADMITTED, PKT_MISSED, PKT_LOST };
@@ -72,8 +69,6 @@ struct packet {
   int headroom;
   int released;
   int received;
-  int discarded;
-  int old_ports;
   int next_in_queue;
   int next_unreleased;
 };
@@ -99,10 +94,6 @@ struct queue {
   int live_seen;
   int modify_pending;
   int new_profile;
-  int flush_pending;
-  int delete_pending;
-  int move_pending;
-  int move_port;
   int cells;
   int head;
   int tail;
@@ -176,9 +167,6 @@ struct model {
   int malformed;
   int drop_count;
   int received;
-  int discarded;
-  int moved;
-  int port_enable[NUM_PORTS];
   int lost;
   int mismatches;
   int errors;
@@ -225,7 +213,6 @@ static void reset_config(void)
   int i;
 
   memset(&gm.cfg, 0, sizeof gm.cfg);
-  memset(gm.port_enable, 0, sizeof gm.port_enable);
   for (i = 0; i < NUM_PRIOS; i++) {
     gm.cfg.pg_limit[i] = gm.num_cells;
     gm.cfg.xoff[i] = gm.num_cells;
@@ -318,20 +305,7 @@ static int command_status(const struct command *command)
 
   if (command->opcode >= 7)
     return CPL_BAD_OPCODE;
-  if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH || command->opcode == OP_MOVE) {
-    if (command->qid >= gm.num_queues)
-      return CPL_BAD_QUEUE;
-    if (command->opcode == OP_MOVE && command->port >= NUM_PORTS)
-      return CPL_BAD_PORT;
-    if (command->opcode == OP_MOVE && command->cls >= NUM_CLASSES)
-      return CPL_BAD_CLASS;
-    if (!gm.queues[command->qid].will_be_live)
-      return CPL_QUEUE_NOT_LIVE;
-    if (command->opcode == OP_MOVE && !gm.port_enable[command->port])
-      return CPL_PORT_DISABLED;
-    return CPL_OK;
-  }
-  if (command->opcode >= OP_SET_SHAPER)
+  if (command->opcode >= OP_DELETE)
     return CPL_UNSUPPORTED;
   if (command->opcode == OP_NOP)
     return CPL_OK;
@@ -375,24 +349,8 @@ static void push_command(long long cycle, int data)
   if (command->status != CPL_OK || command->opcode == OP_NOP)
     return;
 
-  /* A flush or delete may discard the queue's packets until it completes, and
-     a delete makes arrivals free until then */
-  queue = &gm.queues[command->qid];
-  if (command->opcode == OP_MOVE) {
-    queue->move_pending++;
-    queue->move_port = command->port;
-    return;
-  }
-  if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH) {
-    queue->flush_pending++;
-    if (command->opcode == OP_DELETE) {
-      queue->will_be_live = 0;
-      queue->delete_pending = 1;
-    }
-    return;
-  }
-
   /* The queue is not live yet, so its settings can be taken now */
+  queue = &gm.queues[command->qid];
   if (command->opcode == OP_CREATE) {
     queue->will_be_live = 1;
     queue->create_pending = 1;
@@ -560,8 +518,7 @@ static int is_open(const struct packet *packet)
 {
   return packet->state == PKT_WAIT_REQUEST ||
          (packet->state == PKT_ADMITTED &&
-          (!packet->released ||
-           (!packet->received && !packet->framing_error && !packet->discarded)));
+          (!packet->released || (!packet->received && !packet->framing_error)));
 }
 
 static struct packet *match_request(long long cycle, int qid, int iport, int prio, int cells,
@@ -717,8 +674,6 @@ int gm_apb_write(long long cycle, int addr, int data, int strb, int slverr)
   } else if (addr >= 0x200 && addr < 0x400) {
     gm.class_quantum[(addr - 0x200) / 32][(addr & 0x1F) / 4] = data & 0xFFFF;
     gm.class_strict[(addr - 0x200) / 32][(addr & 0x1F) / 4] = (data >> 16) & 1;
-  } else if (addr >= 0x100 && addr < 0x140) {
-    gm.port_enable[(addr - 0x100) / 4] = data & 1;
   } else if (addr == 0x80) {
     gm.arg0 = (unsigned)data;
   } else if (addr == 0x84) {
@@ -768,23 +723,6 @@ int gm_cmd_cpl(long long cycle, int cpl)
     queue->quantum = command->quantum;
     queue->profile = command->profile;
     queue->modify_pending--;
-  } else if (command->opcode == OP_MOVE) {
-    int index;
-
-    /* Packets still queued may have been dequeued to the old port */
-    for (index = queue->head; index >= 0; index = gm.packets[index].next_in_queue)
-      gm.packets[index].old_ports |= 1 << (queue->port & 0xF);
-    queue->move_pending--;
-    queue->port = command->port;
-    queue->cls = command->cls;
-    gm.moved++;
-  } else if (command->opcode == OP_DELETE || command->opcode == OP_FLUSH) {
-    queue->flush_pending--;
-    if (command->opcode == OP_DELETE) {
-      queue->live = 0;
-      queue->live_seen = 0;
-      queue->delete_pending = 0;
-    }
   }
   return status != command->status;
 }
@@ -821,7 +759,7 @@ int gm_adm(long long cycle, long long adm)
                 (queue->create_pending ||
                  (queue->live && packet != NULL && packet->sent_cycle <= queue->create_read_cycle));
   live_choices[0] = qid < gm.num_queues && (queue->live || queue->live_seen);
-  if (free_create || (queue->delete_pending && live_choices[0]))
+  if (free_create)
     live_choices[live_count++] = !live_choices[0];
   profile_choices[0] = queue->profile;
   if (queue->modify_pending && queue->new_profile != queue->profile)
@@ -916,36 +854,17 @@ int gm_rel(long long cycle, int rel)
     error(cycle, "unicast release for queue %d has rel_shared %d and rel_queue %d", qid, shared,
           queue_share);
 
-  /* The unreleased list is newest first, so take the last match, and one
-     that has left ahead of one that has not */
+  /* The unreleased list is newest first, so take the last match */
   for (index = queue->unreleased; index >= 0; index = gm.packets[index].next_unreleased) {
     const struct packet *packet = &gm.packets[index];
 
     if (packet->iport == iport && packet->prio == prio && packet->cells == cells &&
-        packet->headroom == headroom &&
-        (found < 0 || packet->received || !gm.packets[found].received))
+        packet->headroom == headroom)
       found = index;
   }
   if (found < 0) {
     error(cycle, "release (queue %d, port %d, priority %d, %d cells, headroom %d) matches no "
           "admitted packet", qid, iport, prio, cells, headroom);
-  } else if (!gm.packets[found].received && !gm.packets[found].framing_error) {
-    /* Egress releases follow the packet's tlast, so this one was discarded */
-    struct packet *packet = &gm.packets[found];
-
-    if (!queue->flush_pending)
-      error(cycle, "seq %d (queue %d) released without leaving and with no flush", packet->seq,
-            qid);
-    gm.open_packets -= is_open(packet);
-    packet->released = 1;
-    packet->discarded = 1;
-    gm.open_packets += is_open(packet);
-    gm.discarded++;
-    unlink_packet(&queue->unreleased, found, 0);
-    unlink_packet(&queue->head, found, 1);
-    fix_tail(queue);
-    queue->flow.backlog--;
-    gm.classes[queue->port & 0xF][queue->cls & 7].backlog--;
   } else {
     gm.open_packets -= is_open(&gm.packets[found]);
     gm.packets[found].released = 1;
@@ -1023,45 +942,6 @@ static void serve(struct flow *flow, int length)
     flow->gaps++;
 }
 
-/* A discard release names its packet by queue, ingress port, priority, cells
-   and headroom only, so it may have been put on an older twin that was
-   already dequeued. When that twin leaves, the discard moves to the oldest
-   twin still waiting in the queue. */
-static int swap_discard(struct packet *packet)
-{
-  struct queue *queue = &gm.queues[packet->qid];
-  int index;
-
-  for (index = queue->head; index >= 0; index = gm.packets[index].next_in_queue) {
-    struct packet *twin = &gm.packets[index];
-
-    if (twin->iport == packet->iport && twin->prio == packet->prio &&
-        twin->cells == packet->cells && twin->headroom == packet->headroom && !twin->received) {
-      int packet_index = (int)(packet - gm.packets);
-      int *link;
-
-      gm.open_packets -= is_open(twin) + is_open(packet);
-      twin->discarded = 1;
-      twin->released = 1;
-      packet->discarded = 0;
-      unlink_packet(&queue->head, index, 1);
-      unlink_packet(&queue->unreleased, index, 0);
-      link = &queue->unreleased;
-      while (*link > packet_index)
-        link = &gm.packets[*link].next_unreleased;
-      packet->next_unreleased = *link;
-      *link = packet_index;
-      packet->released = 0;
-      packet->next_in_queue = queue->head;
-      queue->head = packet_index;
-      fix_tail(queue);
-      gm.open_packets += is_open(twin) + is_open(packet);
-      return 1;
-    }
-  }
-  return 0;
-}
-
 void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int data_ok)
 {
   struct packet *packet = find_packet(seq);
@@ -1079,10 +959,6 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
     error(cycle, "seq %d left the egress twice", seq);
     return;
   }
-  if (packet->discarded && !swap_discard(packet)) {
-    error(cycle, "seq %d (queue %d) left the egress after a flush discarded it", seq, packet->qid);
-    return;
-  }
   gm.open_packets -= is_open(packet);
   packet->received = 1;
   gm.open_packets += is_open(packet);
@@ -1096,16 +972,11 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
           qid, length, packet->qid, packet->length);
 
   queue = &gm.queues[packet->qid];
-  if (port != queue->port && !(queue->move_pending && port == queue->move_port) &&
-      !(packet->old_ports & (1 << port)))
+  if (port != queue->port)
     error(cycle, "seq %d of queue %d left by port %d, the queue is on port %d", seq, packet->qid,
           port, queue->port);
   index = (int)(packet - gm.packets);
-
-  /* A move lets a packet on the new port pass older ones on the old port, so
-     order is checked only among packets that no move touched */
-  if (queue->head != index && queue->head >= 0 && !queue->move_pending && !packet->old_ports &&
-      !gm.packets[queue->head].old_ports)
+  if (queue->head != index && queue->head >= 0)
     error(cycle, "seq %d of queue %d left before the older seq %d", seq, packet->qid,
           gm.packets[queue->head].seq);
   unlink_packet(&queue->head, index, 1);
@@ -1160,7 +1031,7 @@ int gm_final(long long cycle)
       error(cycle, "seq %d (queue %d) never got an admission request", packet->seq, packet->qid);
     if (packet->state != PKT_ADMITTED)
       continue;
-    if (!packet->received && !packet->framing_error && !packet->discarded && ++stuck <= LIST_LIMIT)
+    if (!packet->received && !packet->framing_error && ++stuck <= LIST_LIMIT)
       error(cycle, "seq %d (queue %d) was admitted and never left", packet->seq, packet->qid);
     if (!packet->released && ++unreleased <= LIST_LIMIT)
       error(cycle, "seq %d (queue %d) was admitted and never released", packet->seq, packet->qid);
@@ -1177,9 +1048,8 @@ void gm_report(void)
 
   for (code = 0; code < NUM_CODES; code++)
     dropped += gm.dropped[code];
-  printf("gm: sent %d, admitted %d, dropped %d, malformed %d, received %d, discarded %d, "
-         "lost to reset %d\n",
-         gm.sent, gm.admitted, dropped, gm.malformed, gm.received, gm.discarded, gm.lost);
+  printf("gm: sent %d, admitted %d, dropped %d, malformed %d, received %d, lost to reset %d\n",
+         gm.sent, gm.admitted, dropped, gm.malformed, gm.received, gm.lost);
   for (code = ADM_DROP_DISABLED; code < NUM_CODES; code++)
     if (gm.dropped[code] != 0)
       printf("gm: dropped for %s: %d\n", code_name(code), gm.dropped[code]);
@@ -1226,16 +1096,6 @@ int gm_malformed(void)
 int gm_received(void)
 {
   return gm.received;
-}
-
-int gm_discarded(void)
-{
-  return gm.discarded;
-}
-
-int gm_moved(void)
-{
-  return gm.moved;
 }
 
 int gm_queue_cells(int qid)

@@ -58,16 +58,13 @@ int gm_errors(void);
 /* Counters for comparison with the block's own registers. gm_dropped takes
  * an adm_code_e value, or -1 for every drop verdict. gm_drop_count is what
  * DROP_COUNT counts: drop verdicts plus malformed packets that no verdict
- * dropped, each packet once. gm_discarded counts the packets that a flush or
- * delete discarded, and gm_moved the moves that completed. */
+ * dropped, each packet once. */
 int gm_sent(void);
 int gm_admitted(void);
 int gm_dropped(int code);
 int gm_drop_count(void);
 int gm_malformed(void);
 int gm_received(void);
-int gm_discarded(void);
-int gm_moved(void);
 int gm_queue_cells(int qid);
 
 /* Fairness over a window of egress records, either of queues of one class or

@@ -59,8 +59,6 @@ import "DPI-C" function int gm_dropped(input int code);
 import "DPI-C" function int gm_drop_count();
 import "DPI-C" function int gm_malformed();
 import "DPI-C" function int gm_received();
-import "DPI-C" function int gm_discarded();
-import "DPI-C" function int gm_moved();
 import "DPI-C" function int gm_queue_cells(input int qid);
 
 import "DPI-C" function void gm_fair_begin(input longint cycle);

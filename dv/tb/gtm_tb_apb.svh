@@ -25,9 +25,6 @@ localparam int IRQ_HEADROOM_FAULT = 8;
 localparam int OP_NOP = 0;
 localparam int OP_CREATE = 1;
 localparam int OP_MODIFY = 2;
-localparam int OP_DELETE = 3;
-localparam int OP_FLUSH = 4;
-localparam int OP_MOVE = 5;
 
 localparam int PORT_CFG_RESET = 'h1400;
 localparam int NODE_CFG_STRICT = 'h10000;
