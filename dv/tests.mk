@@ -34,10 +34,15 @@ top_smoke_RANDOM_START := gtm_top
 
 TESTS :=
 
+# Reference model: its core and the files of the queue commands, multicast,
+# WRED and the counters
+GM_C := dv/model/gtm_model.c dv/model/gtm_model_cmds.c dv/model/gtm_model_mcast.c \
+  dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c
+
 TESTS += model_selftest
 model_selftest_TOP := tb_model
 model_selftest_FILES := dv/model/tb_model.f
-model_selftest_C := dv/model/gtm_model.c dv/model/gtm_model_test.c
+model_selftest_C := $(GM_C) dv/model/gtm_model_test.c
 model_selftest_SIMS := verilator sim
 
 # Queue manager unit testbench
@@ -97,7 +102,7 @@ TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queu
 TESTS += $(TOP_TESTS:%=top_%)
 $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
-  $(eval top_$(test)_C := dv/model/gtm_model.c)\
+  $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_smoke_SIMS := verilator sim
 top_smoke_RANDOM_START := gtm_top
@@ -113,5 +118,5 @@ TOP_BUILD_TESTS := smoke_lite random_lite smoke_reduced random_reduced
 TESTS += $(TOP_BUILD_TESTS:%=top_%)
 $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
-  $(eval top_$(test)_C := dv/model/gtm_model.c)\
+  $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))

@@ -5,6 +5,11 @@
 #include <string.h>
 
 #include "gtm_model.h"
+#include "gtm_model_core.h"
+
+struct packet;
+static void recv_after_commands(long long cycle, struct packet *packet, int port);
+static void note_flushed(long long cycle, int index);
 
 enum {
   NUM_PORTS = 16,
@@ -71,6 +76,9 @@ struct packet {
   int received;
   int next_in_queue;
   int next_unreleased;
+  int flushed;
+  int skipped;
+  int overtaken_ports;
 };
 
 struct flow {
@@ -167,6 +175,7 @@ struct model {
   int malformed;
   int drop_count;
   int received;
+  int flushed;
   int lost;
   int mismatches;
   int errors;
@@ -264,6 +273,7 @@ static void apply_setting(long long cycle, int addr, int data)
 
 static void apply_due_settings(long long cycle)
 {
+  gm_feat_settings(cycle);
   while (gm.write_count > 0 && gm.writes[gm.write_head].cycle <= cycle) {
     apply_setting(gm.writes[gm.write_head].cycle, gm.writes[gm.write_head].addr,
                   gm.writes[gm.write_head].data);
@@ -305,25 +315,29 @@ static int command_status(const struct command *command)
 
   if (command->opcode >= 7)
     return CPL_BAD_OPCODE;
-  if (command->opcode >= OP_DELETE)
+  if (command->opcode >= OP_DELETE && command->opcode <= OP_MOVE && !gm_cmds_built())
+    return CPL_UNSUPPORTED;
+  if (command->opcode == OP_SET_SHAPER)
     return CPL_UNSUPPORTED;
   if (command->opcode == OP_NOP)
     return CPL_OK;
   if (command->qid >= gm.num_queues)
     return CPL_BAD_QUEUE;
-  if (command->opcode == OP_CREATE && command->port >= NUM_PORTS)
+  if ((command->opcode == OP_CREATE || command->opcode == OP_MOVE) && command->port >= NUM_PORTS)
     return CPL_BAD_PORT;
-  if (command->opcode == OP_CREATE && command->cls >= NUM_CLASSES)
+  if ((command->opcode == OP_CREATE || command->opcode == OP_MOVE) && command->cls >= NUM_CLASSES)
     return CPL_BAD_CLASS;
-  if (command->quantum == 0)
+  if (command->opcode <= OP_MODIFY && command->quantum == 0)
     return CPL_BAD_QUANTUM;
-  if (command->profile >= NUM_PROFILES)
+  if (command->opcode <= OP_MODIFY && command->profile >= NUM_PROFILES)
     return CPL_BAD_PROFILE;
   queue = &gm.queues[command->qid];
   if (command->opcode == OP_CREATE && queue->will_be_live)
     return CPL_QUEUE_LIVE;
-  if (command->opcode == OP_MODIFY && !queue->will_be_live)
+  if (command->opcode != OP_CREATE && !queue->will_be_live)
     return CPL_QUEUE_NOT_LIVE;
+  if (command->opcode == OP_MOVE && !gm_cmds_port_enabled(command->port))
+    return GMC_PORT_DISABLED;
   return CPL_OK;
 }
 
@@ -351,7 +365,11 @@ static void push_command(long long cycle, int data)
 
   /* The queue is not live yet, so its settings can be taken now */
   queue = &gm.queues[command->qid];
-  if (command->opcode == OP_CREATE) {
+  gm_cmds_pushed(cycle, command->opcode, command->qid, command->port, command->cls);
+  if (command->opcode == OP_DELETE) {
+    queue->will_be_live = 0;
+  } else if (command->opcode == OP_FLUSH || command->opcode == OP_MOVE) {
+  } else if (command->opcode == OP_CREATE) {
     queue->will_be_live = 1;
     queue->create_pending = 1;
     queue->live_seen = 0;
@@ -387,7 +405,7 @@ static long long lossless_reserve(void)
 }
 
 /* Returns the verdict as in adm_verdict_t, code in bits 4:1 and headroom in bit 0 */
-static int decide(int live, int profile, int qid, int iport, int prio, int cells)
+static int decide(int live, int profile, int qid, int iport, int prio, int cells, int ecn)
 {
   int pool = gm.cfg.pool[prio];
   long long room, threshold;
@@ -420,7 +438,7 @@ static int decide(int live, int profile, int qid, int iport, int prio, int cells
     return ADM_DROP_PG << 1;
   if (gm.num_cells - gm.descriptors <= lossless_reserve())
     return ADM_DROP_DESC << 1;
-  return ADM_ADMIT << 1;
+  return gm_wred_decide(profile, gm.queues[qid].cells, ecn) << 1;
 }
 
 static void take_cells(int qid, int iport, int prio, int cells, int headroom)
@@ -518,7 +536,7 @@ static int is_open(const struct packet *packet)
 {
   return packet->state == PKT_WAIT_REQUEST ||
          (packet->state == PKT_ADMITTED &&
-          (!packet->released || (!packet->received && !packet->framing_error)));
+          (!packet->released || (!packet->received && !packet->framing_error && !packet->flushed)));
 }
 
 static struct packet *match_request(long long cycle, int qid, int iport, int prio, int cells,
@@ -591,7 +609,6 @@ void gm_reset(long long cycle)
 {
   int i;
 
-  (void)cycle;
   for (i = 0; i < gm.packet_count; i++) {
     struct packet *packet = &gm.packets[i];
 
@@ -629,6 +646,7 @@ void gm_reset(long long cycle)
   gm.total = 0;
   gm.descriptors = 0;
   gm.window_open = 0;
+  gm_feat_reset(cycle);
 }
 
 int gm_apb_write(long long cycle, int addr, int data, int strb, int slverr)
@@ -645,6 +663,8 @@ int gm_apb_write(long long cycle, int addr, int data, int strb, int slverr)
                    register_read_only(addr) ||
                    (addr >= 0x580 && addr < 0x5A0 && (data & 0xF) > 9);
 
+  expect_error = gm_feat_write_error(addr, data, strb, expect_error);
+
   /* Pending commands plus unread completions; only the first part is refused at 16 */
   may_error = expect_error;
   if (!expect_error && addr == 0x90) {
@@ -659,6 +679,7 @@ int gm_apb_write(long long cycle, int addr, int data, int strb, int slverr)
   if (slverr)
     return 1;
 
+  gm_feat_write(cycle, addr, data);
   if (is_setting(addr)) {
     struct setting_write *write;
 
@@ -723,7 +744,14 @@ int gm_cmd_cpl(long long cycle, int cpl)
     queue->quantum = command->quantum;
     queue->profile = command->profile;
     queue->modify_pending--;
+  } else if (command->opcode == OP_DELETE) {
+    queue->live = 0;
+    queue->live_seen = 0;
+  } else if (command->opcode == OP_MOVE) {
+    queue->port = command->port;
+    queue->cls = command->cls;
   }
+  gm_cmds_completed(cycle, command->opcode, command->qid);
   return status != command->status;
 }
 
@@ -744,7 +772,9 @@ int gm_adm(long long cycle, long long adm)
   int free_create, chosen_live, chosen_profile, candidate, i, j, code, index;
 
   apply_due_settings(cycle);
-  if (mcast || !copy_first || !copy_last)
+  if (mcast)
+    return gm_mcast_adm(cycle, adm);
+  if (!copy_first || !copy_last)
     error(cycle, "unicast request for queue %d has mcast %d, copy_first %d, copy_last %d", qid,
           mcast, copy_first, copy_last);
   if (cells < 1 || cells > MTU_BYTES / CELL_BYTES) {
@@ -752,25 +782,27 @@ int gm_adm(long long cycle, long long adm)
     cells = cells < 1 ? 1 : MTU_BYTES / CELL_BYTES;
   }
   packet = match_request(cycle, qid, iport, prio, cells, ecn);
+  if (packet != NULL)
+    gm_mcast_unicast_decided(cycle, (int)(packet - gm.packets));
 
   /* Outcome is free while a create is in flight, and stays so for packets
      sent before software read its completion until the queue is seen live */
   free_create = !queue->live_seen &&
                 (queue->create_pending ||
                  (queue->live && packet != NULL && packet->sent_cycle <= queue->create_read_cycle));
-  live_choices[0] = qid < gm.num_queues && (queue->live || queue->live_seen);
-  if (free_create)
+  live_choices[0] = qid < gm.num_queues && (queue->live || queue->live_seen) && !gm_cmds_dead(qid);
+  if (free_create || gm_cmds_delete_free(qid))
     live_choices[live_count++] = !live_choices[0];
   profile_choices[0] = queue->profile;
   if (queue->modify_pending && queue->new_profile != queue->profile)
     profile_choices[profile_count++] = queue->new_profile;
 
-  gm.expected = decide(live_choices[0], profile_choices[0], qid, iport, prio, cells);
+  gm.expected = decide(live_choices[0], profile_choices[0], qid, iport, prio, cells, ecn);
   chosen_live = live_choices[0];
   chosen_profile = profile_choices[0];
   for (i = 0; i < live_count && verdict != gm.expected; i++)
     for (j = 0; j < profile_count && verdict != gm.expected; j++) {
-      candidate = decide(live_choices[i], profile_choices[j], qid, iport, prio, cells);
+      candidate = decide(live_choices[i], profile_choices[j], qid, iport, prio, cells, ecn);
       if (candidate == verdict) {
         chosen_live = live_choices[i];
         chosen_profile = profile_choices[j];
@@ -779,6 +811,8 @@ int gm_adm(long long cycle, long long adm)
     }
 
   if (verdict == gm.expected) {
+    if (!chosen_live && gm_cmds_delete_free(qid))
+      gm_cmds_dead_seen(qid);
     if (chosen_live && (verdict >> 1) != ADM_DROP_DISABLED)
       queue->live_seen = 1;
     queue->profile = chosen_profile;
@@ -792,6 +826,11 @@ int gm_adm(long long cycle, long long adm)
 
   /* Counts follow the model's verdict, packet fate follows the block's */
   code = gm.expected >> 1;
+  if (!gm.cfg.lossless[prio])
+    gm_wred_evaluated();
+  gm_stats_verdict(cycle, qid, verdict >> 1);
+  if (packet != NULL)
+    gm_wred_fate(packet->seq, verdict >> 1 == ADM_MARK);
   if (code == ADM_ADMIT || code == ADM_MARK)
     take_cells(qid, iport, prio, cells, gm.expected & 1);
 
@@ -850,6 +889,9 @@ int gm_rel(long long cycle, int rel)
   int index, found = -1;
 
   apply_due_settings(cycle);
+  index = gm_mcast_rel(cycle, rel);
+  if (index >= 0)
+    return index;
   if (!shared || !queue_share)
     error(cycle, "unicast release for queue %d has rel_shared %d and rel_queue %d", qid, shared,
           queue_share);
@@ -868,6 +910,7 @@ int gm_rel(long long cycle, int rel)
   } else {
     gm.open_packets -= is_open(&gm.packets[found]);
     gm.packets[found].released = 1;
+    note_flushed(cycle, found);
     gm.open_packets += is_open(&gm.packets[found]);
     unlink_packet(&queue->unreleased, found, 0);
   }
@@ -899,6 +942,10 @@ void gm_pkt_sent(long long cycle, int seq, long long tuser, int framing_error)
   int mcast = (int)field(tuser, 0, 1);
   int slot;
 
+  if (mcast && gm_mcast_sent(cycle, seq, tuser, framing_error)) {
+    gm.sent++;
+    return;
+  }
   grow_tables();
   slot = seq_slot(seq);
   if (gm.seq_index[slot] >= 0) {
@@ -948,6 +995,10 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
   struct queue *queue;
   int index;
 
+  if (gm_mcast_recv(cycle, port, seq, qid, length, data_ok) >= 0) {
+    gm.received++;
+    return;
+  }
   gm.received++;
   if (!data_ok)
     error(cycle, "seq %d on port %d: payload or tkeep wrong", seq, port);
@@ -961,6 +1012,11 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
   }
   gm.open_packets -= is_open(packet);
   packet->received = 1;
+  if (packet->flushed) {
+    packet->flushed = 0;
+    gm.flushed--;
+    gm_stats_flushed(cycle, packet->qid, -1);
+  }
   gm.open_packets += is_open(packet);
   if (packet->state != PKT_ADMITTED || packet->framing_error) {
     error(cycle, "seq %d (queue %d) left the egress but was %s", seq, packet->qid,
@@ -972,22 +1028,27 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
           qid, length, packet->qid, packet->length);
 
   queue = &gm.queues[packet->qid];
-  if (port != queue->port)
-    error(cycle, "seq %d of queue %d left by port %d, the queue is on port %d", seq, packet->qid,
-          port, queue->port);
   index = (int)(packet - gm.packets);
-  if (queue->head != index && queue->head >= 0)
-    error(cycle, "seq %d of queue %d left before the older seq %d", seq, packet->qid,
-          gm.packets[queue->head].seq);
-  unlink_packet(&queue->head, index, 1);
-  fix_tail(queue);
+  if (gm_cmds_touched(packet->qid)) {
+    recv_after_commands(cycle, packet, port);
+  } else {
+    if (port != queue->port)
+      error(cycle, "seq %d of queue %d left by port %d, the queue is on port %d", seq, packet->qid,
+            port, queue->port);
+    if (queue->head != index && queue->head >= 0)
+      error(cycle, "seq %d of queue %d left before the older seq %d", seq, packet->qid,
+            gm.packets[queue->head].seq);
+    unlink_packet(&queue->head, index, 1);
+    fix_tail(queue);
+  }
+  gm_stats_sent(cycle, packet->qid, packet->length);
   serve(&queue->flow, packet->length);
   serve(&gm.classes[queue->port & 0xF][queue->cls & 7], packet->length);
 }
 
 int gm_outstanding(void)
 {
-  return gm.open_packets;
+  return gm.open_packets + gm_mcast_open();
 }
 
 int gm_expected_free_cells(void)
@@ -1031,11 +1092,12 @@ int gm_final(long long cycle)
       error(cycle, "seq %d (queue %d) never got an admission request", packet->seq, packet->qid);
     if (packet->state != PKT_ADMITTED)
       continue;
-    if (!packet->received && !packet->framing_error && ++stuck <= LIST_LIMIT)
+    if (!packet->received && !packet->framing_error && !packet->flushed && ++stuck <= LIST_LIMIT)
       error(cycle, "seq %d (queue %d) was admitted and never left", packet->seq, packet->qid);
     if (!packet->released && ++unreleased <= LIST_LIMIT)
       error(cycle, "seq %d (queue %d) was admitted and never released", packet->seq, packet->qid);
   }
+  gm_mcast_final(cycle);
   if (waiting > LIST_LIMIT || stuck > LIST_LIMIT || unreleased > LIST_LIMIT)
     error(cycle, "%d packets without a request, %d not left, %d not released in all", waiting,
           stuck, unreleased);
@@ -1225,4 +1287,210 @@ int gm_fair_check(long long cycle)
          "%.2f quanta\n", gm.window_cycle, cycle, count, kind, -worst);
   fflush(stdout);
   return violations;
+}
+
+/* Core calls for the feature files */
+
+void gmc_error(long long cycle, const char *format, ...)
+{
+  char line[512];
+  va_list args;
+
+  va_start(args, format);
+  vsnprintf(line, sizeof line, format, args);
+  va_end(args);
+  error(cycle, "%s", line);
+}
+
+int gmc_num_queues(void)
+{
+  return gm.num_queues;
+}
+
+int gmc_num_cells(void)
+{
+  return gm.num_cells;
+}
+
+int gmc_queue_live(int qid)
+{
+  return qid >= 0 && qid < gm.num_queues && (gm.queues[qid].live || gm.queues[qid].live_seen);
+}
+
+int gmc_queue_port(int qid)
+{
+  return qid >= 0 && qid < MAX_QUEUES ? gm.queues[qid].port : -1;
+}
+
+int gmc_queue_profile(int qid)
+{
+  return qid >= 0 && qid < MAX_QUEUES ? gm.queues[qid].profile : 0;
+}
+
+int gmc_queue_cells(int qid)
+{
+  return qid >= 0 && qid < MAX_QUEUES ? gm.queues[qid].cells : 0;
+}
+
+int gmc_lossless(int prio)
+{
+  return gm.cfg.lossless[prio & 7];
+}
+
+int gmc_arrivals(void)
+{
+  return gm.packet_count;
+}
+
+void gmc_apply_settings(long long cycle)
+{
+  apply_due_settings(cycle);
+}
+
+int gmc_decide(int qid, int iport, int prio, int cells, int ecn, int later_copy)
+{
+  int live = gmc_queue_live(qid);
+  int pool = gm.cfg.pool[prio];
+  long long room, threshold;
+  int code;
+
+  if (!live)
+    return ADM_DROP_DISABLED << 1;
+  if (!later_copy)
+    return decide(live, gm.queues[qid].profile, qid, iport, prio, cells, ecn);
+
+  /* The packet's cells are held already, so only the copy's own rules apply */
+  if (gm.cfg.lossless[prio])
+    return (gm.descriptors + 1 > gm.num_cells ? ADM_DROP_DESC : ADM_ADMIT) << 1;
+  room = gm.cfg.pool_size[pool] - gm.pool[pool];
+  if (room < 0)
+    room = 0;
+  code = gm.cfg.alpha[gm.queues[qid].profile];
+  threshold = code >= 6 ? room << (code - 6) : room >> (6 - code);
+  if (gm.queues[qid].cells + cells > threshold)
+    return ADM_DROP_QUEUE << 1;
+  if (gm.num_cells - gm.descriptors <= lossless_reserve())
+    return ADM_DROP_DESC << 1;
+  return gm_wred_decide(gm.queues[qid].profile, gm.queues[qid].cells, ecn) << 1;
+}
+
+void gmc_take(int qid, int iport, int prio, int cells, int headroom, int shared)
+{
+  gm.queues[qid].cells += cells;
+  gm.descriptors++;
+  if (!shared)
+    return;
+  gm.total += cells;
+  if (headroom) {
+    gm.headroom[iport][prio] += cells;
+  } else {
+    gm.shared[iport][prio] += cells;
+    gm.pool[gm.cfg.pool[prio]] += cells;
+  }
+}
+
+void gmc_give(long long cycle, int qid, int iport, int prio, int cells, int headroom,
+              int queue_share, int shared)
+{
+  if (queue_share) {
+    give_back(cycle, "Q", &gm.queues[qid].cells, cells);
+    give_back(cycle, "D", &gm.descriptors, 1);
+  }
+  if (!shared)
+    return;
+  give_back(cycle, "T", &gm.total, cells);
+  if (headroom) {
+    give_back(cycle, "H", &gm.headroom[iport][prio], cells);
+  } else {
+    give_back(cycle, "S", &gm.shared[iport][prio], cells);
+    give_back(cycle, "P", &gm.pool[gm.cfg.pool[prio]], cells);
+  }
+}
+
+void gmc_count_verdict(int code)
+{
+  if (code == ADM_ADMIT || code == ADM_MARK) {
+    gm.admitted++;
+  } else {
+    gm.dropped[code & 0xF]++;
+    gm.drop_count++;
+  }
+}
+
+void gmc_count_drop(void)
+{
+  gm.drop_count++;
+}
+
+void gmc_count_malformed(void)
+{
+  gm.malformed++;
+}
+
+/* Packets around flush, delete and move */
+
+/* A released packet that has not left was discarded, if a flush or delete of
+   its queue can have had it ahead */
+static void note_flushed(long long cycle, int index)
+{
+  struct packet *packet = &gm.packets[index];
+  struct queue *queue = &gm.queues[packet->qid];
+
+  if (packet->received || packet->framing_error || packet->flushed ||
+      !gm_cmds_flushable(packet->qid, packet->sent_cycle))
+    return;
+  packet->flushed = 1;
+  gm.flushed++;
+  gm_stats_flushed(cycle, packet->qid, 1);
+  unlink_packet(&queue->head, index, 1);
+  fix_tail(queue);
+}
+
+/* A queue that was moved sends each port's packets in order, and one that was
+   flushed may lose older packets that are still to be released */
+static void recv_after_commands(long long cycle, struct packet *packet, int port)
+{
+  struct queue *queue = &gm.queues[packet->qid];
+  int index = (int)(packet - gm.packets);
+  unsigned allowed = gm_cmds_ports(packet->qid, packet->sent_cycle);
+  int older, next, linked = 0;
+
+  if (!(allowed >> port & 1))
+    error(cycle, "seq %d of queue %d left by port %d, its queue had the ports 0x%04x since it was "
+          "sent", packet->seq, packet->qid, port, allowed);
+  if (packet->overtaken_ports >> port & 1)
+    error(cycle, "seq %d of queue %d left by port %d after a younger packet of its queue on that "
+          "port", packet->seq, packet->qid, port);
+  if (packet->skipped)
+    error(cycle, "seq %d of queue %d left after a younger packet took its place", packet->seq,
+          packet->qid);
+
+  for (older = queue->head; older >= 0; older = gm.packets[older].next_in_queue)
+    linked |= older == index;
+  for (older = queue->head; linked && older >= 0 && older != index; older = next) {
+    struct packet *waiting = &gm.packets[older];
+
+    next = waiting->next_in_queue;
+    if (gm_cmds_may_overtake(packet->qid, waiting->sent_cycle, packet->sent_cycle, port)) {
+      waiting->overtaken_ports |= 1 << port;
+      continue;
+    }
+    if (gm_cmds_may_skip(packet->qid, waiting->sent_cycle, packet->sent_cycle)) {
+      gm.open_packets -= is_open(waiting);
+      waiting->skipped = 1;
+      unlink_packet(&queue->head, older, 1);
+      note_flushed(cycle, older);
+      gm.open_packets += is_open(waiting);
+      continue;
+    }
+    error(cycle, "seq %d of queue %d left before the older seq %d", packet->seq, packet->qid,
+          waiting->seq);
+  }
+  unlink_packet(&queue->head, index, 1);
+  fix_tail(queue);
+}
+
+int gm_flushed(void)
+{
+  return gm.flushed;
 }

@@ -79,6 +79,37 @@ void gm_fair_add(int qid);
 void gm_fair_add_class(int port, int cls);
 int gm_fair_check(long long cycle);
 
+/* Queue commands, multicast, WRED and ECN, and the per-queue counters.
+ *
+ * gm_features names the units of the build (1 where built) and is called
+ * once after gm_init. gm_ecn_seen reports, at the egress tlast of a packet
+ * that carries an IP header, whether the header left marked CE (1) or as it
+ * came (0). gm_stats_read takes one read of STATS_LOW and STATS_HIGH, with
+ * the cycle that started the access phase of the STATS_LOW read, and
+ * gm_stats_final checks at idle that the clearing reads of a counter add up
+ * to its events. gm_cmds_build tells whether flush, delete and move are
+ * built, and gm_flushed counts the packets a flush or delete discarded.
+ * gm_mcast_copies gives copies admitted (0), dropped (1),
+ * left (2), flushed (3, after gm_final) and packets to empty groups (4). */
+void gm_features(int wred, int mcast, int stats);
+void gm_cmds_build(int built);
+int gm_flushed(void);
+int gm_ecn_seen(long long cycle, int port, int seq, int marked);
+int gm_marks_seen(void);
+int gm_wred_lfsr(void);
+int gm_stats_read(long long cycle, long long start, int qid, int index, int clear, int low,
+                  int high);
+int gm_stats_final(long long cycle, int qid, int index);
+long long gm_stats_total(int qid, int index);
+int gm_mcast_copies(int which);
+
+/* Arithmetic of the WRED ramp, the random number and the IPv4 checksum */
+unsigned gm_lfsr_advance(unsigned state);
+int gm_wred_ramp(int min, int max, int slope, int enable, int mark_max, int queue_cells, int ecn,
+                 unsigned r);
+int gm_ipv4_checksum(const unsigned char *header, int length);
+int gm_ipv4_mark_checksum(int checksum, int ecn);
+
 #ifdef __cplusplus
 }
 #endif

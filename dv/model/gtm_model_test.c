@@ -67,6 +67,8 @@ static int packet(int qid, int iport, int prio, int length, int code, int headro
   return gm_adm(now++, adm_record(qid, iport, prio, cells, code, headroom));
 }
 
+static void feature_selftest(void);
+
 int gm_selftest(void)
 {
   int errors, i, seq0;
@@ -250,7 +252,113 @@ int gm_selftest(void)
   errors = gm_errors();
   expect(gm_fair_check(now) == 1 && gm_errors() == errors + 1, "an empty class has no share");
 
+  feature_selftest();
+
   gm_report();
   printf("gm self-test: %d passed, %d failed\n", passed, failed);
   return failed;
+}
+
+/* WRED ramp, random number and IPv4 checksum, worked by hand */
+
+static long long ecn_packet(int qid, int prio, int length, int ecn, int code)
+{
+  int cells = (length + 127) / 128;
+
+  gm_pkt_sent(now++, next_seq++, tuser(qid, 0, prio, length) | (long long)ecn << 34, 0);
+  return gm_adm(now++, adm_record(qid, 0, prio, cells, code, 0) | (long long)ecn << 8);
+}
+
+static void set_seed(unsigned seed)
+{
+  write_reg(0x680, (int)seed);
+  now += 3;
+}
+
+static void feature_selftest(void)
+{
+  static const unsigned char header[20] = {0x45, 0x00, 0x00, 0x73, 0x00, 0x00, 0x40,
+                                           0x00, 0x40, 0x11, 0xB8, 0x61, 0xC0, 0xA8,
+                                           0x00, 0x01, 0xC0, 0xA8, 0x00, 0xC7};
+  unsigned char marked[20];
+  unsigned state = 1;
+  int errors, i;
+
+  /* x^32 + x^22 + x^2 + x + 1 in Galois form: the first four steps from 1 are
+     0x80200003, 0xC0300002, 0x60180001 and 0xB02C0003 */
+  expect(gm_lfsr_advance(1) == 0x8A0F3DB5u, "32 steps from 1");
+  expect(gm_lfsr_advance(0x8A0F3DB5u) == 0x90BD2FA6u, "64 steps from 1");
+
+  /* Ramp from 100 to 1,100 cells ending at 10 %: SLOPE 105, so 600 cells give 52,500 */
+  expect(gm_wred_ramp(100, 1100, 105, 1, 0, 600, 0, 52499) == 9, "ramp drops below the product");
+  expect(gm_wred_ramp(100, 1100, 105, 1, 0, 600, 0, 52500) == 0, "ramp admits at the product");
+  expect(gm_wred_ramp(100, 1100, 105, 1, 0, 600, 1, 0) == 1, "ramp marks ECN capable");
+  expect(gm_wred_ramp(100, 1100, 105, 1, 0, 100, 0, 0) == 0, "no drop at MIN");
+  expect(gm_wred_ramp(100, 1100, 105, 1, 0, 101, 0, 104) == 9, "one cell above MIN");
+  expect(gm_wred_ramp(100, 1100, 105, 1, 0, 1100, 1, 0) == 10, "above MAX without MARK_MAX");
+  expect(gm_wred_ramp(100, 1100, 105, 1, 1, 1100, 1, 0) == 1, "above MAX with MARK_MAX");
+  expect(gm_wred_ramp(100, 1100, 105, 1, 1, 1100, 0, 0) == 10, "above MAX not ECN capable");
+  expect(gm_wred_ramp(100, 1100, 105, 0, 1, 5000, 0, 0) == 0, "disabled profile");
+  expect(gm_wred_ramp(500, 500, 65535, 1, 0, 499, 0, 0) == 0, "no ramp below MAX");
+  expect(gm_wred_ramp(500, 500, 65535, 1, 0, 500, 0, 0xFFFFF) == 10, "no ramp at MAX");
+  expect(gm_wred_ramp(0, 32767, 65535, 1, 0, 32766, 0, 0xFFFFF) == 9, "widest product");
+
+  /* The classic header, checksum 0xB861: CE adds 3 to the type-of-service word */
+  expect(gm_ipv4_checksum(header, 20) == 0xB861, "full checksum");
+  expect(gm_ipv4_mark_checksum(0xB861, 0) == 0xB85E, "mark from not ECT");
+  expect(gm_ipv4_mark_checksum(0xB85F, 2) == 0xB85E, "mark from ECT(0)");
+  expect(gm_ipv4_mark_checksum(0xB860, 1) == 0xB85E, "mark from ECT(1)");
+  expect(gm_ipv4_mark_checksum(0x0002, 0) == 0xFFFE, "end-around carry");
+  for (i = 0; i < 20; i++)
+    marked[i] = header[i];
+  for (i = 0; i < 4; i++) {
+    marked[1] = (unsigned char)i;
+    marked[10] = (unsigned char)(gm_ipv4_checksum(marked, 20) >> 8);
+    marked[11] = (unsigned char)gm_ipv4_checksum(marked, 20);
+    expect(gm_ipv4_mark_checksum(marked[10] << 8 | marked[11], i) ==
+               (i == 3 ? (marked[10] << 8 | marked[11]) : 0xB85E),
+           "incremental equals full");
+  }
+
+  /* Replay: queue 30 on profile 1, ramp 0 to 4 cells with MARK_MAX */
+  gm_init(QUEUES, CELLS);
+  gm_features(1, 0, 0);
+  create(30, 0, 0, 1000, 1, 1);
+  write_reg(0x610, 0);
+  write_reg(0x614, 4);
+  write_reg(0x618, 0);
+  write_reg(0x61C, 3);
+  now += 3;
+  expect(ecn_packet(30, 0, 300, 0, 0), "empty queue admitted");
+  expect(ecn_packet(30, 0, 300, 0, 0), "below MAX admitted");
+  expect(ecn_packet(30, 0, 300, 0, 10), "at MAX dropped");
+  expect(ecn_packet(30, 0, 300, 1, 1), "at MAX marked");
+  for (i = 0; i < 4; i++)
+    state = gm_lfsr_advance(state);
+  expect((unsigned)gm_wred_lfsr() == state, "one advance per lossy decision");
+  write_reg(0x420, 0x100);
+  now += 3;
+  expect(ecn_packet(31, 1, 300, 0, 2), "lossless to a disabled queue");
+  expect((unsigned)gm_wred_lfsr() == state, "lossless decision keeps the register");
+  expect(ecn_packet(31, 0, 300, 0, 2), "lossy to a disabled queue");
+  state = gm_lfsr_advance(state);
+  expect((unsigned)gm_wred_lfsr() == state, "a disabled verdict is an evaluation");
+
+  /* Seed 0x400 gives R = 1,024 against 9 and then 12 cells */
+  errors = gm_errors();
+  now += 2;
+  expect(gm_apb_write(now, 0x680, 0, 0xF, 1) == 1, "a zero seed is refused");
+  expect(gm_apb_write(now, 0x684, 5, 0xF, 1) == 1, "no register at 0x684");
+  expect(gm_errors() == errors, "refusals are expected");
+  write_reg(0x614, 1000);
+  write_reg(0x618, 113);
+  set_seed(0x400);
+  expect(ecn_packet(30, 0, 300, 0, 0), "9 x 113 is not above 1,024");
+  write_reg(0x618, 86);
+  set_seed(0x400);
+  expect(ecn_packet(30, 0, 300, 0, 9), "12 x 86 is above 1,024");
+  set_seed(0x400);
+  expect(ecn_packet(30, 0, 300, 1, 1), "ECN capable is marked");
+  /* Then R = 0xB6F6DAD8 & 0xFFFFF = 449,240, far above 15 x 86 */
+  expect(ecn_packet(30, 0, 300, 0, 0), "the seed moved on");
 }

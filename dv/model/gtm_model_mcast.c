@@ -1,0 +1,577 @@
+/* Reference model of multicast replication, copy admission and reference counts */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gtm_model.h"
+#include "gtm_model_core.h"
+
+enum {
+  PORTS = 16,
+  PRIOS = 8,
+  GROUPS = 1024,
+  CELL = 128,
+  MTU = 9216,
+  RING = 1 << 16
+};
+
+enum mpacket_state { MP_WAIT, MP_DONE, MP_MISSED, MP_LOST };
+
+struct copy {
+  int qid;
+  int admitted;
+  int marked;
+  int released;
+  int received;
+  int skipped;
+  int flushed;
+  long long decided;
+};
+
+struct mpacket {
+  int seq;
+  int group;
+  int iport;
+  int prio;
+  int length;
+  int cells;
+  int ecn;
+  int framing_error;
+  long long sent_cycle;
+  int arrival;
+  unsigned members;
+  unsigned requested;
+  enum mpacket_state state;
+  int model_shared;
+  int model_headroom;
+  int headroom;
+  int admitted;
+  int done;
+  int shared_released;
+  struct copy copies[PORTS];
+};
+
+struct queue_fifo {
+  int *entries;
+  int count;
+  int capacity;
+};
+
+static struct {
+  int built;
+  unsigned groups[GROUPS];
+  int group_index;
+  int queues[PORTS][PRIOS];
+  struct mpacket *packets;
+  int count;
+  int capacity;
+  int next_request;
+  int first_open;
+  struct queue_fifo fifos[4096];
+  int copies_admitted;
+  int copies_dropped;
+  int copies_received;
+  int copies_flushed;
+  int empty_groups;
+} mc;
+
+void gm_mcast_build(int built)
+{
+  mc.built = built;
+}
+
+static int lowest_port(unsigned mask)
+{
+  int port;
+
+  for (port = 0; port < PORTS; port++)
+    if (mask >> port & 1)
+      return port;
+  return -1;
+}
+
+static int highest_port(unsigned mask)
+{
+  int port;
+
+  for (port = PORTS - 1; port >= 0; port--)
+    if (mask >> port & 1)
+      return port;
+  return -1;
+}
+
+static void fifo_push(int qid, int entry)
+{
+  struct queue_fifo *fifo = &mc.fifos[qid & 0xFFF];
+
+  if (fifo->count == fifo->capacity) {
+    fifo->capacity = fifo->capacity ? 2 * fifo->capacity : 64;
+    fifo->entries = (int *)realloc(fifo->entries, (size_t)fifo->capacity * sizeof *fifo->entries);
+    if (fifo->entries == NULL) {
+      printf("gm: out of memory\n");
+      exit(1);
+    }
+  }
+  fifo->entries[fifo->count++] = entry;
+}
+
+static struct copy *entry_copy(int entry)
+{
+  return &mc.packets[entry / PORTS].copies[entry % PORTS];
+}
+
+static void fifo_remove(int qid, const struct copy *copy)
+{
+  struct queue_fifo *fifo = &mc.fifos[qid & 0xFFF];
+  int position;
+
+  for (position = 0; position < fifo->count; position++)
+    if (entry_copy(fifo->entries[position]) == copy) {
+      memmove(fifo->entries + position, fifo->entries + position + 1,
+              (size_t)(fifo->count - position - 1) * sizeof *fifo->entries);
+      fifo->count--;
+      return;
+    }
+}
+
+/* A released copy that has not left was discarded by a flush or delete */
+static void note_flushed(long long cycle, struct mpacket *packet, int port)
+{
+  struct copy *copy = &packet->copies[port];
+
+  if (copy->received || packet->framing_error || copy->flushed ||
+      !gm_cmds_flushable(copy->qid, packet->sent_cycle))
+    return;
+  copy->flushed = 1;
+  mc.copies_flushed++;
+  gm_stats_flushed(cycle, copy->qid, 1);
+  fifo_remove(copy->qid, copy);
+}
+
+void gm_mcast_reset(long long cycle)
+{
+  int index, port;
+
+  (void)cycle;
+  for (index = mc.first_open; index < mc.count; index++) {
+    struct mpacket *packet = &mc.packets[index];
+
+    if (packet->state == MP_WAIT)
+      packet->state = MP_LOST;
+    for (port = 0; port < PORTS; port++) {
+      packet->copies[port].released = 1;
+      if (packet->copies[port].admitted && !packet->copies[port].received)
+        packet->state = MP_LOST;
+    }
+    packet->shared_released = 1;
+  }
+  mc.next_request = mc.count;
+  mc.first_open = mc.count;
+  memset(mc.groups, 0, sizeof mc.groups);
+  memset(mc.queues, 0, sizeof mc.queues);
+  mc.group_index = 0;
+  for (index = 0; index < 4096; index++)
+    mc.fifos[index].count = 0;
+}
+
+int gm_mcast_write_error(int addr, int strb, int expect_error)
+{
+  if (mc.built && addr >= 0x0A08 && addr <= 0x0A3F && (addr & 3) == 0)
+    return 1;
+  (void)strb;
+  return expect_error;
+}
+
+void gm_mcast_write(long long cycle, int addr, int data)
+{
+  (void)cycle;
+  if (!mc.built)
+    return;
+  if (addr >= 0x0800 && addr < 0x0A00)
+    mc.queues[(addr - 0x0800) / 32][(addr & 0x1F) / 4] = data & 0xFFF;
+  else if (addr == 0x0A00)
+    mc.group_index = data & 0x3FF;
+  else if (addr == 0x0A04)
+    mc.groups[mc.group_index] = (unsigned)data & 0xFFFF;
+}
+
+/* Returns 1 when the packet is taken as multicast, 0 when it is malformed */
+int gm_mcast_sent(long long cycle, int seq, long long tuser, int framing_error)
+{
+  struct mpacket *packet;
+
+  if (!mc.built)
+    return 0;
+  if (mc.count == mc.capacity) {
+    mc.capacity = mc.capacity ? 2 * mc.capacity : 1024;
+    mc.packets = (struct mpacket *)realloc(mc.packets, (size_t)mc.capacity * sizeof *mc.packets);
+    if (mc.packets == NULL) {
+      printf("gm: out of memory\n");
+      exit(1);
+    }
+  }
+  packet = &mc.packets[mc.count++];
+  memset(packet, 0, sizeof *packet);
+  packet->seq = seq;
+  packet->group = (int)(tuser >> 1 & 0x3FF);
+  packet->iport = (int)(tuser >> 13 & 0xF);
+  packet->prio = (int)(tuser >> 17 & 7);
+  packet->length = (int)(tuser >> 20 & 0x3FFF);
+  packet->ecn = (int)(tuser >> 34 & 1);
+  packet->cells = (packet->length + CELL - 1) / CELL;
+  packet->framing_error = framing_error != 0;
+  packet->sent_cycle = cycle;
+  packet->arrival = gmc_arrivals();
+  packet->members = mc.groups[packet->group];
+
+  if (packet->length == 0 || packet->length > MTU) {
+    gmc_error(cycle, "multicast seq %d has length %d, the testbench sends none such", seq,
+              packet->length);
+    packet->state = MP_DONE;
+    return 1;
+  }
+  if (packet->framing_error)
+    gmc_count_malformed();
+
+  /* An empty group drops the packet before admission */
+  if (packet->members == 0) {
+    packet->state = MP_DONE;
+    mc.empty_groups++;
+    gmc_count_drop();
+    return 1;
+  }
+  packet->state = MP_WAIT;
+  return 1;
+}
+
+static struct mpacket *waiting_packet(void)
+{
+  while (mc.next_request < mc.count && mc.packets[mc.next_request].state != MP_WAIT)
+    mc.next_request++;
+  return mc.next_request < mc.count ? &mc.packets[mc.next_request] : NULL;
+}
+
+void gm_mcast_unicast_decided(long long cycle, int arrival)
+{
+  struct mpacket *packet;
+
+  while ((packet = waiting_packet()) != NULL && packet->arrival <= arrival) {
+    gmc_error(cycle, "multicast seq %d (group %d) has %s of its requests before a later unicast "
+              "decision", packet->seq, packet->group, packet->requested ? "only some" : "none");
+    packet->state = MP_MISSED;
+  }
+}
+
+int gm_mcast_adm(long long cycle, long long adm)
+{
+  int verdict = (int)(adm & 0x1F);
+  int copy_last = (int)(adm >> 5 & 1);
+  int copy_first = (int)(adm >> 6 & 1);
+  int ecn = (int)(adm >> 8 & 1);
+  int cells = (int)(adm >> 9 & 0x7F);
+  int prio = (int)(adm >> 16 & 7);
+  int iport = (int)(adm >> 19 & 0xF);
+  int qid = (int)(adm >> 23 & 0xFFF);
+  struct mpacket *packet = waiting_packet();
+  struct copy *copy;
+  int port, expected, code, model_code, later, entry;
+
+  if (!mc.built) {
+    gmc_error(cycle, "multicast request for queue %d in a build without multicast", qid);
+    return 0;
+  }
+  if (packet == NULL) {
+    gmc_error(cycle, "multicast request for queue %d matches no sent multicast packet", qid);
+    return 0;
+  }
+
+  /* Members in ascending port order */
+  port = lowest_port(packet->members & ~packet->requested);
+  copy = &packet->copies[port];
+  if (qid != mc.queues[port][prio] || iport != packet->iport || prio != packet->prio ||
+      cells != packet->cells || ecn != packet->ecn)
+    gmc_error(cycle, "multicast request (queue %d, port %d, priority %d, %d cells, ecn %d) differs "
+              "from the copy of seq %d for member %d (queue %d, port %d, priority %d, %d cells, "
+              "ecn %d)", qid, iport, prio, cells, ecn, packet->seq, port, mc.queues[port][prio],
+              packet->iport, packet->prio, packet->cells, packet->ecn);
+  if (copy_first != (port == lowest_port(packet->members)) ||
+      copy_last != (port == highest_port(packet->members)))
+    gmc_error(cycle, "multicast request of seq %d for member %d has copy_first %d and copy_last %d",
+              packet->seq, port, copy_first, copy_last);
+  packet->requested |= 1u << port;
+  qid = mc.queues[port][packet->prio];
+  copy->qid = qid;
+  copy->decided = cycle;
+
+  /* The model's verdict decides its counts */
+  later = packet->model_shared;
+  expected = gmc_decide(qid, packet->iport, packet->prio, packet->cells, packet->ecn, later);
+  model_code = expected >> 1;
+  if (later && (model_code == GMC_ADMIT || model_code == GMC_MARK))
+    expected = model_code << 1 | packet->model_headroom;
+  if (!gmc_lossless(packet->prio))
+    gm_wred_evaluated();
+  if (verdict != expected)
+    gmc_error(cycle, "verdict for copy of seq %d to member %d (queue %d): code %d headroom %d, "
+              "expected code %d headroom %d", packet->seq, port, qid, verdict >> 1, verdict & 1,
+              model_code, expected & 1);
+  if (model_code == GMC_ADMIT || model_code == GMC_MARK) {
+    gmc_take(qid, packet->iport, packet->prio, packet->cells, expected & 1, !later);
+    packet->model_shared = 1;
+    packet->model_headroom = expected & 1;
+  }
+
+  /* The block's verdict decides the copy's fate */
+  code = verdict >> 1;
+  gmc_count_verdict(code);
+  gm_stats_verdict(cycle, qid, code);
+  if (code == GMC_ADMIT || code == GMC_MARK) {
+    if (packet->admitted == 0)
+      packet->headroom = verdict & 1;
+    copy->admitted = 1;
+    copy->marked = code == GMC_MARK;
+    packet->admitted++;
+    mc.copies_admitted++;
+    entry = (int)(packet - mc.packets) * PORTS + port;
+    if (!packet->framing_error)
+      fifo_push(qid, entry);
+  } else {
+    mc.copies_dropped++;
+  }
+
+  if (packet->requested == packet->members) {
+    packet->state = MP_DONE;
+    if (packet->framing_error && packet->admitted > 0)
+      gmc_count_drop();
+  }
+  return verdict == expected;
+}
+
+/* Returns the errors found, or -1 for a release that is not multicast */
+int gm_mcast_rel(long long cycle, int rel)
+{
+  int shared = rel & 1;
+  int queue_share = rel >> 1 & 1;
+  int headroom = rel >> 2 & 1;
+  int cells = rel >> 3 & 0x7F;
+  int prio = rel >> 10 & 7;
+  int iport = rel >> 13 & 0xF;
+  int qid = rel >> 17 & 0xFFF;
+  int index, port;
+
+  if (!mc.built || (shared && queue_share && mc.count == mc.first_open))
+    return -1;
+
+  for (index = mc.first_open; index < mc.count; index++) {
+    struct mpacket *packet = &mc.packets[index];
+
+    if (packet->admitted == 0 || packet->shared_released || packet->iport != iport ||
+        packet->prio != prio || packet->cells != cells || packet->headroom != headroom)
+      continue;
+
+    /* The last copy of a malformed packet releases both shares at once */
+    if (shared && queue_share && !(packet->framing_error && packet->done + 1 == packet->admitted))
+      continue;
+    if (shared && !queue_share) {
+      if (packet->done != packet->admitted)
+        continue;
+      for (port = 0; port < PORTS; port++)
+        if (packet->copies[port].admitted && packet->copies[port].qid == qid)
+          break;
+      if (port == PORTS)
+        continue;
+      packet->shared_released = 1;
+      gmc_give(cycle, qid, iport, prio, cells, headroom, 0, 1);
+      return 0;
+    }
+    for (port = 0; port < PORTS; port++) {
+      struct copy *copy = &packet->copies[port];
+
+      if (copy->admitted && !copy->released && copy->qid == qid)
+        break;
+    }
+    if (port == PORTS)
+      continue;
+    packet->copies[port].released = 1;
+    packet->done++;
+    gmc_give(cycle, qid, iport, prio, cells, headroom, 1, shared);
+    note_flushed(cycle, packet, port);
+    if (shared)
+      packet->shared_released = 1;
+    return 0;
+  }
+  if (shared && queue_share)
+    return -1;
+  gmc_error(cycle, "%s release (queue %d, port %d, priority %d, %d cells, headroom %d) matches no "
+            "multicast packet", shared ? "shared" : "queue", qid, iport, prio, cells, headroom);
+  gmc_give(cycle, qid, iport, prio, cells, headroom, queue_share, shared);
+  return 1;
+}
+
+static struct mpacket *find_seq(int seq)
+{
+  int index;
+
+  for (index = mc.count - 1; index >= 0; index--)
+    if (mc.packets[index].seq == seq)
+      return &mc.packets[index];
+  return NULL;
+}
+
+/* Returns the errors found, or -1 for a unicast packet */
+int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int data_ok)
+{
+  struct mpacket *packet;
+  struct queue_fifo *fifo;
+  struct copy *copy = NULL;
+  int member, position, older;
+
+  if (!mc.built || mc.count == 0 || (packet = find_seq(seq)) == NULL)
+    return -1;
+  if (!data_ok)
+    gmc_error(cycle, "multicast seq %d on port %d: payload or tkeep wrong", seq, port);
+  if (qid != packet->group || length != packet->length)
+    gmc_error(cycle, "multicast seq %d left with group %d and length %d, sent with group %d and "
+              "length %d", seq, qid, length, packet->group, packet->length);
+
+  /* The copy is the one whose queue is on this port */
+  for (member = 0; member < PORTS; member++) {
+    struct copy *candidate = &packet->copies[member];
+
+    if (candidate->admitted && !candidate->received && gmc_queue_port(candidate->qid) == port) {
+      copy = candidate;
+      break;
+    }
+  }
+  if (copy == NULL) {
+    gmc_error(cycle, "multicast seq %d left by port %d, where it has no admitted copy that has not "
+              "left", seq, port);
+    return 1;
+  }
+  copy->received = 1;
+  mc.copies_received++;
+  if (copy->flushed) {
+    copy->flushed = 0;
+    mc.copies_flushed--;
+    gm_stats_flushed(cycle, copy->qid, -1);
+  }
+  if (packet->framing_error)
+    gmc_error(cycle, "copy of malformed multicast seq %d left by port %d", seq, port);
+  if (copy->skipped)
+    gmc_error(cycle, "copy of multicast seq %d left by port %d after a younger copy of queue %d",
+              seq, port, copy->qid);
+  gm_stats_sent(cycle, copy->qid, packet->length);
+
+  /* First in, first out, except for copies a flush took */
+  fifo = &mc.fifos[copy->qid];
+  for (position = 0; position < fifo->count; position++)
+    if (entry_copy(fifo->entries[position]) == copy)
+      break;
+  if (position == fifo->count)
+    return 0;
+  for (older = 0; older < position; older++) {
+    struct copy *skipped = entry_copy(fifo->entries[older]);
+
+    skipped->skipped = 1;
+    if (!gm_cmds_may_skip(copy->qid, mc.packets[fifo->entries[older] / PORTS].sent_cycle,
+                          packet->sent_cycle))
+      gmc_error(cycle, "copy of multicast seq %d left queue %d before the older seq %d", seq,
+                copy->qid, mc.packets[fifo->entries[older] / PORTS].seq);
+  }
+  memmove(fifo->entries, fifo->entries + position + 1,
+          (size_t)(fifo->count - position - 1) * sizeof *fifo->entries);
+  fifo->count -= position + 1;
+  return 0;
+}
+
+static int copy_open(const struct copy *copy, int framing_error)
+{
+  if (!copy->admitted)
+    return 0;
+  if (!copy->released)
+    return 1;
+  return !copy->received && !framing_error && !copy->flushed;
+}
+
+static int packet_open(const struct mpacket *packet)
+{
+  int port;
+
+  if (packet->state == MP_WAIT)
+    return 1;
+  if (packet->state != MP_DONE || packet->admitted == 0)
+    return 0;
+  if (!packet->shared_released)
+    return 1;
+  for (port = 0; port < PORTS; port++)
+    if (copy_open(&packet->copies[port], packet->framing_error))
+      return 1;
+  return 0;
+}
+
+int gm_mcast_open(void)
+{
+  int open = 0, index;
+
+  while (mc.first_open < mc.count && !packet_open(&mc.packets[mc.first_open]))
+    mc.first_open++;
+  for (index = mc.first_open; index < mc.count; index++)
+    open += packet_open(&mc.packets[index]);
+  return open;
+}
+
+int gm_mcast_copy_marked(int seq, int port)
+{
+  struct mpacket *packet = find_seq(seq);
+  int member;
+
+  if (packet == NULL)
+    return -1;
+  for (member = 0; member < PORTS; member++)
+    if (packet->copies[member].admitted && gmc_queue_port(packet->copies[member].qid) == port)
+      return packet->copies[member].marked;
+  return -1;
+}
+
+void gm_mcast_final(long long cycle)
+{
+  int index, port, reported = 0;
+
+  for (index = 0; index < mc.count; index++) {
+    const struct mpacket *packet = &mc.packets[index];
+
+    if (packet->state == MP_WAIT && reported++ < 5)
+      gmc_error(cycle, "multicast seq %d never got its requests", packet->seq);
+    if (packet->state != MP_DONE || packet->admitted == 0)
+      continue;
+    if (!packet->shared_released && reported++ < 5)
+      gmc_error(cycle, "multicast seq %d never released its shared share", packet->seq);
+    for (port = 0; port < PORTS; port++) {
+      const struct copy *copy = &packet->copies[port];
+
+      if (!copy->admitted)
+        continue;
+      if (!copy->released && reported++ < 5)
+        gmc_error(cycle, "copy of multicast seq %d for member %d never released", packet->seq, port);
+      if (copy->received || packet->framing_error)
+        continue;
+      if (!copy->flushed && reported++ < 5)
+        gmc_error(cycle, "copy of multicast seq %d for member %d (queue %d) never left",
+                  packet->seq, port, copy->qid);
+    }
+  }
+  printf("gm multicast: %d packets, %d copies admitted, %d dropped, %d left, %d flushed, "
+         "%d to empty groups\n", mc.count, mc.copies_admitted, mc.copies_dropped,
+         mc.copies_received, mc.copies_flushed, mc.empty_groups);
+}
+
+int gm_mcast_copies(int which)
+{
+  switch (which) {
+    case 0: return mc.copies_admitted;
+    case 1: return mc.copies_dropped;
+    case 2: return mc.copies_received;
+    case 3: return mc.copies_flushed;
+    default: return mc.empty_groups;
+  }
+}
