@@ -68,3 +68,39 @@ import "DPI-C" function void gm_fair_add_class(
   input int cls
 );
 import "DPI-C" function int gm_fair_check(input longint cycle);
+
+// Queue commands, multicast, WRED and ECN, and the per-queue counters
+import "DPI-C" function void gm_features(
+  input int wred,
+  input int mcast,
+  input int stats
+);
+import "DPI-C" function void gm_cmds_build(input int built);
+import "DPI-C" function int gm_flushed();
+import "DPI-C" function int gm_ecn_seen(
+  input longint cycle,
+  input int port,
+  input int seq,
+  input int marked
+);
+import "DPI-C" function int gm_marks_seen();
+import "DPI-C" function int gm_wred_lfsr();
+import "DPI-C" function int gm_stats_read(
+  input longint cycle,
+  input longint start,
+  input int qid,
+  input int index,
+  input int clear,
+  input int low,
+  input int high
+);
+import "DPI-C" function int gm_stats_final(
+  input longint cycle,
+  input int qid,
+  input int index
+);
+import "DPI-C" function longint gm_stats_total(
+  input int qid,
+  input int index
+);
+import "DPI-C" function int gm_mcast_copies(input int which);

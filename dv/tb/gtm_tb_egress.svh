@@ -86,7 +86,6 @@ endfunction
 task automatic receive_beat(int port);
   rx_state_t state = rx[port];
   keep_t keep;
-  data_t expected;
   data_t mask;
 
   if (!state.active) begin
@@ -114,9 +113,8 @@ task automatic receive_beat(int port);
     state.ok = 1'b0;
   end
 
-  expected = payload_beat(state.seq, state.qid, state.length, state.beat);
   for (int lane = 0; lane < KEEP_W; lane++) mask[8*lane+:8] = {8{keep[lane]}};
-  if (((m_tdata ^ expected) & mask) !== '0) begin
+  if (!egress_data_ok(port, state.seq, state.qid, state.length, state.beat, m_tdata, mask)) begin
     if (state.ok) rx_note(port, $sformatf("seq %0d beat %0d data differs", state.seq, state.beat));
     state.ok = 1'b0;
   end
@@ -127,6 +125,7 @@ task automatic receive_beat(int port);
       state.ok = 1'b0;
     end
     gm_pkt_recv(cycle, port, state.seq, state.qid, state.length, state.ok);
+    egress_mark_check(port, state.seq);
     egress_packets++;
     egress_bytes += state.length;
     port_packets[port]++;

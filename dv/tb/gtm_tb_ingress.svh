@@ -85,7 +85,7 @@ task automatic drive_beat(packet_t packet, int beat);
   if (packet.fault != FAULT_LENGTH && beat == beats - 1) keep = keep_of_count(last_beat_bytes(packet.length));
   if (beat == packet.fault_beat) keep = keep_of_count(packet.keep_count);
 
-  s_tdata <= payload_beat(packet.seq, packet.qid, packet.length, beat);
+  s_tdata <= ingress_data(packet, beat);
   s_tkeep <= keep;
   s_tlast <= beat == packet.beats - 1;
 
@@ -102,7 +102,8 @@ task automatic monitor_ingress();
     return;
   end
   if (ingress_beat == 0) begin
-    gm_pkt_sent(cycle, ingress_packet.seq, longint'(s_tuser), ingress_packet.fault != FAULT_NONE);
+    gm_pkt_sent(cycle, ingress_packet.seq, longint'(s_tuser),
+                ingress_packet.fault != FAULT_NONE && ingress_packet.fault != FAULT_MCAST);
     ingress_packets++;
     ingress_bytes += ingress_packet.length;
     if (ingress_first_accept < 0) ingress_first_accept = cycle;

@@ -189,5 +189,9 @@ module tb
   end
 
 `include "gtm_tb_tests.svh"
+`include "gtm_tb_features.svh"
+`include "gtm_tb_tests_mcast.svh"
+`include "gtm_tb_tests_wred.svh"
+`include "gtm_tb_tests_cmds.svh"
 
 endmodule

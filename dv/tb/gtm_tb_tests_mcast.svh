@@ -1,0 +1,250 @@
+// Multicast tests
+
+localparam int MCAST_QUEUE_BASE = 2048;
+localparam int LOSSLESS_PRIO = 6;
+
+int mcast_groups[$];
+int group_members[1024];
+longint lossless_drops;
+longint decisions_mcast;
+
+// Lossless drops as the event port reports them, apart from the model
+always @(posedge clk)
+  if (rst_n && occ_adm_valid === 1'b1 && occ_adm.req.prio == prio_t'(LOSSLESS_PRIO)
+      && !adm_admitted(occ_adm.verdict.code) && occ_adm.verdict.code != ADM_DROP_DISABLED)
+    lossless_drops++;
+
+always @(posedge clk) if (rst_n && occ_adm_valid === 1'b1 && occ_adm.req.mcast) decisions_mcast++;
+
+function automatic int count_members(int members);
+  int count = 0;
+  for (int port = 0; port < NUM_PORTS; port++) count += members >> port & 1;
+  return count;
+endfunction
+
+// Multicast queue 2048 + 8p + c on port p, class c, for every priority c
+task automatic create_mcast_queues(int profile_high = 0);
+  for (int port = 0; port < NUM_PORTS; port++)
+    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
+      int qid = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * port + prio;
+      create_queue(qid, port, prio, MTU_BYTES, port >= 8 ? profile_high : 0);
+      set_mcast_queue(port, prio, qid);
+    end
+  cmd_collect(0);
+endtask
+
+// Group 0 is empty, group 1 has every port, group 2 one port, and the rest
+// 1 to 16 random members
+task automatic create_groups(int count);
+  for (int group = 0; group < count; group++) begin
+    int members;
+    case (group)
+      0: members = 0;
+      1: members = 'hFFFF;
+      2: members = 1 << random_range(RNG_TEST, 0, NUM_PORTS - 1);
+      default: begin
+        int size = random_range(RNG_TEST, 1, NUM_PORTS);
+        members = 0;
+        while (count_members(members) < size) members |= 1 << random_range(RNG_TEST, 0, NUM_PORTS - 1);
+      end
+    endcase
+    group_members[group] = members;
+    set_group(group, members);
+    if (group != 0) mcast_groups.push_back(group);
+  end
+endtask
+
+function automatic packet_t make_mcast_packet(int group, int iport, int prio, int length);
+  return make_packet(group, iport, prio, length, FAULT_MCAST);
+endfunction
+
+function automatic int random_group();
+  return mcast_groups[random_range(RNG_TEST, 0, mcast_groups.size() - 1)];
+endfunction
+
+task automatic require_mcast();
+  if (!mcast_built) fail("multicast is not built in this design");
+endtask
+
+// Drain and report the copies before the common end-of-test checks
+task automatic mcast_drain_report();
+  phase = "draining the traffic";
+  wait_ingress_idle();
+  ready_all = 1'b1;
+  while (gm_outstanding() != 0) @(posedge clk);
+  measured($sformatf("%0d multicast copies admitted, %0d dropped, %0d left, %0d multicast decisions",
+                     gm_mcast_copies(0), gm_mcast_copies(1), gm_mcast_copies(2), decisions_mcast));
+endtask
+
+// Random mix of unicast and multicast with random ready at every port
+task automatic test_mcast();
+  require_mcast();
+  set_ready_random();
+  ingress_gap_per_mille = 200;
+  ingress_gap_max = 10;
+  ingress_stall_per_mille = 30;
+  enable_ports('1);
+  create_spread_queues(32);
+  create_mcast_queues(2);
+  reg_write(reg_profile_alpha(2), 4);
+  create_groups(40);
+
+  for (int index = 0; index < packet_count; index++) begin
+    int iport = random_range(RNG_TEST, 0, NUM_PORTS - 1);
+    int prio = random_range(RNG_TEST, 0, NUM_CLASSES - 1);
+    if (random_chance(RNG_TEST, 20)) offer(make_mcast_packet(0, iport, prio, random_length()));
+    else if (random_chance(RNG_TEST, 400)) offer(make_mcast_packet(random_group(), iport, prio, random_length()));
+    else offer(make_packet(random_queue(), iport, prio, random_length(), FAULT_NONE));
+  end
+  mcast_drain_report();
+  if (gm_mcast_copies(2) == 0 || gm_mcast_copies(4) == 0) tb_error("no copy left, or no packet went to the empty group");
+endtask
+
+// Copies per cycle with back-to-back 64-byte multicast to all 16 ports, then
+// one such packet among 31 unicast packets
+task automatic test_mcast_rate();
+  int window = 4000;
+  longint start_cycle, start_packets, start_decisions, start_egress;
+  real packets_rate, copies_rate, mixed_rate, expected_mixed;
+
+  require_mcast();
+  enable_ports('1);
+  create_spread_queues(64);
+  create_mcast_queues();
+  create_groups(3);
+
+  fork
+    begin
+      int turn = 0;
+      while (!stop_traffic) begin
+        if (phase == "mixed" && turn % 32 != 0)
+          offer(make_packet(random_queue(), random_range(RNG_TEST, 0, NUM_PORTS - 1), 0, 64, FAULT_NONE));
+        else
+          offer(make_mcast_packet(1, random_range(RNG_TEST, 0, NUM_PORTS - 1), 0, 64));
+        turn++;
+      end
+    end
+    begin
+      phase = "multicast only";
+      wait_cycles(2000);
+      start_cycle = cycle;
+      start_packets = ingress_packets;
+      start_decisions = adm_events;
+      wait_cycles(window);
+      packets_rate = real'(ingress_packets - start_packets) / (cycle - start_cycle);
+      copies_rate = real'(adm_events - start_decisions) / (cycle - start_cycle);
+      phase = "mixed";
+      wait_cycles(2000);
+      start_cycle = cycle;
+      start_packets = ingress_packets;
+      start_egress = egress_packets;
+      wait_cycles(window);
+      mixed_rate = real'(ingress_packets - start_packets) / (cycle - start_cycle);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  // With n = k = 16 a multicast packet holds the ingress for about 32 cycles
+  expected_mixed = 32.0 / (31.0 + 32.0);
+  measured($sformatf("%0d cycles of 64-byte multicast to 16 ports: %.4f packets/cycle, %.3f copies/cycle (specification: about one packet per n + k = 32 cycles)",
+                     window, packets_rate, copies_rate));
+  measured($sformatf("%0d cycles with one such packet in 32: %.4f packets/cycle at the ingress (%.4f with unicast at one per cycle)",
+                     window, mixed_rate, expected_mixed));
+  if (packets_rate < 1.0 / 36.0) tb_error($sformatf("multicast to 16 ports took %.4f packets/cycle", packets_rate));
+  if (mixed_rate < 0.95 * expected_mixed) tb_error($sformatf("unicast between multicast packets took %.4f packets/cycle", mixed_rate));
+  mcast_drain_report();
+endtask
+
+// Cells and descriptors run out while copies are admitted, with every port
+// stalled. Lossy multicast to all 16 ports uses up the descriptors down to the
+// lossless reserve and then the pool, and lossless traffic within its reserve
+// must then never drop.
+task automatic test_mcast_exhaust();
+  int pool_size = NUM_CELLS - NUM_CELLS / 4 - NUM_CELLS / 8;
+
+  require_mcast();
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_MAP), 2 | 'h100);
+  reg_write(reg_prio(4, PRIO_MAP), 1);
+  reg_write(reg_prio(5, PRIO_MAP), 1);
+  reg_write(reg_pool_size(0), pool_size);
+  reg_write(reg_pool_size(1), NUM_CELLS / 8);
+  reg_write(reg_pool_size(2), NUM_CELLS / 16);
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_XOFF), NUM_CELLS / 64);
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_XON), NUM_CELLS / 128);
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_HEADROOM), NUM_CELLS / 128);
+  reg_write(reg_profile_alpha(3), 0);
+  set_ready_all(READY_NEVER);
+  enable_ports('1);
+  create_spread_queues(16);
+  create_mcast_queues(3);
+  create_groups(8);
+  set_group(3, 'h0003);
+  group_members[3] = 'h0003;
+
+  // Cells of pool 0 first, then descriptors with 64-byte packets in pool 1
+  phase = "lossy multicast";
+  for (int index = 0; index < NUM_CELLS / 40; index++)
+    offer(make_mcast_packet(random_chance(RNG_TEST, 500) ? 1 : random_group(), random_range(RNG_TEST, 0, 3),
+                            random_range(RNG_TEST, 0, 3), random_range(RNG_TEST, 1000, MTU_BYTES)));
+  for (int index = 0; index < NUM_CELLS / 16; index++)
+    offer(make_mcast_packet(1, random_range(RNG_TEST, 0, 3), random_range(RNG_TEST, 4, 5), 64));
+  wait_ingress_idle();
+  wait_cycles(100);
+  measured($sformatf("lossy phase: %0d copies admitted, %0d dropped (buffer %0d, pool %0d, queue %0d, descriptors %0d)",
+                     gm_mcast_copies(0), gm_mcast_copies(1), gm_dropped(ADM_DROP_BUFFER), gm_dropped(ADM_DROP_POOL),
+                     gm_dropped(ADM_DROP_QUEUE), gm_dropped(ADM_DROP_DESC)));
+  if (gm_dropped(ADM_DROP_DESC) == 0 || gm_dropped(ADM_DROP_POOL) + gm_dropped(ADM_DROP_BUFFER) == 0)
+    tb_error("lossy multicast ran out of neither descriptors nor cells");
+
+  // Lossless unicast and multicast within the pool and the headroom
+  phase = "lossless traffic";
+  for (int index = 0; index < NUM_CELLS / 64; index++) begin
+    offer(make_packet(index % 16, 0, LOSSLESS_PRIO, 64, FAULT_NONE));
+    offer(make_mcast_packet(3, 1, LOSSLESS_PRIO, 64));
+  end
+  wait_ingress_idle();
+  wait_cycles(100);
+  measured($sformatf("lossless phase: %0d lossless copies dropped (target 0)", lossless_drops));
+  if (lossless_drops != 0) tb_error($sformatf("%0d lossless copies dropped", lossless_drops));
+  mcast_drain_report();
+endtask
+
+// Lossless 64-byte multicast to all 16 ports while every port is stalled:
+// each packet holds one cell and 16 descriptors, so XOFF must rise on the
+// descriptors long before the cells reach the XOFF point
+task automatic test_mcast_xoff();
+  localparam int IPORT = 2;
+  localparam int XOFF_POINT = 64;
+  int rise_packet = -1;
+
+  require_mcast();
+  if (!PFC_EN) fail("flow control is not in this build");
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_MAP), 2 | 'h100);
+  reg_write(reg_pool_size(0), NUM_CELLS / 2);
+  reg_write(reg_pool_size(2), NUM_CELLS / 8);
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_XOFF), XOFF_POINT);
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_XON), XOFF_POINT / 2);
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_HEADROOM), 256);
+  set_ready_all(READY_NEVER);
+  enable_ports('1);
+  create_mcast_queues();
+  create_groups(2);
+
+  for (int count = 1; count <= 16; count++) begin
+    offer(make_mcast_packet(1, IPORT, LOSSLESS_PRIO, 64));
+    wait_ingress_idle();
+    wait_cycles(40);
+    if (pfc_xoff[IPORT][LOSSLESS_PRIO] === 1'b1 && rise_packet < 0) rise_packet = count;
+    if (count * NUM_PORTS < XOFF_POINT && pfc_xoff[IPORT][LOSSLESS_PRIO] !== 1'b0)
+      tb_error($sformatf("XOFF high with %0d descriptors held", count * NUM_PORTS));
+    if (count * NUM_PORTS >= XOFF_POINT && pfc_xoff[IPORT][LOSSLESS_PRIO] !== 1'b1)
+      tb_error($sformatf("XOFF low with %0d descriptors and %0d cells held", count * NUM_PORTS, count));
+  end
+  measured($sformatf("XOFF rose after packet %0d, at %0d descriptors and %0d cells (XOFF point %0d, expected at packet %0d), %0d lossless drops",
+                     rise_packet, rise_packet * NUM_PORTS, rise_packet, XOFF_POINT, XOFF_POINT / NUM_PORTS, lossless_drops));
+  if (lossless_drops != 0) tb_error($sformatf("%0d lossless copies dropped", lossless_drops));
+
+  mcast_drain_report();
+  wait_cycles(100);
+  if (pfc_xoff[IPORT][LOSSLESS_PRIO] !== 1'b0) tb_error("XOFF still high after the drain");
+endtask
