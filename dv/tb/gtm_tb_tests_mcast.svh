@@ -156,23 +156,25 @@ task automatic test_mcast_rate();
 endtask
 
 // Cells and descriptors run out while copies are admitted, with every port
-// stalled. Lossy multicast to all 16 ports uses up the descriptors down to the
-// lossless reserve and then the pool, and lossless traffic within its reserve
-// must then never drop.
+// stalled. Jumbo multicast fills a small pool, so that the copies ahead of the
+// first admitted one drop for cells, and 64-byte multicast to all 16 ports
+// uses up the descriptors down to the lossless reserve. Lossless traffic
+// within its reserve must then never drop. The pool is small because the
+// dynamic threshold of a queue that holds most of a large pool bites before
+// the pool runs out.
 task automatic test_mcast_exhaust();
-  int pool_size = NUM_CELLS - NUM_CELLS / 4 - NUM_CELLS / 8;
 
   require_mcast();
   reg_write(reg_prio(LOSSLESS_PRIO, PRIO_MAP), 2 | 'h100);
   reg_write(reg_prio(4, PRIO_MAP), 1);
   reg_write(reg_prio(5, PRIO_MAP), 1);
-  reg_write(reg_pool_size(0), pool_size);
+  reg_write(reg_pool_size(0), NUM_CELLS / 16);
   reg_write(reg_pool_size(1), NUM_CELLS / 8);
   reg_write(reg_pool_size(2), NUM_CELLS / 16);
   reg_write(reg_prio(LOSSLESS_PRIO, PRIO_XOFF), NUM_CELLS / 64);
   reg_write(reg_prio(LOSSLESS_PRIO, PRIO_XON), NUM_CELLS / 128);
   reg_write(reg_prio(LOSSLESS_PRIO, PRIO_HEADROOM), NUM_CELLS / 128);
-  reg_write(reg_profile_alpha(3), 0);
+  reg_write(reg_profile_alpha(3), 6);
   set_ready_all(READY_NEVER);
   enable_ports('1);
   create_spread_queues(16);
