@@ -732,7 +732,9 @@ int gm_cmd_cpl(long long cycle, int cpl)
     if (opcode != command->opcode || tag != command->tag)
       return 1;
   }
-  if (command->status != CPL_OK || command->qid >= gm.num_queues)
+  if (command->status == CPL_OK && status != CPL_OK)
+    gm_cmds_cancel(command->opcode, command->qid);
+  if (command->status != CPL_OK || status != CPL_OK || command->qid >= gm.num_queues)
     return status != command->status;
 
   queue = &gm.queues[command->qid];

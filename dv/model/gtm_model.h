@@ -96,6 +96,7 @@ void gm_cmds_build(int built);
 int gm_flushed(void);
 int gm_ecn_seen(long long cycle, int port, int seq, int marked);
 int gm_marks_seen(void);
+int gm_marks(void);
 int gm_wred_lfsr(void);
 int gm_stats_read(long long cycle, long long start, int qid, int index, int clear, int low,
                   int high);

@@ -139,6 +139,22 @@ void gm_cmds_completed(long long cycle, int opcode, int qid)
     history->dead_seen = 0;
 }
 
+/* A command that the block refused, although the model expected it to pass,
+   is taken out so that its errors do not repeat on every packet */
+void gm_cmds_cancel(int opcode, int qid)
+{
+  struct history *history = &ft.queues[qid & (QUEUES - 1)];
+  int index;
+
+  for (index = 0; index < history->count; index++)
+    if (history->steps[index].opcode == opcode && history->steps[index].end == PENDING) {
+      memmove(history->steps + index, history->steps + index + 1,
+              (size_t)(history->count - index - 1) * sizeof *history->steps);
+      history->count--;
+      return;
+    }
+}
+
 /* While a delete runs, the block may still find the queue live until it has
    once dropped a packet as disabled */
 int gm_cmds_delete_free(int qid)

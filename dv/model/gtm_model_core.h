@@ -67,11 +67,13 @@ void gm_wred_write(long long cycle, int addr, int data);
 int gm_wred_decide(int profile, int queue_cells, int ecn);
 void gm_wred_evaluated(void);
 void gm_wred_fate(int seq, int marked);
+void gm_wred_copy_marked(void);
 
 int gm_cmds_built(void);
 int gm_cmds_port_enabled(int port);
 void gm_cmds_pushed(long long cycle, int opcode, int qid, int port, int cls);
 void gm_cmds_completed(long long cycle, int opcode, int qid);
+void gm_cmds_cancel(int opcode, int qid);
 int gm_cmds_delete_free(int qid);
 int gm_cmds_dead(int qid);
 void gm_cmds_dead_seen(int qid);

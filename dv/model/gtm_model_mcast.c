@@ -330,6 +330,8 @@ int gm_mcast_adm(long long cycle, long long adm)
       packet->headroom = verdict & 1;
     copy->admitted = 1;
     copy->marked = code == GMC_MARK;
+    if (copy->marked)
+      gm_wred_copy_marked();
     packet->admitted++;
     mc.copies_admitted++;
     entry = (int)(packet - mc.packets) * PORTS + port;

@@ -40,6 +40,7 @@ static struct {
   int marked_seq[FATE_RING];
   signed char marked[FATE_RING];
   int marks_seen;
+  int marks;
 } wr;
 
 void gm_wred_build(int built)
@@ -174,6 +175,17 @@ void gm_wred_fate(int seq, int marked)
 
   wr.marked_seq[slot] = seq;
   wr.marked[slot] = (signed char)marked;
+  wr.marks += marked != 0;
+}
+
+void gm_wred_copy_marked(void)
+{
+  wr.marks++;
+}
+
+int gm_marks(void)
+{
+  return wr.marks;
 }
 
 int gm_ecn_seen(long long cycle, int port, int seq, int marked)

@@ -84,6 +84,7 @@ import "DPI-C" function int gm_ecn_seen(
   input int marked
 );
 import "DPI-C" function int gm_marks_seen();
+import "DPI-C" function int gm_marks();
 import "DPI-C" function int gm_wred_lfsr();
 import "DPI-C" function int gm_stats_read(
   input longint cycle,

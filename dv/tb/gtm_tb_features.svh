@@ -280,7 +280,9 @@ task automatic egress_mark_check(int port, int seq);
   if (!ip_headers.exists(seq) || !mark_visible(seq)) return;
   ecn_checks++;
   if (ecn_state[key] == 1) ecn_marks_seen++;
-  void'(gm_ecn_seen(cycle, port, seq, ecn_state[key] == 1));
+  if (gm_ecn_seen(cycle, port, seq, int'(ecn_state[key] == 1)) != 0)
+    $display("tb: seq %0d has its IPv%0d header at offset %0d and length %0d", seq,
+             ip_headers[seq].ipv6 ? 6 : 4, ip_headers[seq].offset, ip_headers[seq].packet_length);
   ecn_state.delete(key);
 endtask
 

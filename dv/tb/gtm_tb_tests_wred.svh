@@ -86,7 +86,7 @@ task automatic test_wred();
   if (data != gm_wred_lfsr())
     tb_error($sformatf("WRED_LFSR reads 0x%08h at idle, the model's register is 0x%08h", data, gm_wred_lfsr()));
   measured($sformatf("%0d decisions: %0d marked, %0d WRED drops, %0d above the maximum, %0d marks seen at the egress in %0d checked headers, register %s the model",
-                     adm_events, gm_dropped(ADM_MARK), gm_dropped(ADM_DROP_WRED), gm_dropped(ADM_DROP_WRED_MAX),
+                     adm_events, gm_marks(), gm_dropped(ADM_DROP_WRED), gm_dropped(ADM_DROP_WRED_MAX),
                      ecn_marks_seen, ecn_checks, data == gm_wred_lfsr() ? "equal to" : "differs from"));
   if (gm_dropped(ADM_DROP_WRED) == 0 || gm_dropped(ADM_DROP_WRED_MAX) == 0 || ecn_marks_seen == 0)
     tb_error("the ramps gave no WRED drop, no drop above the maximum or no mark");
