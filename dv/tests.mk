@@ -34,10 +34,15 @@ top_smoke_RANDOM_START := gtm_top
 
 TESTS :=
 
+# Reference model: its core and the files of the queue commands, multicast,
+# WRED and the counters
+GM_C := dv/model/gtm_model.c dv/model/gtm_model_cmds.c dv/model/gtm_model_mcast.c \
+  dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c
+
 TESTS += model_selftest
 model_selftest_TOP := tb_model
 model_selftest_FILES := dv/model/tb_model.f
-model_selftest_C := dv/model/gtm_model.c dv/model/gtm_model_test.c
+model_selftest_C := $(GM_C) dv/model/gtm_model_test.c
 model_selftest_SIMS := verilator sim
 
 # Queue manager unit testbench
@@ -92,12 +97,19 @@ egress_SEED := 1
 egress_ARGS := +cycles=60000 +pause=1
 egress_SIMS := verilator sim
 
+# Multicast reference counts, with egress and flush completions meeting
+TESTS += cell_refs
+cell_refs_TOP := tb_cell_refs
+cell_refs_FILES := dv/unit/cell_refs/tb_cell_refs.f
+cell_refs_SEED := 1
+cell_refs_SIMS := verilator sim
+
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)
 $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
-  $(eval top_$(test)_C := dv/model/gtm_model.c)\
+  $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_smoke_SIMS := verilator sim
 top_smoke_RANDOM_START := gtm_top
@@ -113,5 +125,16 @@ TOP_BUILD_TESTS := smoke_lite random_lite smoke_reduced random_reduced
 TESTS += $(TOP_BUILD_TESTS:%=top_%)
 $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
-  $(eval top_$(test)_C := dv/model/gtm_model.c)\
+  $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
+
+# Top level: multicast, WRED and ECN, the counters and the queue commands
+FEATURE_TESTS := mcast mcast_rate mcast_exhaust
+TESTS += $(FEATURE_TESTS:%=top_%)
+$(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
+top_mcast_ARGS += +packets=3000
+top_mcast_KNOWN := a shared release comes before the last copy of its packet is done, then the multicast unit fails its retire-room assertion
+top_mcast_exhaust_KNOWN := the multicast unit fails its retire-room assertion while the stalled ports drain

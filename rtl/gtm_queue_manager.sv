@@ -6,7 +6,8 @@
 // counters. Within one cycle an enqueue is ordered before a pop. A flush or
 // delete barrier freezes its queue and discards the packets ahead of it by
 // pops of our own, in decision slots taken from the scheduler, and hands each
-// discarded packet to the free engine and to admission.
+// discarded packet to the free engine and to admission, or a multicast copy
+// to the reference counts.
 module gtm_queue_manager
   import gtm_pkg::*;
 #(
@@ -47,6 +48,9 @@ module gtm_queue_manager
     output logic   o_flush_rel_valid,
     output rel_t   o_flush_rel,
     input  logic   i_flush_rel_ready,
+    output logic   o_flush_copy_valid,
+    output copy_done_t o_flush_copy,
+    input  logic   i_flush_copy_ready,
     output logic   o_flush_done,
 
     output logic o_init_done
@@ -200,8 +204,11 @@ module gtm_queue_manager
   flush_entry_t                  flush_head;
   logic                          flush_chain_sent_r;
   logic                          flush_rel_sent_r;
+  logic                          flush_copy_sent_r;
   logic                          flush_chain_done;
   logic                          flush_rel_done;
+  logic                          flush_copy_done;
+  logic                          flush_mcast;
   logic                          flush_idle;
 
   // Refill write stage
@@ -617,8 +624,11 @@ module gtm_queue_manager
       .o_count(flush_count)
   );
 
-  // Each discarded packet goes to the free engine and to admission, in either order
-  assign o_flush_chain_valid = !flush_empty && !flush_chain_sent_r;
+  // Each discarded packet goes to the free engine and to admission, in either
+  // order. A multicast copy gives back its queue share only, and its chain
+  // waits for the other copies in the reference counts.
+  assign flush_mcast = flush_head.desc.mcast;
+  assign o_flush_chain_valid = !flush_empty && !flush_chain_sent_r && !flush_mcast;
   assign o_flush_chain = '{
           first_cell: flush_head.desc.first_cell,
           cells: cells_of(flush_head.desc.length)
@@ -631,19 +641,33 @@ module gtm_queue_manager
           cells: cells_of(flush_head.desc.length),
           headroom: flush_head.desc.headroom,
           rel_queue: 1'b1,
-          rel_shared: 1'b1
+          rel_shared: !flush_mcast
       };
-  assign flush_chain_done = flush_chain_sent_r || (o_flush_chain_valid && i_flush_chain_ready);
+  assign o_flush_copy_valid = !flush_empty && !flush_copy_sent_r && flush_mcast;
+  assign o_flush_copy = '{
+          qid: flush_head.qid,
+          iport: flush_head.desc.iport,
+          prio: flush_head.desc.prio,
+          headroom: flush_head.desc.headroom,
+          cells: cells_of(flush_head.desc.length),
+          first_cell: flush_head.desc.first_cell
+      };
+  assign flush_chain_done = flush_chain_sent_r || flush_mcast
+      || (o_flush_chain_valid && i_flush_chain_ready);
   assign flush_rel_done = flush_rel_sent_r || (o_flush_rel_valid && i_flush_rel_ready);
-  assign flush_pop = !flush_empty && flush_chain_done && flush_rel_done;
+  assign flush_copy_done = flush_copy_sent_r || !flush_mcast
+      || (o_flush_copy_valid && i_flush_copy_ready);
+  assign flush_pop = !flush_empty && flush_chain_done && flush_rel_done && flush_copy_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_chain_sent_r <= 1'b0;
       flush_rel_sent_r   <= 1'b0;
+      flush_copy_sent_r  <= 1'b0;
     end else begin
       flush_chain_sent_r <= flush_chain_done && !flush_pop;
       flush_rel_sent_r   <= flush_rel_done && !flush_pop;
+      flush_copy_sent_r  <= flush_copy_done && !flush_pop;
     end
   end
 

@@ -89,7 +89,7 @@ module gtm_top
   logic barrier_valid;
   enq_t barrier;
   logic barrier_ready;
-  logic flush_done;
+  logic flush_finished;
   logic move_done;
   logic shaper_cfg_valid;
   shaper_cfg_t shaper_cfg;
@@ -134,7 +134,7 @@ module gtm_top
       .o_barrier_valid(barrier_valid),
       .o_barrier(barrier),
       .i_barrier_ready(barrier_ready),
-      .i_barrier_done(flush_done || move_done),
+      .i_barrier_done(flush_finished || move_done),
       .o_shaper_cfg_valid(shaper_cfg_valid),
       .o_shaper_cfg(shaper_cfg),
       .i_shaper_cfg_ready(shaper_cfg_ready),
@@ -148,8 +148,14 @@ module gtm_top
   // are ignored
   logic unused_window_inputs;
 
-  assign win_ready = win_valid;
-  assign win_rsp = '0;
+  assign win_ready[WIN_PORT_SPEED] = win_valid[WIN_PORT_SPEED];
+  assign win_rsp[WIN_PORT_SPEED] = '0;
+  assign win_ready[WIN_WRED] = win_valid[WIN_WRED];
+  assign win_rsp[WIN_WRED] = '0;
+  assign win_ready[WIN_STATS] = win_valid[WIN_STATS];
+  assign win_rsp[WIN_STATS] = '0;
+  assign win_ready[WIN_SHAPER] = win_valid[WIN_SHAPER];
+  assign win_rsp[WIN_SHAPER] = '0;
   assign shaper_cfg_ready = 1'b1;
   assign unused_window_inputs = ^{win_req, shaper_cfg_valid, shaper_cfg};
 
@@ -157,6 +163,26 @@ module gtm_top
   logic adm_req_valid;
   adm_req_t adm_req;
   logic adm_req_ready;
+  logic pkt_req_valid;
+  adm_req_t pkt_req;
+  logic pkt_req_ready;
+  logic copy_valid;
+  copy_t copy;
+  logic copy_room;
+  logic issue_valid;
+  copy_issue_t issue;
+  logic issue_ready;
+  logic rel_ingress_valid;
+  rel_t rel_ingress;
+  logic rel_ingress_ready;
+  logic rel_refs_valid;
+  rel_t rel_refs;
+  logic rel_refs_ready;
+  logic done_egr_valid;
+  copy_done_t done_egr;
+  logic flush_done_valid;
+  copy_done_t flush_done;
+  logic flush_done_ready;
   logic adm_verdict_valid;
   adm_verdict_t adm_verdict;
   logic cw_valid;
@@ -172,9 +198,9 @@ module gtm_top
   logic ingress_chain_valid;
   chain_t ingress_chain;
   logic ingress_chain_ready;
-  logic ingress_rel_valid;
-  rel_t ingress_rel;
-  logic ingress_rel_ready;
+  logic flush_copy_valid;
+  copy_done_t flush_copy;
+  logic flush_copy_ready;
   logic flush_chain_valid;
   chain_t flush_chain;
   logic flush_chain_ready;
@@ -198,11 +224,17 @@ module gtm_top
       .i_s_tkeep(i_s_tkeep),
       .i_s_tlast(i_s_tlast),
       .i_s_tuser(i_s_tuser),
-      .o_adm_req_valid(adm_req_valid),
-      .o_adm_req(adm_req),
-      .i_adm_req_ready(adm_req_ready),
+      .o_adm_req_valid(pkt_req_valid),
+      .o_adm_req(pkt_req),
+      .i_adm_req_ready(pkt_req_ready),
       .i_adm_verdict_valid(adm_verdict_valid),
       .i_adm_verdict(adm_verdict),
+      .i_copy_valid(copy_valid),
+      .i_copy(copy),
+      .o_copy_room(copy_room),
+      .o_issue_valid(issue_valid),
+      .o_issue(issue),
+      .i_issue_ready(issue_ready),
       .o_cw_valid(cw_valid),
       .o_cw(cw),
       .i_cw_ready(cw_ready),
@@ -210,9 +242,9 @@ module gtm_top
       .o_chain_valid(ingress_chain_valid),
       .o_chain(ingress_chain),
       .i_chain_ready(ingress_chain_ready),
-      .o_rel_valid(ingress_rel_valid),
-      .o_rel(ingress_rel),
-      .i_rel_ready(ingress_rel_ready),
+      .o_rel_valid(rel_ingress_valid),
+      .o_rel(rel_ingress),
+      .i_rel_ready(rel_ingress_ready),
       .i_barrier_valid(barrier_valid),
       .i_barrier(barrier),
       .o_barrier_ready(barrier_ready),
@@ -222,18 +254,77 @@ module gtm_top
       .o_events(ingress_events)
   );
 
-  // Chains and releases of malformed packets go ahead of those of a flush
+  // Multicast replication between the ingress requests and admission
+  if (MCAST_EN) begin : g_mcast
+    gtm_mcast u_mcast (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_pkt_valid      (pkt_req_valid),
+        .i_pkt            (pkt_req),
+        .o_pkt_ready      (pkt_req_ready),
+        .o_adm_req_valid  (adm_req_valid),
+        .o_adm_req        (adm_req),
+        .i_adm_req_ready  (adm_req_ready),
+        .o_copy_valid     (copy_valid),
+        .o_copy           (copy),
+        .i_copy_room      (copy_room),
+        .i_queue_win_valid(win_valid[WIN_MCAST_QUEUE]),
+        .o_queue_win_ready(win_ready[WIN_MCAST_QUEUE]),
+        .o_queue_win_rsp  (win_rsp[WIN_MCAST_QUEUE]),
+        .i_group_win_valid(win_valid[WIN_GROUP]),
+        .o_group_win_ready(win_ready[WIN_GROUP]),
+        .o_group_win_rsp  (win_rsp[WIN_GROUP]),
+        .i_win_req        (win_req)
+    );
+  end else begin : g_no_mcast
+    logic unused_copy_room;
+
+    assign adm_req_valid = pkt_req_valid;
+    assign adm_req = pkt_req;
+    assign pkt_req_ready = adm_req_ready;
+    assign copy_valid = 1'b0;
+    assign copy = '0;
+    assign unused_copy_room = copy_room;
+    assign win_ready[WIN_MCAST_QUEUE] = win_valid[WIN_MCAST_QUEUE];
+    assign win_rsp[WIN_MCAST_QUEUE] = '0;
+    assign win_ready[WIN_GROUP] = win_valid[WIN_GROUP];
+    assign win_rsp[WIN_GROUP] = '0;
+  end
+
+  // Releases besides the egress: malformed packets first, then the shared
+  // shares of retired multicast packets, then flushed packets
+  assign rel_aux_valid = rel_ingress_valid || rel_refs_valid || flush_rel_valid;
+  always_comb begin
+    if (rel_ingress_valid) begin
+      rel_aux = rel_ingress;
+    end else if (rel_refs_valid) begin
+      rel_aux = rel_refs;
+    end else begin
+      rel_aux = flush_rel;
+    end
+  end
+  assign rel_ingress_ready = rel_aux_ready;
+  assign rel_refs_ready = rel_aux_ready && !rel_ingress_valid;
+  assign flush_rel_ready = rel_aux_ready && !rel_ingress_valid && !rel_refs_valid;
+
+  // Chains of malformed packets go ahead of those of a flush, and a flushed
+  // multicast copy completes in the reference counts instead
   assign chain_valid = ingress_chain_valid || flush_chain_valid;
   assign chain = ingress_chain_valid ? ingress_chain : flush_chain;
   assign ingress_chain_ready = chain_ready;
   assign flush_chain_ready = chain_ready && !ingress_chain_valid;
-  assign rel_aux_valid = ingress_rel_valid || flush_rel_valid;
-  assign rel_aux = ingress_rel_valid ? ingress_rel : flush_rel;
-  assign ingress_rel_ready = rel_aux_ready;
-  assign flush_rel_ready = rel_aux_ready && !ingress_rel_valid;
+  assign flush_done_valid = flush_copy_valid;
+  assign flush_done = flush_copy;
+  assign flush_copy_ready = flush_done_ready;
 
   logic rel_egr_valid;
   rel_t rel_egr;
+
+  // Lossless descriptors per (ingress port, priority), for flow control
+  cell_cnt_t [NUM_PORTS*NUM_CLASSES-1:0] pg_desc;
+  logic unused_pg_desc;
+
+  assign unused_pg_desc = ^pg_desc;
 
   gtm_admission #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -260,6 +351,7 @@ module gtm_top
       .o_occ_adm(o_occ_adm),
       .o_occ_rel_valid(o_occ_rel_valid),
       .o_occ_rel(o_occ_rel),
+      .o_pg_desc(pg_desc),
       .o_init_done(adm_init_done)
   );
 
@@ -294,6 +386,17 @@ module gtm_top
       .i_chain_valid(chain_valid),
       .i_chain(chain),
       .o_chain_ready(chain_ready),
+      .i_issue_valid(issue_valid),
+      .i_issue(issue),
+      .o_issue_ready(issue_ready),
+      .i_egr_done_valid(done_egr_valid),
+      .i_egr_done(done_egr),
+      .i_flush_done_valid(flush_done_valid),
+      .i_flush_done(flush_done),
+      .o_flush_done_ready(flush_done_ready),
+      .o_rel_valid(rel_refs_valid),
+      .o_rel(rel_refs),
+      .i_rel_ready(rel_refs_ready),
       .o_free_cells(free_cells),
       .o_init_done(cb_init_done)
   );
@@ -344,7 +447,10 @@ module gtm_top
       .o_flush_rel_valid(flush_rel_valid),
       .o_flush_rel(flush_rel),
       .i_flush_rel_ready(flush_rel_ready),
-      .o_flush_done(flush_done),
+      .o_flush_copy_valid(flush_copy_valid),
+      .o_flush_copy(flush_copy),
+      .i_flush_copy_ready(flush_copy_ready),
+      .o_flush_done(flush_finished),
       .o_init_done(qm_init_done)
   );
 
@@ -410,6 +516,8 @@ module gtm_top
       .o_free_cell(free_cell),
       .o_rel_valid(rel_egr_valid),
       .o_rel(rel_egr),
+      .o_done_valid(done_egr_valid),
+      .o_done(done_egr),
       .o_m_tvalid(o_m_tvalid),
       .o_m_tdest(o_m_tdest),
       .o_m_tdata(o_m_tdata),

@@ -145,7 +145,7 @@ task automatic test_smoke();
 
   // Command checks, each with its own status
   cmd_push(9, 5, MTU_BYTES);
-  cmd_push(3, 5, MTU_BYTES);
+  cmd_push(4, 7, MTU_BYTES);
   cmd_push(OP_CREATE, NUM_QUEUES, MTU_BYTES);
   cmd_push(OP_CREATE, 6 | 16 << 16, MTU_BYTES);
   cmd_push(OP_CREATE, 6 | 8 << 24, MTU_BYTES);
@@ -302,6 +302,8 @@ task automatic test_malformed();
     for (int index = 0; index < packet_count; index++) begin
       fault_e fault = random_chance(RNG_TEST, 450) ? faults[random_range(RNG_TEST, 0, 4)] : FAULT_NONE;
       int qid = random_chance(RNG_TEST, 50) ? dead_queue() : random_queue();
+      // The multicast flag is a fault only in a build without multicast
+      if (fault == FAULT_MCAST && MCAST_EN) fault = FAULT_LENGTH;
       offer(make_packet(qid, random_range(RNG_TEST, 0, NUM_PORTS - 1), random_range(RNG_TEST, 0, NUM_CLASSES - 1),
                         random_length(), fault));
     end
@@ -624,6 +626,7 @@ initial begin
   $display("test %s, seed %0d, %0d queues, %0d cells", test_name, seed, NUM_QUEUES, NUM_CELLS);
 
   @(reset_released);
+  probe_units();
   phase = "test sequence";
   case (test_name)
     "smoke": test_smoke();
@@ -636,7 +639,7 @@ initial begin
     "strict": test_strict();
     "fair_queues": test_fair(1'b0);
     "fair_classes": test_fair(1'b1);
-    default: fail($sformatf("unknown test %s", test_name));
+    default: run_feature_test();
   endcase
   finish_test();
 end

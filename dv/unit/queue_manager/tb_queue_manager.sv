@@ -74,6 +74,9 @@ module tb_queue_manager;
       .o_flush_rel_valid(flush_rel_valid),
       .o_flush_rel     (flush_rel),
       .i_flush_rel_ready(flush_rel_ready),
+      .o_flush_copy_valid(),
+      .o_flush_copy    (),
+      .i_flush_copy_ready(1'b1),
       .o_flush_done    (flush_done),
       .o_init_done     (init_done)
   );
