@@ -1374,18 +1374,26 @@ The queue keeps its packets, their order, its quantum, profile, shaper and
 deficit. A packet dequeued before step 2 leaves by the old port, and every
 other packet by the new port. Each port sends the packets of the queue in
 their order, but a packet on the new port can leave before an older one that
-is still waiting on the old port. The queue leaves its old class and joins
-the tail of its new class list within 16 cycles of step 2, or when it
-reaches the head of its old class if that comes first. This holds even when
-the old port is disabled, its ready stays low, or the old class is paused or
-shaped out. A queue that is shaped out when it is moved joins its new class
+is still waiting on the old port.
+
+A moved queue that is still in its old class list leaves that list when it
+reaches its head, and joins the tail of its new class list a few cycles
+later. So that this happens even when the old class cannot be picked (its
+port disabled, its ready low, the class paused or shaped out), the scheduler
+visits the classes that hold moved queues, one class every 16 cycles, in
+turn. A visit sends nothing. It migrates the head if the head was moved, and
+otherwise puts the head at the tail without adding a quantum. With ``n``
+classes holding moved queues, a moved queue that has ``k`` queues ahead of
+it in its old list joins its new class within 16 × n × (k + 1) + 20 cycles
+of step 2. A queue that is shaped out when it is moved joins its new class
 when its shaper makes it eligible again. A ``MOVE`` to the node that the
 queue already has completes with ``OK`` and changes nothing.
 
 These commands never stall the enqueue or dequeue of other queues. A flush
 takes at most one decision slot in four from the scheduler while it
 discards, and one cell read slot in 16 from the egress while the free
-engine hands back its cells. It discards at least one packet every 4
+engine hands back its cells. The visits take one decision slot in 16 while
+moved queues wait. It discards at least one packet every 4
 cycles and hands back at least one cell every 16 cycles, so a ``FLUSH`` or
 ``DELETE`` completes within 16 cycles per discarded cell plus 200 cycles.
 For a full buffer (16,384 cells) that is 262,344 cycles (617 µs at

@@ -615,13 +615,19 @@ module gtm_queue_sched
     end
   end
 
-  // Migration visits, lowest node with moved queues first
+  // Migration visits, in turn over the nodes that hold moved queues: the
+  // first such node after the last one visited, else the lowest
   always_comb begin
     visit_want = 1'b0;
     visit_want_node = '0;
     for (int node = NUM_NODES - 1; node >= 0; node--) begin
       if (moved_count_r[node] != '0) begin
         visit_want = 1'b1;
+        visit_want_node = node_t'(node);
+      end
+    end
+    for (int node = NUM_NODES - 1; node >= 0; node--) begin
+      if (moved_count_r[node] != '0 && node_t'(node) > visit_node_r) begin
         visit_want_node = node_t'(node);
       end
     end
@@ -634,7 +640,9 @@ module gtm_queue_sched
       visit_node_r <= '0;
     end else begin
       visit_hold_r <= visit_want && visit_gap_r == '0 && !visit_hold_r;
-      visit_node_r <= visit_want_node;
+      if (visit_want && visit_gap_r == '0 && !visit_hold_r) begin
+        visit_node_r <= visit_want_node;
+      end
       if (visit_want && visit_gap_r == '0 && !visit_hold_r) begin
         visit_gap_r <= VISIT_GAP_W'(VISIT_PERIOD - 2);
       end else if (visit_gap_r != '0) begin
