@@ -665,9 +665,9 @@ module gtm_queue_manager
       flush_rel_sent_r   <= 1'b0;
       flush_copy_sent_r  <= 1'b0;
     end else begin
-      flush_chain_sent_r <= flush_chain_done && !flush_pop;
-      flush_rel_sent_r   <= flush_rel_done && !flush_pop;
-      flush_copy_sent_r  <= flush_copy_done && !flush_pop;
+      flush_chain_sent_r <= !flush_empty && flush_chain_done && !flush_pop;
+      flush_rel_sent_r   <= !flush_empty && flush_rel_done && !flush_pop;
+      flush_copy_sent_r  <= !flush_empty && flush_copy_done && !flush_pop;
     end
   end
 
@@ -728,6 +728,10 @@ module gtm_queue_manager
 
   a_discard_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_discard |-> peek_present);
+
+  a_sent_only_with_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_empty |-> !flush_chain_sent_r && !flush_rel_sent_r && !flush_copy_sent_r);
 
   a_flush_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_push |-> !flush_full);

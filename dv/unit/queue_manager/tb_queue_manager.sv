@@ -43,6 +43,9 @@ module tb_queue_manager;
   rel_t  flush_rel;
   logic  flush_rel_ready;
   logic  flush_done;
+  logic  flush_copy_valid;
+  copy_done_t flush_copy;
+  logic  flush_copy_ready;
 
   gtm_queue_manager #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -74,9 +77,9 @@ module tb_queue_manager;
       .o_flush_rel_valid(flush_rel_valid),
       .o_flush_rel     (flush_rel),
       .i_flush_rel_ready(flush_rel_ready),
-      .o_flush_copy_valid(),
-      .o_flush_copy    (),
-      .i_flush_copy_ready(1'b1),
+      .o_flush_copy_valid(flush_copy_valid),
+      .o_flush_copy    (flush_copy),
+      .i_flush_copy_ready(flush_copy_ready),
       .o_flush_done    (flush_done),
       .o_init_done     (init_done)
   );
@@ -122,6 +125,7 @@ module tb_queue_manager;
   longint flush_start;
   chain_t chain_expected[$];
   rel_t rel_expected[$];
+  copy_done_t copy_expected[$];
   int flush_percent;
   int flush_ready_percent;
   longint flush_count;
@@ -254,7 +258,19 @@ module tb_queue_manager;
         flush_discards_now++;
         discard_count++;
         flushed[qid] = 1'b1;
-        chain_expected.push_back('{first_cell: gone.first_cell, cells: cells_of(gone.length)});
+        // A multicast copy goes to the reference counts instead of the free engine
+        if (gone.mcast) begin
+          copy_expected.push_back('{
+              qid: qid,
+              iport: gone.iport,
+              prio: gone.prio,
+              headroom: gone.headroom,
+              cells: cells_of(gone.length),
+              first_cell: gone.first_cell
+          });
+        end else begin
+          chain_expected.push_back('{first_cell: gone.first_cell, cells: cells_of(gone.length)});
+        end
         rel_expected.push_back('{
             qid: qid,
             iport: gone.iport,
@@ -262,7 +278,7 @@ module tb_queue_manager;
             cells: cells_of(gone.length),
             headroom: gone.headroom,
             rel_queue: 1'b1,
-            rel_shared: 1'b1
+            rel_shared: !gone.mcast
         });
       end
     end
@@ -335,13 +351,27 @@ module tb_queue_manager;
     // Discarded packets at the free engine and admission ports
     if (flush_chain_valid && flush_chain_ready) begin
       if (chain_expected.size() == 0) fail($sformatf("unexpected chain %p", flush_chain));
-      else if (flush_chain !== chain_expected.pop_front())
-        fail($sformatf("chain %p out of order or wrong", flush_chain));
+      else begin
+        if (flush_chain !== chain_expected[0])
+          fail($sformatf("chain %p out of order or wrong, expected %p", flush_chain, chain_expected[0]));
+        void'(chain_expected.pop_front());
+      end
+    end
+    if (flush_copy_valid && flush_copy_ready) begin
+      if (copy_expected.size() == 0) fail($sformatf("unexpected copy %p", flush_copy));
+      else begin
+        if (flush_copy !== copy_expected[0])
+          fail($sformatf("copy %p out of order or wrong, expected %p", flush_copy, copy_expected[0]));
+        void'(copy_expected.pop_front());
+      end
     end
     if (flush_rel_valid && flush_rel_ready) begin
       if (rel_expected.size() == 0) fail($sformatf("unexpected release %p", flush_rel));
-      else if (flush_rel !== rel_expected.pop_front())
-        fail($sformatf("release %p out of order or wrong", flush_rel));
+      else begin
+        if (flush_rel !== rel_expected[0])
+          fail($sformatf("release %p out of order or wrong, expected %p", flush_rel, rel_expected[0]));
+        void'(rel_expected.pop_front());
+      end
     end
 
     // End of a flush: every packet ahead was popped or discarded and handed on
@@ -350,7 +380,7 @@ module tb_queue_manager;
         fail("flush done with no flush");
       end else begin
         if (flush_ahead != 0) fail($sformatf("flush done with %0d packets ahead", flush_ahead));
-        if (chain_expected.size() != 0 || rel_expected.size() != 0)
+        if (chain_expected.size() != 0 || rel_expected.size() != 0 || copy_expected.size() != 0)
           fail("flush done before its discards left");
         if (cycle - flush_start > flush_cycles_max) flush_cycles_max = cycle - flush_start;
         if (flush_discards_now > flush_discards_max) flush_discards_max = flush_discards_now;
@@ -416,6 +446,7 @@ module tb_queue_manager;
     act_ready  <= $urandom_range(0, 99) < act_ready_percent;
     flush_chain_ready <= $urandom_range(0, 99) < flush_ready_percent;
     flush_rel_ready <= $urandom_range(0, 99) < flush_ready_percent;
+    flush_copy_ready <= $urandom_range(0, 99) < flush_ready_percent;
   endtask
 
   // The queue holds a packet now; one that only an enqueue of the next cycle
@@ -431,6 +462,7 @@ module tb_queue_manager;
     act_ready  <= 1'b0;
     flush_chain_ready <= 1'b0;
     flush_rel_ready <= 1'b0;
+    flush_copy_ready <= 1'b0;
     peek_now = '{valid: 1'b0, qid: '0, pop: 1'b0, frozen: 1'b0};
   endtask
 
@@ -615,6 +647,7 @@ module tb_queue_manager;
     flush_pending = 1'b0;
     chain_expected.delete();
     rel_expected.delete();
+    copy_expected.delete();
     expected_act.delete();
     active.delete();
     enq_pending.delete();

@@ -120,6 +120,7 @@ module tb_sched;
   bit                          desc_next;
   pkt_t                        desc_pkt;
   sched_enq_t                  sched_enq             [         $];
+  longint                      move_start;
 
   // Egress model
   free_t                       free_list             [         $];
@@ -424,6 +425,10 @@ module tb_sched;
       act_t taken = act_pend.pop_front();
       act_waiting[taken.qid] = 1'b0;
       act_taken[taken.qid]   = cyc;
+      if (taken.op == ACT_MOVE) begin
+        q_port[taken.qid] = taken.port;
+        q_cls[taken.qid]  = taken.cls;
+      end
     end
 
     // Coverage of link port meetings
@@ -1218,6 +1223,29 @@ module tb_sched;
     gen_rate = 80;
     wait_cycles(5000);
     drain("after reset");
+
+    // R12: two of three backlogged queues of a class whose port is never
+    // picked are moved to other ports. Only the migration visits can take
+    // them out of their old list, and every packet must leave by its new node.
+    gen_queues.delete();
+    for (int qid = 1900; qid < 1903; qid++) create(qid, 9, 4, 9216, LEN_MEDIUM);
+    port_ok_want[9] = 1'b0;
+    for (int index = 0; index < 90; index++)
+      sched_enq.push_back('{cycle: cyc + 2 + index, qid: 1900 + index % 3, len: $urandom_range(1500, 64)});
+    wait_cycles(200);
+    begin
+      move_start = cyc;
+      act_pend.push_back('{op: ACT_MOVE, qid: qid_t'(1902), port: port_t'(3), cls: class_t'(6)});
+      act_pend.push_back('{op: ACT_MOVE, qid: qid_t'(1900), port: port_t'(12), cls: class_t'(0)});
+      while ((ref_q[1900].size() != 0 || ref_q[1902].size() != 0) && cyc - move_start < 20000)
+        @(posedge clk);
+      $display("MEASURED moves off a port never picked: 60 packets left by the new nodes %0d cycles after the moves",
+               cyc - move_start);
+      if (ref_q[1900].size() != 0 || ref_q[1902].size() != 0)
+        fail($sformatf("moved queues still hold %0d packets", ref_q[1900].size() + ref_q[1902].size()));
+      if (ref_q[1901].size() != 30) fail("the queue left on the stalled port sent packets");
+    end
+    drain("moves off a stalled port");
 
     // Weighted shares on a congested port. The port sends 32 bytes per cycle
     // (a quarter of the beats), so it mostly holds its eight pending packets
