@@ -112,7 +112,8 @@ part it needs is named.
      - high
      - Classes with moved queues still linked get migration visits at least
        every 16 cycles.
-     - Planned with queue moves.
+     - ``sched`` (two of three backlogged queues of a class whose port is
+       never picked are moved, and every packet leaves by its new node).
    * - R13
      - The pause bound was counted from the commit instead of the first
        beat.
@@ -163,7 +164,9 @@ part it needs is named.
      - high
      - All copy completions go through one read-modify-write pipeline, which
        alone hands the chain back.
-     - Planned with multicast and flush.
+     - ``cell_refs`` (the last two copies done in one cycle, one at the
+       egress and one by a flush) and ``queue_manager`` (a flushed multicast
+       copy goes to that pipeline, never to the free engine).
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.

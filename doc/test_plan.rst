@@ -89,10 +89,6 @@ Multicast and flush
        lossless traffic with headroom configured
      - No lossless drop
      - R11
-   * - The last two copies of a multicast packet finish in one cycle, one at
-       the egress and one by a flush
-     - The chain is freed exactly once and its accounting released
-     - R18
    * - Lossless 64-byte multicast to a 16-port group whose ports are paused
      - XOFF rises on descriptors and no lossless packet is dropped
      - R19
@@ -109,9 +105,6 @@ Queue moves
    * - Case
      - Check
      - Finding
-   * - A backlogged queue moved off a port whose ready stays low
-     - Its packets leave by the new port
-     - R12
    * - A move that meets an enqueue to the same queue in every relative cycle
      - Every packet leaves once, in order, and the packets enqueued after the
        move leave by the new port

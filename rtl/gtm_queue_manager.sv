@@ -6,8 +6,8 @@
 // counters. Within one cycle an enqueue is ordered before a pop. A flush or
 // delete barrier freezes its queue and discards the packets ahead of it by
 // pops of our own, in decision slots taken from the scheduler, and hands each
-// discarded packet to the free engine and to admission, or a multicast copy
-// to the reference counts.
+// discarded packet to the free engine, to admission and to the statistics, or
+// a multicast copy to the reference counts.
 module gtm_queue_manager
   import gtm_pkg::*;
 #(
@@ -51,6 +51,9 @@ module gtm_queue_manager
     output logic   o_flush_copy_valid,
     output copy_done_t o_flush_copy,
     input  logic   i_flush_copy_ready,
+    output logic   o_flush_drop_valid,
+    output qid_t   o_flush_drop_qid,
+    input  logic   i_flush_drop_ready,
     output logic   o_flush_done,
 
     output logic o_init_done
@@ -205,6 +208,8 @@ module gtm_queue_manager
   logic                          flush_chain_sent_r;
   logic                          flush_rel_sent_r;
   logic                          flush_copy_sent_r;
+  logic                          flush_drop_sent_r;
+  logic                          flush_drop_done;
   logic                          flush_chain_done;
   logic                          flush_rel_done;
   logic                          flush_copy_done;
@@ -657,17 +662,23 @@ module gtm_queue_manager
   assign flush_rel_done = flush_rel_sent_r || (o_flush_rel_valid && i_flush_rel_ready);
   assign flush_copy_done = flush_copy_sent_r || !flush_mcast
       || (o_flush_copy_valid && i_flush_copy_ready);
-  assign flush_pop = !flush_empty && flush_chain_done && flush_rel_done && flush_copy_done;
+  assign o_flush_drop_valid = !flush_empty && !flush_drop_sent_r;
+  assign o_flush_drop_qid = flush_head.qid;
+  assign flush_drop_done = flush_drop_sent_r || (o_flush_drop_valid && i_flush_drop_ready);
+  assign flush_pop = !flush_empty && flush_chain_done && flush_rel_done && flush_copy_done
+      && flush_drop_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_chain_sent_r <= 1'b0;
       flush_rel_sent_r   <= 1'b0;
       flush_copy_sent_r  <= 1'b0;
+      flush_drop_sent_r  <= 1'b0;
     end else begin
       flush_chain_sent_r <= !flush_empty && flush_chain_done && !flush_pop;
       flush_rel_sent_r   <= !flush_empty && flush_rel_done && !flush_pop;
       flush_copy_sent_r  <= !flush_empty && flush_copy_done && !flush_pop;
+      flush_drop_sent_r  <= !flush_empty && flush_drop_done && !flush_pop;
     end
   end
 
@@ -731,7 +742,8 @@ module gtm_queue_manager
 
   a_sent_only_with_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flush_empty |-> !flush_chain_sent_r && !flush_rel_sent_r && !flush_copy_sent_r);
+      flush_empty |-> !flush_chain_sent_r && !flush_rel_sent_r && !flush_copy_sent_r
+      && !flush_drop_sent_r);
 
   a_flush_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_push |-> !flush_full);

@@ -121,6 +121,8 @@ module gtm_queue_sched
 
   // Queue settings and creation
   logic                                qcfg_take;
+  qaddr_t                              qcfg_in_addr;
+  node_t                               qcfg_in_node;
   logic                                qcfg_valid_r;
   setting_request_t                    qcfg_r;
   qaddr_t                              qcfg_addr;
@@ -176,6 +178,10 @@ module gtm_queue_sched
   logic                                upd_moved;
   logic                                upd_migrate;
   logic                                upd_keep;
+  logic                                evict_mark;
+  logic                                evict_valid_r;
+  qid_t                                evict_qid_r;
+  logic                                upd_evict;
 
   // Update stage
   logic                                upd_valid_r;
@@ -269,6 +275,8 @@ module gtm_queue_sched
   // queue just created always finds its node written.
   assign o_qcfg_ready = qcfg_apply;
   // A delete waits until its queue has left its class list.
+  assign qcfg_in_addr = qaddr_t'(i_qcfg.qid);
+  assign qcfg_in_node = node_of(i_qcfg.port, i_qcfg.cls);
   assign qcfg_take = i_qcfg_valid && !init_busy_r && !qcfg_valid_r
       && (i_qcfg.enable
           || !(append_tog_r[qaddr_t'(i_qcfg.qid)] ^ leave_tog_r[qaddr_t'(i_qcfg.qid)]));
@@ -403,8 +411,9 @@ module gtm_queue_sched
   assign upd_gone = upd_valid_r && !upd_visit_r && !i_peek_present;
   assign upd_served = upd_valid_r && !upd_visit_r && upd_deficit > 0 && i_peek_present
       && !upd_frozen && !upd_moved;
+  assign upd_evict = evict_valid_r && upd_qid_r == evict_qid_r;
   assign upd_migrate = upd_valid_r && upd_moved && !upd_gone && !upd_frozen
-      && (!migrate_valid_r || migrate_load);
+      && (!migrate_valid_r || migrate_load || upd_evict);
   assign upd_keep = (upd_frozen || upd_moved || upd_visit_r) && !upd_gone;
   assign upd_after_send = upd_deficit - (upd_served ? deficit_t'(i_peek_len) : '0);
   // This sum can wrap only when the queue stays, where it is not used
@@ -588,6 +597,29 @@ module gtm_queue_sched
       moved_nxt[act_addr] = 1'b1;
       moved_count_nxt[act_node] = moved_count_nxt[act_node] + 1'b1;
     end
+    if (evict_mark && !moved_r[qcfg_in_addr]) begin
+      moved_nxt[qcfg_in_addr] = 1'b1;
+      moved_count_nxt[qcfg_in_node] = moved_count_nxt[qcfg_in_node] + 1'b1;
+    end
+  end
+
+  // A delete waits for its queue to leave its class list, which a flush has
+  // emptied. The queue is marked like a moved one, so that the visits reach it
+  // even when its class is never picked, and it leaves without activation.
+  assign evict_mark = i_qcfg_valid && !i_qcfg.enable && !init_busy_r && !evict_valid_r
+      && (append_tog_r[qcfg_in_addr] ^ leave_tog_r[qcfg_in_addr])
+      && !(upd_leave && upd_addr == qcfg_in_addr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evict_valid_r <= 1'b0;
+      evict_qid_r   <= '0;
+    end else if (evict_mark) begin
+      evict_valid_r <= 1'b1;
+      evict_qid_r   <= i_qcfg.qid;
+    end else if (upd_leave && upd_evict) begin
+      evict_valid_r <= 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -607,7 +639,7 @@ module gtm_queue_sched
     if (!i_rst_n) begin
       migrate_valid_r <= 1'b0;
       migrate_qid_r   <= '0;
-    end else if (upd_migrate) begin
+    end else if (upd_migrate && !upd_evict) begin
       migrate_valid_r <= 1'b1;
       migrate_qid_r   <= upd_qid_r;
     end else if (migrate_load) begin

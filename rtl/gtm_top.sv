@@ -201,6 +201,15 @@ module gtm_top
   logic flush_copy_valid;
   copy_done_t flush_copy;
   logic flush_copy_ready;
+
+  // Flush drops for the statistics, which take them at once until they are built
+  logic flush_drop_valid;
+  qid_t flush_drop_qid;
+  logic flush_drop_ready;
+  logic unused_flush_drop;
+
+  assign flush_drop_ready = 1'b1;
+  assign unused_flush_drop = ^{flush_drop_valid, flush_drop_qid};
   logic flush_chain_valid;
   chain_t flush_chain;
   logic flush_chain_ready;
@@ -450,6 +459,9 @@ module gtm_top
       .o_flush_copy_valid(flush_copy_valid),
       .o_flush_copy(flush_copy),
       .i_flush_copy_ready(flush_copy_ready),
+      .o_flush_drop_valid(flush_drop_valid),
+      .o_flush_drop_qid(flush_drop_qid),
+      .i_flush_drop_ready(flush_drop_ready),
       .o_flush_done(flush_finished),
       .o_init_done(qm_init_done)
   );

@@ -46,6 +46,9 @@ module tb_queue_manager;
   logic  flush_copy_valid;
   copy_done_t flush_copy;
   logic  flush_copy_ready;
+  logic  flush_drop_valid;
+  qid_t  flush_drop_qid;
+  logic  flush_drop_ready;
 
   gtm_queue_manager #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -80,6 +83,9 @@ module tb_queue_manager;
       .o_flush_copy_valid(flush_copy_valid),
       .o_flush_copy    (flush_copy),
       .i_flush_copy_ready(flush_copy_ready),
+      .o_flush_drop_valid(flush_drop_valid),
+      .o_flush_drop_qid(flush_drop_qid),
+      .i_flush_drop_ready(flush_drop_ready),
       .o_flush_done    (flush_done),
       .o_init_done     (init_done)
   );
@@ -126,6 +132,7 @@ module tb_queue_manager;
   chain_t chain_expected[$];
   rel_t rel_expected[$];
   copy_done_t copy_expected[$];
+  qid_t drop_expected[$];
   int flush_percent;
   int flush_ready_percent;
   longint flush_count;
@@ -271,6 +278,7 @@ module tb_queue_manager;
         end else begin
           chain_expected.push_back('{first_cell: gone.first_cell, cells: cells_of(gone.length)});
         end
+        drop_expected.push_back(qid);
         rel_expected.push_back('{
             qid: qid,
             iport: gone.iport,
@@ -357,6 +365,14 @@ module tb_queue_manager;
         void'(chain_expected.pop_front());
       end
     end
+    if (flush_drop_valid && flush_drop_ready) begin
+      if (drop_expected.size() == 0) fail($sformatf("unexpected drop of queue %0d", flush_drop_qid));
+      else begin
+        if (flush_drop_qid !== drop_expected[0])
+          fail($sformatf("drop of queue %0d, expected %0d", flush_drop_qid, drop_expected[0]));
+        void'(drop_expected.pop_front());
+      end
+    end
     if (flush_copy_valid && flush_copy_ready) begin
       if (copy_expected.size() == 0) fail($sformatf("unexpected copy %p", flush_copy));
       else begin
@@ -380,7 +396,8 @@ module tb_queue_manager;
         fail("flush done with no flush");
       end else begin
         if (flush_ahead != 0) fail($sformatf("flush done with %0d packets ahead", flush_ahead));
-        if (chain_expected.size() != 0 || rel_expected.size() != 0 || copy_expected.size() != 0)
+        if (chain_expected.size() != 0 || rel_expected.size() != 0 || copy_expected.size() != 0
+            || drop_expected.size() != 0)
           fail("flush done before its discards left");
         if (cycle - flush_start > flush_cycles_max) flush_cycles_max = cycle - flush_start;
         if (flush_discards_now > flush_discards_max) flush_discards_max = flush_discards_now;
@@ -447,6 +464,7 @@ module tb_queue_manager;
     flush_chain_ready <= $urandom_range(0, 99) < flush_ready_percent;
     flush_rel_ready <= $urandom_range(0, 99) < flush_ready_percent;
     flush_copy_ready <= $urandom_range(0, 99) < flush_ready_percent;
+    flush_drop_ready <= $urandom_range(0, 99) < flush_ready_percent;
   endtask
 
   // The queue holds a packet now; one that only an enqueue of the next cycle
@@ -463,6 +481,7 @@ module tb_queue_manager;
     flush_chain_ready <= 1'b0;
     flush_rel_ready <= 1'b0;
     flush_copy_ready <= 1'b0;
+    flush_drop_ready <= 1'b0;
     peek_now = '{valid: 1'b0, qid: '0, pop: 1'b0, frozen: 1'b0};
   endtask
 
@@ -648,6 +667,7 @@ module tb_queue_manager;
     chain_expected.delete();
     rel_expected.delete();
     copy_expected.delete();
+    drop_expected.delete();
     expected_act.delete();
     active.delete();
     enq_pending.delete();

@@ -615,6 +615,24 @@ module tb_sched;
     q_len_profile[qid] = profile;
   endtask
 
+  // Delete through the settings port, as a delete command's last step sends
+  // it once the queue manager holds nothing of the queue
+  task automatic delete_queue(int qid, output longint cycles);
+    longint start = cyc;
+    @(posedge clk);
+    qcfg_valid <= 1'b1;
+    qcfg.qid <= qid_t'(qid);
+    qcfg.enable <= 1'b0;
+    qcfg.port <= q_port[qid];
+    qcfg.cls <= q_cls[qid];
+    qcfg.quantum <= 16'(q_quantum[qid]);
+    qcfg.profile <= '0;
+    do @(posedge clk); while (!qcfg_ready && cyc - start < 2000);
+    qcfg_valid <= 1'b0;
+    cycles = cyc - start;
+    q_live[qid] = 1'b0;
+  endtask
+
   task automatic clear_stats();
     for (int node = 0; node < NUM_NODES; node++) begin
       class_bytes[node] = 0;
@@ -1244,6 +1262,17 @@ module tb_sched;
       if (ref_q[1900].size() != 0 || ref_q[1902].size() != 0)
         fail($sformatf("moved queues still hold %0d packets", ref_q[1900].size() + ref_q[1902].size()));
       if (ref_q[1901].size() != 30) fail("the queue left on the stalled port sent packets");
+    end
+
+    // A delete of a queue that a flush emptied while its class is never
+    // picked: the visits take it out of its list, and the delete completes
+    qm_q[1901].delete();
+    ref_q[1901].delete();
+    begin
+      longint delete_cycles;
+      delete_queue(1901, delete_cycles);
+      $display("MEASURED delete of an emptied queue on a port never picked: %0d cycles", delete_cycles);
+      if (delete_cycles >= 2000) fail("the delete of a queue on a stalled port never completed");
     end
     drain("moves off a stalled port");
 
