@@ -246,13 +246,14 @@ function automatic data_t ingress_data(packet_t packet, int beat);
 endfunction
 
 // The mark is seen where the packet holds the bytes it changes and the field
-// was not CE already
+// was not CE already. An IPv4 header at offset 117 is never marked, because
+// its checksum would straddle two beats.
 function automatic bit mark_visible(int seq);
   ip_header_t header;
   if (!ip_headers.exists(seq)) return 1'b0;
   header = ip_headers[seq];
   if (header.ipv6) return header.offset + 2 <= header.packet_length && header.bytes[1][5:4] != 2'b11;
-  return header.offset + 12 <= header.packet_length && header.bytes[1][1:0] != 2'b11;
+  return header.offset + 12 <= header.packet_length && header.offset != 117 && header.bytes[1][1:0] != 2'b11;
 endfunction
 
 // One egress beat against the data as sent and as marked. A beat that only the
@@ -262,7 +263,7 @@ function automatic bit egress_data_ok(int port, int seq, int qid, int length, in
   bit plain = ((data ^ packet_beat(seq, qid, length, beat, 1'b0)) & mask) == '0;
   bit marked;
   if (beat == 0) ecn_state[key] = -1;
-  if (!ip_headers.exists(seq)) return plain;
+  if (!ip_headers.exists(seq) || !mark_visible(seq)) return plain;
   marked = ((data ^ packet_beat(seq, qid, length, beat, 1'b1)) & mask) == '0;
   if (plain && marked) return 1'b1;
   if (!plain && !marked) return 1'b0;
