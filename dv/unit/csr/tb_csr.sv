@@ -23,6 +23,8 @@ module tb_csr;
   localparam logic [15:0] A_DROP_COUNT = 16'h0048;
   localparam logic [15:0] A_CMD_ARG0 = 16'h0080;
   localparam logic [15:0] A_CMD_ARG1 = 16'h0084;
+  localparam logic [15:0] A_CMD_ARG2 = 16'h0088;
+  localparam logic [15:0] A_CMD_ARG3 = 16'h008C;
   localparam logic [15:0] A_CMD = 16'h0090;
   localparam logic [15:0] A_CMD_STATUS = 16'h0094;
   localparam logic [15:0] A_CMD_CPL = 16'h0098;
@@ -30,6 +32,9 @@ module tb_csr;
   localparam int OP_NOP = 0;
   localparam int OP_CREATE = 1;
   localparam int OP_MODIFY = 2;
+  localparam int OP_DELETE = 3;
+  localparam int OP_FLUSH = 4;
+  localparam int OP_MOVE = 5;
   localparam int OP_SET_SHAPER = 6;
 
   localparam int ST_OK = 0;
@@ -42,6 +47,9 @@ module tb_csr;
   localparam int ST_BAD_PROFILE = 7;
   localparam int ST_QUEUE_LIVE = 8;
   localparam int ST_QUEUE_NOT_LIVE = 9;
+  localparam int ST_BAD_RATE = 10;
+  localparam int ST_BAD_BURST = 11;
+  localparam int ST_PORT_DISABLED = 12;
 
   typedef enum {
     K_UNMAPPED,
@@ -57,11 +65,28 @@ module tb_csr;
     logic [31:0] reset;
   } reg_info_t;
 
+  // One step of a command at the unit ports, in the order they must come
+  typedef enum {
+    STEP_SCHED,
+    STEP_ADM,
+    STEP_SHAPER,
+    STEP_BARRIER
+  } step_kind_e;
+
+  typedef struct {
+    step_kind_e  kind;
+    qcfg_t       qcfg;
+    shaper_cfg_t shaper;
+    enq_t        barrier;
+  } step_t;
+
   typedef struct {
     int          opcode;
     int          tag;
     logic [31:0] arg0;
     logic [31:0] arg1;
+    logic [31:0] arg2;
+    logic [31:0] arg3;
   } cmd_t;
 
   // Clock, reset and the device
@@ -95,8 +120,11 @@ module tb_csr;
   logic             qcfg_sched_ready = 1'b0;
   logic             barrier_valid;
   enq_t             barrier;
+  logic             barrier_ready = 1'b0;
+  logic             barrier_done = 1'b0;
   logic             shaper_cfg_valid;
   shaper_cfg_t      shaper_cfg;
+  logic             shaper_cfg_ready = 1'b0;
   logic [NUM_WINDOWS-1:0] win_valid;
   win_req_t         win_req;
   logic [NUM_WINDOWS-1:0] win_ready = '0;
@@ -131,10 +159,11 @@ module tb_csr;
       .i_qcfg_sched_ready(qcfg_sched_ready),
       .o_barrier_valid   (barrier_valid),
       .o_barrier         (barrier),
-      .i_barrier_ready   (1'b1),
+      .i_barrier_ready   (barrier_ready),
+      .i_barrier_done    (barrier_done),
       .o_shaper_cfg_valid(shaper_cfg_valid),
       .o_shaper_cfg      (shaper_cfg),
-      .i_shaper_cfg_ready(1'b1),
+      .i_shaper_cfg_ready(shaper_cfg_ready),
       .o_win_valid       (win_valid),
       .o_win_req         (win_req),
       .i_win_ready       (win_ready),
@@ -192,14 +221,16 @@ module tb_csr;
   int completions = 0;
   int sched_writes = 0;
   int adm_writes = 0;
+  int shaper_writes = 0;
   int event_count[3];
   logic [31:0] model[logic [15:0]];
   bit live[int];
   int node_port[int];
   int node_class[int];
   int cpl_model[$];
-  qcfg_t sched_expect[$];
-  qcfg_t adm_expect[$];
+  step_t steps[$];
+  int barrier_writes = 0;
+  int done_delay = -1;
   int ready_percent = 60;
   logic [3:0] irq_model = '0;
   int pulse_phase = -1;
@@ -264,11 +295,11 @@ module tb_csr;
         r.kind = K_RW;
         r.mask = 32'h03FF_FFFF;
       end
-      16'h0088: begin
+      A_CMD_ARG2: begin
         r.kind = K_RW;
         r.mask = 32'h3FFF_FFFF;
       end
-      16'h008C: begin
+      A_CMD_ARG3: begin
         r.kind = K_RW;
         r.mask = 32'h01FF_FFFF;
       end
@@ -415,29 +446,48 @@ module tb_csr;
     if (rst_n) begin
       qcfg_sched_ready = $urandom_range(99, 0) < ready_percent;
       qcfg_adm_ready   = $urandom_range(99, 0) < ready_percent;
+      shaper_cfg_ready = $urandom_range(99, 0) < ready_percent;
+      barrier_ready    = $urandom_range(99, 0) < ready_percent;
+      barrier_done     = done_delay == 0;
+      if (done_delay >= 0) done_delay--;
+      if (shaper_cfg_valid && shaper_cfg_ready) begin
+        shaper_writes++;
+        check_step(STEP_SHAPER, "shaper setting", shaper_cfg);
+      end
       if (qcfg_sched_valid && qcfg_sched_ready) begin
         sched_writes++;
-        if (sched_expect.size() == 0) fail("unexpected scheduler setting");
-        else begin
-          automatic qcfg_t expected = sched_expect.pop_front();
-          if (qcfg_sched !== expected)
-            fail($sformatf("scheduler setting %h, expected %h", qcfg_sched, expected));
-        end
+        check_step(STEP_SCHED, "scheduler setting", qcfg_sched);
       end
       if (qcfg_adm_valid && qcfg_adm_ready) begin
         adm_writes++;
-        if (adm_expect.size() == 0) fail("unexpected admission setting");
-        else if (sched_expect.size() >= adm_expect.size())
-          fail("admission setting ahead of the scheduler setting");
-        else begin
-          automatic qcfg_t expected = adm_expect.pop_front();
-          if (qcfg_adm !== expected)
-            fail($sformatf("admission setting %h, expected %h", qcfg_adm, expected));
-        end
+        check_step(STEP_ADM, "admission setting", qcfg_adm);
       end
-      if (barrier_valid) fail("barrier issued");
+      if (barrier_valid && barrier_ready) begin
+        barrier_writes++;
+        check_step(STEP_BARRIER, "barrier", barrier);
+        done_delay = $urandom_range(40, 1);
+      end
+    end else begin
+      done_delay   = -1;
+      barrier_done = 1'b0;
     end
   end
+
+  // The next expected step must be of this kind and carry this record
+  task automatic check_step(step_kind_e kind, string name, logic [127:0] seen);
+    logic [127:0] expected;
+    if (steps.size() == 0 || steps[0].kind != kind) begin
+      fail($sformatf("unexpected %s %h", name, seen));
+      return;
+    end
+    case (kind)
+      STEP_SCHED, STEP_ADM: expected = 128'(steps[0].qcfg);
+      STEP_SHAPER: expected = 128'(steps[0].shaper);
+      default: expected = 128'(steps[0].barrier);
+    endcase
+    if (seen !== expected) fail($sformatf("%s %h, expected %h", name, seen, expected));
+    void'(steps.pop_front());
+  endtask
 
   // Command model
   function automatic int cmd_status(cmd_t c);
@@ -446,9 +496,25 @@ module tb_csr;
     int cls = int'(c.arg0[31:24]);
     int quantum = int'(c.arg1[15:0]);
     int profile = int'(c.arg1[23:16]);
+    int target = int'(c.arg1[25:24]);
     bit create = c.opcode == OP_CREATE;
     if (c.opcode > OP_SET_SHAPER) return ST_BAD_OPCODE;
-    if (c.opcode > OP_MODIFY) return ST_UNSUPPORTED;
+    if (c.opcode == OP_SET_SHAPER) begin
+      if (target == SHAPE_QUEUE && qid >= NUM_QUEUES) return ST_BAD_QUEUE;
+      if (target != SHAPE_QUEUE && port >= NUM_PORTS) return ST_BAD_PORT;
+      if ((target == SHAPE_CIR || target == SHAPE_EIR) && cls >= NUM_CLASSES) return ST_BAD_CLASS;
+      if (c.arg3[24] && c.arg2[29:0] < 4096) return ST_BAD_RATE;
+      if (c.arg3[24] && c.arg3[23:0] == 0) return ST_BAD_BURST;
+      return ST_OK;
+    end
+    if (c.opcode inside {OP_DELETE, OP_FLUSH, OP_MOVE}) begin
+      if (qid >= NUM_QUEUES) return ST_BAD_QUEUE;
+      if (c.opcode == OP_MOVE && port >= NUM_PORTS) return ST_BAD_PORT;
+      if (c.opcode == OP_MOVE && cls >= NUM_CLASSES) return ST_BAD_CLASS;
+      if (!live.exists(qid)) return ST_QUEUE_NOT_LIVE;
+      if (c.opcode == OP_MOVE && !model[16'h0100+16'(4*port)][0]) return ST_PORT_DISABLED;
+      return ST_OK;
+    end
     if (c.opcode == OP_NOP) return ST_OK;
     if (qid >= NUM_QUEUES) return ST_BAD_QUEUE;
     if (create && port >= NUM_PORTS) return ST_BAD_PORT;
@@ -477,8 +543,45 @@ module tb_csr;
       q.cls     = class_t'(node_class[qid]);
       q.quantum = c.arg1[15:0];
       q.profile = c.arg1[18:16];
-      sched_expect.push_back(q);
-      adm_expect.push_back(q);
+      steps.push_back('{kind: STEP_SCHED, qcfg: q, shaper: '0, barrier: '0});
+      steps.push_back('{kind: STEP_ADM, qcfg: q, shaper: '0, barrier: '0});
+    end
+    if (status == ST_OK && c.opcode inside {OP_DELETE, OP_FLUSH, OP_MOVE}) begin
+      automatic enq_t b = '0;
+      if (c.opcode == OP_MOVE) begin
+        node_port[qid]  = int'(c.arg0[23:16]);
+        node_class[qid] = int'(c.arg0[31:24]);
+      end
+      q.qid     = qid_t'(qid);
+      q.enable  = c.opcode != OP_DELETE;
+      q.port    = port_t'(node_port[qid]);
+      q.cls     = class_t'(node_class[qid]);
+      q.quantum = c.arg1[15:0];
+      q.profile = c.arg1[18:16];
+      b.op      = c.opcode == OP_DELETE ? ENQ_DELETE : c.opcode == OP_MOVE ? ENQ_MOVE : ENQ_FLUSH;
+      b.qid     = qid_t'(qid);
+      b.port    = q.port;
+      b.cls     = q.cls;
+      b.tag     = 8'(c.tag);
+      if (c.opcode == OP_DELETE) steps.push_back('{kind: STEP_ADM, qcfg: q, shaper: '0, barrier: '0});
+      steps.push_back('{kind: STEP_BARRIER, qcfg: '0, shaper: '0, barrier: b});
+      if (c.opcode == OP_DELETE) begin
+        steps.push_back('{kind: STEP_SCHED, qcfg: q, shaper: '0, barrier: '0});
+        live.delete(qid);
+      end
+    end
+    if (status == ST_OK && c.opcode == OP_SET_SHAPER) begin
+      automatic shaper_cfg_t s;
+      s.target = shape_target_e'(c.arg1[25:24]);
+      case (s.target)
+        SHAPE_QUEUE: s.index = qid_t'(qid);
+        SHAPE_PORT:  s.index = qid_t'(c.arg0[19:16]);
+        default:     s.index = qid_t'({c.arg0[19:16], c.arg0[26:24]});
+      endcase
+      s.shaped = c.arg3[24];
+      s.rate   = c.arg2[29:0];
+      s.burst  = c.arg3[23:0];
+      steps.push_back('{kind: STEP_SHAPER, qcfg: '0, shaper: s, barrier: '0});
     end
     irq_model[0] = 1'b1;
     if (status != ST_OK) irq_model[1] = 1'b1;
@@ -491,8 +594,12 @@ module tb_csr;
     bit err;
     write_ok(A_CMD_ARG0, c.arg0);
     write_ok(A_CMD_ARG1, c.arg1);
+    write_ok(A_CMD_ARG2, c.arg2);
+    write_ok(A_CMD_ARG3, c.arg3);
     model[A_CMD_ARG0] = c.arg0;
     model[A_CMD_ARG1] = c.arg1 & 32'h03FF_FFFF;
+    model[A_CMD_ARG2] = c.arg2 & 32'h3FFF_FFFF;
+    model[A_CMD_ARG3] = c.arg3 & 32'h01FF_FFFF;
     apb(1'b1, A_CMD, {$urandom} & 32'hFFFF_00F0 | (c.tag << 8) | c.opcode, 4'hF, rdata, err);
     if (err != expect_refused)
       fail($sformatf(
@@ -517,6 +624,9 @@ module tb_csr;
     c.arg1[23:16] = $urandom_range(99, 0) < 5 ? 8'($urandom_range(255, 8)) :
         8'($urandom_range(7, 0));
     c.arg1[31:24] = 8'($urandom);
+    c.arg2 = $urandom_range(99, 0) < 10 ? $urandom_range(4096, 0) : $urandom;
+    c.arg3 = $urandom;
+    if ($urandom_range(99, 0) < 10) c.arg3[23:0] = '0;
     return c;
   endfunction
 
@@ -601,6 +711,8 @@ module tb_csr;
       c.tag    = i;
       c.arg0   = {8'(i % 8), 8'(i), 16'(i)};
       c.arg1   = {8'd0, 8'(i % 8), 16'(100 + i)};
+      c.arg2 = '0;
+      c.arg3 = '0;
       push_command(c, 1'b0);
     end
     check_cmd_status(CMD_DEPTH, 0);
@@ -755,6 +867,8 @@ module tb_csr;
       c.tag = first;
       c.arg0 = {8'd2, 8'd3, 16'(1000 + first)};
       c.arg1 = {8'd0, 8'd1, 16'd64};
+      c.arg2 = '0;
+      c.arg3 = '0;
       if (first == ST_QUEUE_LIVE) c.arg0[15:0] = 16'd0;
       if (first <= ST_BAD_QUEUE) c.arg0[15:0] = 16'(NUM_QUEUES);
       if (first <= ST_BAD_PORT) c.arg0[23:16] = 8'd16;
@@ -773,10 +887,40 @@ module tb_csr;
       c.tag = opcode;
       c.arg0 = {8'd0, 8'd0, 16'(NUM_QUEUES)};
       c.arg1 = '0;
+      c.arg2 = '0;
+      c.arg3 = '0;
       push_command(c, 1'b0);
     end
     wait_commands_idle();
     while (cpl_model.size() != 0) pop_completion();
+
+    // Shaper settings of every target, with each argument check at its bound
+    for (int target = 0; target < 4; target++) begin
+      for (int bad = 0; bad < 8; bad++) begin
+        automatic cmd_t c;
+        c.opcode = OP_SET_SHAPER;
+        c.tag = 16 * target + bad;
+        c.arg2 = '0;
+        c.arg3 = '0;
+        c.arg0 = {8'd7, 8'd15, 16'(NUM_QUEUES - 1)};
+        if (bad == 1) c.arg0[15:0] = 16'(NUM_QUEUES);
+        if (bad == 2) c.arg0[23:16] = 8'd16;
+        if (bad == 3) c.arg0[31:24] = 8'd8;
+        c.arg1 = {6'd0, 2'(target), 24'($urandom)};
+        c.arg2 = $urandom_range(32'h3FFF_FFFF, 4096);
+        c.arg3 = {7'd0, 1'b1, 24'($urandom_range(32'hFF_FFFF, 1))};
+        if (bad == 4) c.arg2 = 4095;
+        if (bad == 5) c.arg2 = $urandom_range(4095, 0);
+        if (bad == 6) c.arg3[23:0] = 24'd0;
+        if (bad == 7) begin
+          c.arg2 = 0;
+          c.arg3 = 0;
+        end
+        push_command(c, 1'b0);
+      end
+      wait_commands_idle();
+      while (cpl_model.size() != 0) pop_completion();
+    end
     ready_percent = 60;
 
     // Random command stream against the model, with stalls on both settings ports
@@ -795,8 +939,7 @@ module tb_csr;
     wait_commands_idle();
     pop_completion();
     check_cmd_status(0, 0);
-    if (sched_expect.size() != 0 || adm_expect.size() != 0)
-      fail("queue settings missing at the ports");
+    if (steps.size() != 0) fail("settings or barriers missing at the ports");
 
     // Reset in mid-operation: a create held at the scheduler port and a write in its access phase
     ready_percent = 0;
@@ -806,6 +949,8 @@ module tb_csr;
       c.tag = i;
       c.arg0 = {8'd1, 8'd2, 16'(2000 + i)};
       c.arg1 = {8'd0, 8'd3, 16'd500};
+      c.arg2 = '0;
+      c.arg3 = '0;
       push_command(c, 1'b0);
     end
     run_events(20, 50);
@@ -840,8 +985,7 @@ module tb_csr;
     node_port.delete();
     node_class.delete();
     cpl_model.delete();
-    sched_expect.delete();
-    adm_expect.delete();
+    steps.delete();
     irq_model = '0;
     ready_percent = 60;
     expect_read(A_IRQ_ENABLE, 32'h0);
@@ -858,6 +1002,8 @@ module tb_csr;
       c.tag = 10 + i;
       c.arg0 = {8'd1, 8'd2, 16'(i == 0 ? 2000 : 0)};
       c.arg1 = {8'd0, 8'd3, 16'd500};
+      c.arg2 = '0;
+      c.arg3 = '0;
       push_command(c, 1'b0);
     end
     pending_writes = sched_writes;
@@ -872,6 +1018,9 @@ module tb_csr;
              real'(access_cycles) / accesses, slverrs);
     $display("MEASURED commands %0d, completions %0d, scheduler writes %0d, admission writes %0d",
              commands, completions, sched_writes, adm_writes);
+    $display("MEASURED shaper writes %0d, barriers %0d", shaper_writes, barrier_writes);
+    if (shaper_writes == 0) fail("no shaper setting was issued");
+    if (barrier_writes == 0) fail("no barrier was issued");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
