@@ -129,12 +129,13 @@ $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
 
 # Top level: multicast, WRED and ECN, the counters and the queue commands
-FEATURE_TESTS := mcast mcast_rate mcast_exhaust
+FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush cmds move cmds_random
 TESTS += $(FEATURE_TESTS:%=top_%)
 $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_mcast_ARGS += +packets=3000
+top_cmds_random_ARGS += +packets=3000
 top_mcast_KNOWN := a shared release comes before the last copy of its packet is done, then the multicast unit fails its retire-room assertion
 top_mcast_exhaust_KNOWN := the multicast unit fails its retire-room assertion while the stalled ports drain

@@ -207,18 +207,21 @@ unsigned gm_cmds_ports(int qid, long long sent)
   return ports;
 }
 
-/* The older packet can be ahead of a move and the newer one behind it */
+/* The older packet can have been dequeued to another port before a move. The
+   newer one may have been sent before the move too, since it takes the new
+   port whenever it is dequeued after it, and its own port is checked apart. */
 int gm_cmds_may_overtake(int qid, long long older_sent, long long newer_sent, int port)
 {
   const struct history *history = &ft.queues[qid & (QUEUES - 1)];
   int index;
 
+  (void)newer_sent;
   if ((gm_cmds_ports(qid, older_sent) & ~(1u << port)) == 0)
     return 0;
   for (index = 0; index < history->count; index++) {
     const struct step *step = &history->steps[index];
 
-    if (step->opcode == OP_MOVE && older_sent <= step->end && newer_sent >= step->push)
+    if (step->opcode == OP_MOVE && older_sent <= step->end)
       return 1;
   }
   return 0;

@@ -79,6 +79,16 @@ task automatic test_cmds();
   cmd_collect(0);
   if (cmd_failures != 7) tb_error($sformatf("%0d commands failed, expected 7", cmd_failures));
 
+  // Flush, delete, flush and delete of an empty queue, then a create
+  create_queue(14, 3, 3);
+  flush_queue(14);
+  delete_queue(14);
+  flush_queue(14);
+  delete_queue(14);
+  create_queue(14, 3, 3);
+  cmd_collect(0);
+  if (cmd_failures != 9) tb_error($sformatf("%0d commands failed, expected 9", cmd_failures));
+
   // Jumbo packets behind a stalled port, then a flush: at most the eight
   // packets the port holds pending may still leave
   phase = "flush of jumbo packets";
@@ -276,9 +286,11 @@ task automatic test_mcast_flush();
   set_ready(9, READY_NEVER);
   send_burst(30, 0, 1, 12, 2000);
   for (int delay = 0; delay < 48; delay++) begin
+    phase = $sformatf("packet %0d of the flush sweep", delay);
     offer(make_mcast_packet(5, 0, 0, 64 + 64 * (delay % 3)));
     wait_ingress_idle();
     wait_cycles(delay % 24);
+    phase = $sformatf("flush %0d of the sweep", delay);
     flush_queue(flush_qid);
     cmd_collect(0);
   end
