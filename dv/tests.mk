@@ -89,6 +89,23 @@ admission_full_FILES := dv/unit/admission/tb_admission_full.f
 admission_full_SEED := 3
 admission_full_SIMS := verilator sim
 
+# WRED ramps and the random number register, against the admission model
+TESTS += admission_wred admission_wred_seed2
+admission_wred_TOP := tb_admission
+admission_wred_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_SEED := 4
+admission_wred_SIMS := verilator sim
+admission_wred_seed2_TOP := tb_admission
+admission_wred_seed2_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_seed2_SEED := 5
+
+# Per-queue counters with reads under traffic
+TESTS += stats
+stats_TOP := tb_stats
+stats_FILES := dv/unit/stats/tb_stats.f
+stats_SEED := 1
+stats_SIMS := verilator sim
+
 # Egress with random ready, pause and cell buffer stalls
 TESTS += egress
 egress_TOP := tb_egress
@@ -103,6 +120,34 @@ cell_refs_TOP := tb_cell_refs
 cell_refs_FILES := dv/unit/cell_refs/tb_cell_refs.f
 cell_refs_SEED := 1
 cell_refs_SIMS := verilator sim
+
+# Multicast at the top level, with the testbench's own scoreboard of copies
+MCAST_TESTS := registers random exhaust
+TESTS += $(MCAST_TESTS:%=mcast_%)
+$(foreach test,$(MCAST_TESTS),$(eval mcast_$(test)_TOP := tb_mcast)\
+  $(eval mcast_$(test)_FILES := dv/tb/tb_mcast.f)\
+  $(eval mcast_$(test)_ARGS := +TEST=$(test)))
+mcast_random_ARGS += +packets=1000
+mcast_exhaust_ARGS += +packets=600
+TESTS += mcast_random_seed2 mcast_exhaust_seed2
+mcast_random_seed2_TOP := tb_mcast
+mcast_random_seed2_FILES := dv/tb/tb_mcast.f
+mcast_random_seed2_ARGS := +TEST=random +packets=1000
+mcast_random_seed2_SEED := 2
+mcast_exhaust_seed2_TOP := tb_mcast
+mcast_exhaust_seed2_FILES := dv/tb/tb_mcast.f
+mcast_exhaust_seed2_ARGS := +TEST=exhaust +packets=600
+mcast_exhaust_seed2_SEED := 2
+
+# Flow control: pause timers at every accumulator phase, XOFF, reset
+TESTS += pfc pfc_seed2
+pfc_TOP := tb_pfc
+pfc_FILES := dv/unit/pfc/tb_pfc.f
+pfc_SEED := 1
+pfc_SIMS := verilator sim
+pfc_seed2_TOP := tb_pfc
+pfc_seed2_FILES := dv/unit/pfc/tb_pfc.f
+pfc_seed2_SEED := 2
 
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
@@ -127,6 +172,14 @@ $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
+
+# RAM wrappers, as flip-flop arrays and tiled onto the macros' models
+TESTS += ram ram_macros
+ram_TOP := tb_ram
+ram_FILES := dv/unit/ram/tb_ram.f
+ram_macros_TOP := tb_ram
+ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
+ram_macros_SIMS := verilator sim
 
 # Top level: multicast, WRED and ECN, the counters and the queue commands
 FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush cmds move cmds_random

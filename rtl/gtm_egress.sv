@@ -6,7 +6,9 @@
 module gtm_egress
   import gtm_pkg::*;
   import gtm_egress_pkg::*;
-(
+#(
+    parameter bit WRED_EN = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
@@ -18,6 +20,7 @@ module gtm_egress
     output node_t o_pend_free_node,
 
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
+    input logic i_hold,
 
     // Cell buffer reads
     output logic  o_rd_bank_nxt_valid,
@@ -63,6 +66,8 @@ module gtm_egress
   port_t wr_port;
   beat_tag_t wr_tag;
   beat_info_t wr_info;
+  ecn_mark_t wr_mark;
+  data_t wr_data;
 
   // Beats to gate and fetch
   logic [NUM_PORTS-1:0] cancel;
@@ -118,13 +123,34 @@ module gtm_egress
       .o_wr_valid         (wr_valid),
       .o_wr_port          (wr_port),
       .o_wr_tag           (wr_tag),
-      .o_wr_info          (wr_info)
+      .o_wr_info          (wr_info),
+      .o_wr_mark          (wr_mark)
   );
+
+  // ECN mark
+  if (WRED_EN) begin : g_mark
+    gtm_egress_mark u_mark (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_valid(wr_valid),
+        .i_wr_port (wr_port),
+        .i_wr_first(wr_tag.first),
+        .i_wr_mark (wr_mark),
+        .i_wr_data (i_rd_data),
+        .o_wr_data (wr_data)
+    );
+  end else begin : g_no_mark
+    logic unused_mark;
+
+    assign wr_data = i_rd_data;
+    assign unused_mark = ^wr_mark;
+  end
 
   gtm_egress_beats u_beats (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_pause        (pause_r),
+      .i_hold         (i_hold),
       .i_reserve_valid(reserve_valid),
       .i_reserve_port (reserve_port),
       .o_room         (room),
@@ -132,7 +158,7 @@ module gtm_egress
       .i_wr_port      (wr_port),
       .i_wr_tag       (wr_tag),
       .i_wr_info      (wr_info),
-      .i_wr_data      (i_rd_data),
+      .i_wr_data      (wr_data),
       .o_cancel       (cancel),
       .o_cancel_cls   (cancel_cls),
       .o_epoch        (epoch),

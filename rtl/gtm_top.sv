@@ -60,14 +60,11 @@ module gtm_top
   logic [NUM_NODES-1:0] eir_ok;
   logic [NUM_PORTS-1:0] port_ok;
 
-  assign pause = '0;
-
   // Without the class shaper no class has a committed rate. The committed
   // tier stays empty, and strict priority and the class quanta decide.
   assign cir_ok = '0;
   assign eir_ok = '1;
   assign port_ok = '1;
-  assign o_pfc_xoff = '0;
 
   // Configuration and control
   cfg_t cfg;
@@ -77,6 +74,7 @@ module gtm_top
   logic qm_init_done;
   logic sched_init_done;
   logic egr_init_done;
+  logic stats_init_done;
   events_t ingress_events;
   cell_cnt_t free_cells;
 
@@ -99,7 +97,8 @@ module gtm_top
   logic [NUM_WINDOWS-1:0] win_ready;
   win_rsp_t [NUM_WINDOWS-1:0] win_rsp;
 
-  assign init_done = adm_init_done & cb_init_done & qm_init_done & sched_init_done & egr_init_done;
+  assign init_done = adm_init_done & cb_init_done & qm_init_done & sched_init_done & egr_init_done
+      & stats_init_done;
 
   gtm_csr #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -148,12 +147,6 @@ module gtm_top
   // are ignored
   logic unused_window_inputs;
 
-  assign win_ready[WIN_PORT_SPEED] = win_valid[WIN_PORT_SPEED];
-  assign win_rsp[WIN_PORT_SPEED] = '0;
-  assign win_ready[WIN_WRED] = win_valid[WIN_WRED];
-  assign win_rsp[WIN_WRED] = '0;
-  assign win_ready[WIN_STATS] = win_valid[WIN_STATS];
-  assign win_rsp[WIN_STATS] = '0;
   assign win_ready[WIN_SHAPER] = win_valid[WIN_SHAPER];
   assign win_rsp[WIN_SHAPER] = '0;
   assign shaper_cfg_ready = 1'b1;
@@ -180,6 +173,7 @@ module gtm_top
   logic rel_refs_ready;
   logic done_egr_valid;
   copy_done_t done_egr;
+  logic egr_hold;
   logic flush_done_valid;
   copy_done_t flush_done;
   logic flush_done_ready;
@@ -319,12 +313,9 @@ module gtm_top
 
   logic rel_egr_valid;
   rel_t rel_egr;
+  pg_occ_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pg_occ;
+  cell_cnt_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pg_desc;
 
-  // Lossless descriptors per (ingress port, priority), for flow control
-  cell_cnt_t [NUM_PORTS*NUM_CLASSES-1:0] pg_desc;
-  logic unused_pg_desc;
-
-  assign unused_pg_desc = ^pg_desc;
 
   gtm_admission #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -347,13 +338,46 @@ module gtm_top
       .i_qcfg_valid(qcfg_adm_valid),
       .i_qcfg(qcfg_adm),
       .o_qcfg_ready(qcfg_adm_ready),
+      .i_wred_win_valid(win_valid[WIN_WRED]),
+      .i_wred_win_req(win_req),
+      .o_wred_win_ready(win_ready[WIN_WRED]),
+      .o_wred_win_rsp(win_rsp[WIN_WRED]),
       .o_occ_adm_valid(o_occ_adm_valid),
       .o_occ_adm(o_occ_adm),
       .o_occ_rel_valid(o_occ_rel_valid),
       .o_occ_rel(o_occ_rel),
       .o_pg_desc(pg_desc),
+      .o_pg_occ(pg_occ),
       .o_init_done(adm_init_done)
   );
+
+  // Flow control, or without it no pause, no XOFF and a window of zeros
+  if (PFC_EN) begin : g_pfc
+    gtm_pfc u_pfc (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_cfg          (cfg),
+        .i_pfc_rx_valid (i_pfc_rx_valid),
+        .i_pfc_rx_enable(i_pfc_rx_enable),
+        .i_pfc_rx_quanta(i_pfc_rx_quanta),
+        .o_pause        (pause),
+        .i_pg_occ       (pg_occ),
+        .i_pg_desc      (pg_desc),
+        .o_pfc_xoff     (o_pfc_xoff),
+        .i_win_valid    (win_valid[WIN_PORT_SPEED]),
+        .i_win_req      (win_req),
+        .o_win_ready    (win_ready[WIN_PORT_SPEED]),
+        .o_win_rsp      (win_rsp[WIN_PORT_SPEED])
+    );
+  end else begin : g_no_pfc
+    logic unused_pfc_inputs;
+
+    assign pause = '0;
+    assign o_pfc_xoff = '0;
+    assign win_ready[WIN_PORT_SPEED] = win_valid[WIN_PORT_SPEED];
+    assign win_rsp[WIN_PORT_SPEED] = '0;
+    assign unused_pfc_inputs = ^{i_pfc_rx_valid, i_pfc_rx_enable, i_pfc_rx_quanta, pg_occ, pg_desc};
+  end
 
   logic  rd_bank_nxt_valid;
   bank_t rd_bank_nxt;
@@ -397,6 +421,7 @@ module gtm_top
       .o_rel_valid(rel_refs_valid),
       .o_rel(rel_refs),
       .i_rel_ready(rel_refs_ready),
+      .o_egr_hold(egr_hold),
       .o_free_cells(free_cells),
       .o_init_done(cb_init_done)
   );
@@ -496,7 +521,9 @@ module gtm_top
       .o_init_done(sched_init_done)
   );
 
-  gtm_egress u_egress (
+  gtm_egress #(
+      .WRED_EN(WRED_EN)
+  ) u_egress (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg(cfg),
@@ -505,6 +532,7 @@ module gtm_top
       .o_pend_free_valid(pend_free_valid),
       .o_pend_free_node(pend_free_node),
       .i_pause(pause),
+      .i_hold(egr_hold),
       .o_rd_bank_nxt_valid(rd_bank_nxt_valid),
       .o_rd_bank_nxt(rd_bank_nxt),
       .o_rd_valid(rd_valid),
@@ -526,5 +554,53 @@ module gtm_top
       .i_m_tready(i_m_tready),
       .o_init_done(egr_init_done)
   );
+
+  // Per-queue counters. Flush drops stay idle until the flush command lands.
+  logic flush_drop_valid;
+  qid_t flush_drop_qid;
+  logic flush_drop_ready;
+  stats_tx_t stats_tx;
+  logic unused_flush_drop_ready;
+
+  assign flush_drop_valid = 1'b0;
+  assign flush_drop_qid = '0;
+  assign unused_flush_drop_ready = flush_drop_ready;
+  assign stats_tx = '{qid: deq.qid, length: deq.desc.length};
+
+  gtm_stats #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_stats (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tx_valid(deq_valid),
+      .i_tx(stats_tx),
+      .i_adm_valid(o_occ_adm_valid),
+      .i_adm(o_occ_adm),
+      .i_flush_drop_valid(flush_drop_valid),
+      .i_flush_drop_qid(flush_drop_qid),
+      .o_flush_drop_ready(flush_drop_ready),
+      .i_win_valid(win_valid[WIN_STATS]),
+      .i_win_req(win_req),
+      .o_win_ready(win_ready[WIN_STATS]),
+      .o_win_rsp(win_rsp[WIN_STATS]),
+      .o_init_done(stats_init_done)
+  );
+
+`ifndef SYNTHESIS
+  // The egress holds back a first beat whose class was paused two cycles
+  // before it would leave. With the pause set two cycles after its frame, no
+  // paused first beat leaves later than three cycles after the frame.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_d1_r;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    pause_d1_r <= pause;
+    pause_d2_r <= pause_d1_r;
+  end
+
+  a_pause_start_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_free_valid |-> !pause_d2_r[pend_free_node[NODE_W-1:CLASS_W]][pend_free_node[CLASS_W-1:0]]);
+`endif
 
 endmodule
