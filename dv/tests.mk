@@ -34,15 +34,18 @@ top_smoke_RANDOM_START := gtm_top
 
 TESTS :=
 
+# Flow-control and shaping references, linked into every model build
+SHAPING_MODEL_C := dv/model/gtm_model_pfc.c dv/model/gtm_model_shaper.c
+
 # Reference model: its core and the files of the queue commands, multicast,
 # WRED and the counters
 GM_C := dv/model/gtm_model.c dv/model/gtm_model_cmds.c dv/model/gtm_model_mcast.c \
-  dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c
+  dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c $(SHAPING_MODEL_C)
 
 TESTS += model_selftest
 model_selftest_TOP := tb_model
 model_selftest_FILES := dv/model/tb_model.f
-model_selftest_C := $(GM_C) dv/model/gtm_model_test.c
+model_selftest_C := $(GM_C) dv/model/gtm_model_test.c dv/model/gtm_model_shaping_test.c
 model_selftest_SIMS := verilator sim
 
 # Queue manager unit testbench
@@ -180,6 +183,19 @@ ram_FILES := dv/unit/ram/tb_ram.f
 ram_macros_TOP := tb_ram
 ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
 ram_macros_SIMS := verilator sim
+
+# Flow control at the top level, and the lossless test on the build without
+# flow control, where no XOFF may rise
+PFC_TOP_TESTS := pfc_stop pfc_resume pfc_lossless pfc_lossless_slow pfc_unstarted pfc_lossy pfc_reset
+TESTS += $(PFC_TOP_TESTS:%=top_%) top_pfc_lossless_lite
+$(foreach test,$(PFC_TOP_TESTS) pfc_lossless_lite,$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
+top_pfc_lossless_ARGS += +packets=2000
+top_pfc_lossless_slow_ARGS := +TEST=pfc_lossless +packets=2000 +answer=400
+top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
+top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
 
 # Top level: multicast, WRED and ECN, the counters and the queue commands
 FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush cmds move cmds_random
