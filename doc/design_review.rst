@@ -90,22 +90,29 @@ part it needs is named.
      - Cells are freed when their beat leaves. The beat arbiter never sends
        the first beat of a paused class and cancels that packet so it is
        fetched again.
-     - Planned with flow control (pause in every cycle around a commit on
-       25, 50 and 100 Gb/s ports).
+     - Top-level test ``pfc_stop`` (pauses at random points around commits
+       on ports of 25, 50 and 100 Gb/s, every first beat checked against the
+       bound of 12 cycles).
    * - R10
      - Two paused lossless classes fill the port's pending entries and a
        lossy class on the same port starves.
      - high
      - Pending entries per class, and the port limit counts only unpaused
        classes.
-     - Planned with flow control.
+     - Top-level tests ``pfc_lossy`` (a lossy class keeps its rate beside two
+       paused lossless classes that filled their entries) and
+       ``pfc_unstarted``.
    * - R11
      - Lossy multicast fan-out takes every descriptor, and a lossless packet
        far below XOFF is dropped.
      - high
      - Descriptors are counted like cells, and lossy copies cannot take the
        lossless reserve (``LLR``).
-     - Admission unit test (descriptor reserve). Planned with multicast.
+     - Admission unit test ``admission`` (lossy copies to 16 queues take
+       the descriptors down to the reserve, then lossless traffic within its
+       pool and headroom is admitted in full). Top-level test
+       ``mcast_exhaust`` (lossy multicast runs out of cells and descriptors
+       while lossless copies and packets are never dropped).
    * - R12
      - A queue is moved off a port that never gets picked, and the lazy
        migration never happens.
@@ -119,7 +126,8 @@ part it needs is named.
        beat.
      - medium
      - The bound is stated at the first beat.
-     - As R9.
+     - Top-level test ``pfc_stop``, which checks the bound at every first
+       beat.
    * - R14
      - Eight pairs share a lossless pool that fills while each pair is below
        its XOFF point. No XOFF is sent, the headroom fills and a lossless
@@ -127,8 +135,10 @@ part it needs is named.
      - high
      - XOFF also rises while a pair holds any headroom cells and falls only
        when its headroom is empty and its shared count is at or below XON.
-     - Planned with flow control (eight pairs congested at once, zero
-       lossless drops).
+     - Top-level tests ``pfc_lossless`` and ``pfc_lossless_slow`` (eight
+       pairs congested at once with the pause answered after 20 and 400
+       cycles, zero drops, every pair in headroom, XOFF checked exactly in
+       every cycle).
    * - R15
      - With four pending entries per class and eight per port, two strict
        classes settle at four each and share the port equally.
@@ -145,8 +155,8 @@ part it needs is named.
      - A descriptor stays in its pending entry, counted against the limits,
        until its first beat leaves. A cancel only moves the class's fetch
        pointer back.
-     - Planned with flow control (ready held low, pause with eight short
-       packets buffered).
+     - Top-level test ``pfc_unstarted`` (ready held low, twelve short packets
+       fetched, then a pause, in six rounds).
    * - R17
      - A shaped queue within its rate is sent to the tail after one packet
        because its bucket is cold, and falls far below its fair share.
@@ -164,13 +174,16 @@ part it needs is named.
      - high
      - All copy completions go through one read-modify-write pipeline, which
        alone hands the chain back.
-     - ``cell_refs`` (the last two copies done in one cycle, one at the
-       egress and one by a flush) and ``queue_manager`` (a flushed multicast
-       copy goes to that pipeline, never to the free engine).
+     - ``cell_refs`` (egress and flush completions of the last two copies
+       offered in one cycle, the packet retired exactly once) and
+       ``queue_manager`` (a flushed multicast copy goes to that pipeline,
+       never to the free engine). The same case through a flush command at
+       the top level is planned.
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.
      - high
      - Lossless descriptors are counted per (ingress port, priority) and
        raise XOFF like cells.
-     - Planned with multicast.
+     - Admission unit test ``admission`` (the count of every pair checked
+       in every cycle). XOFF from it is planned with flow control.

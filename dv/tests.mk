@@ -34,15 +34,18 @@ top_smoke_RANDOM_START := gtm_top
 
 TESTS :=
 
+# Flow-control and shaping references, linked into every model build
+SHAPING_MODEL_C := dv/model/gtm_model_pfc.c dv/model/gtm_model_shaper.c
+
 # Reference model: its core and the files of the queue commands, multicast,
 # WRED and the counters
 GM_C := dv/model/gtm_model.c dv/model/gtm_model_cmds.c dv/model/gtm_model_mcast.c \
-  dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c
+  dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c $(SHAPING_MODEL_C)
 
 TESTS += model_selftest
 model_selftest_TOP := tb_model
 model_selftest_FILES := dv/model/tb_model.f
-model_selftest_C := $(GM_C) dv/model/gtm_model_test.c
+model_selftest_C := $(GM_C) dv/model/gtm_model_test.c dv/model/gtm_model_shaping_test.c
 model_selftest_SIMS := verilator sim
 
 # Queue manager unit testbench
@@ -89,6 +92,23 @@ admission_full_FILES := dv/unit/admission/tb_admission_full.f
 admission_full_SEED := 3
 admission_full_SIMS := verilator sim
 
+# WRED ramps and the random number register, against the admission model
+TESTS += admission_wred admission_wred_seed2
+admission_wred_TOP := tb_admission
+admission_wred_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_SEED := 4
+admission_wred_SIMS := verilator sim
+admission_wred_seed2_TOP := tb_admission
+admission_wred_seed2_FILES := dv/unit/admission/tb_admission_wred.f
+admission_wred_seed2_SEED := 5
+
+# Per-queue counters with reads under traffic
+TESTS += stats
+stats_TOP := tb_stats
+stats_FILES := dv/unit/stats/tb_stats.f
+stats_SEED := 1
+stats_SIMS := verilator sim
+
 # Egress with random ready, pause and cell buffer stalls
 TESTS += egress
 egress_TOP := tb_egress
@@ -103,6 +123,34 @@ cell_refs_TOP := tb_cell_refs
 cell_refs_FILES := dv/unit/cell_refs/tb_cell_refs.f
 cell_refs_SEED := 1
 cell_refs_SIMS := verilator sim
+
+# Multicast at the top level, with the testbench's own scoreboard of copies
+MCAST_TESTS := registers random exhaust
+TESTS += $(MCAST_TESTS:%=mcast_%)
+$(foreach test,$(MCAST_TESTS),$(eval mcast_$(test)_TOP := tb_mcast)\
+  $(eval mcast_$(test)_FILES := dv/tb/tb_mcast.f)\
+  $(eval mcast_$(test)_ARGS := +TEST=$(test)))
+mcast_random_ARGS += +packets=1000
+mcast_exhaust_ARGS += +packets=600
+TESTS += mcast_random_seed2 mcast_exhaust_seed2
+mcast_random_seed2_TOP := tb_mcast
+mcast_random_seed2_FILES := dv/tb/tb_mcast.f
+mcast_random_seed2_ARGS := +TEST=random +packets=1000
+mcast_random_seed2_SEED := 2
+mcast_exhaust_seed2_TOP := tb_mcast
+mcast_exhaust_seed2_FILES := dv/tb/tb_mcast.f
+mcast_exhaust_seed2_ARGS := +TEST=exhaust +packets=600
+mcast_exhaust_seed2_SEED := 2
+
+# Flow control: pause timers at every accumulator phase, XOFF, reset
+TESTS += pfc pfc_seed2
+pfc_TOP := tb_pfc
+pfc_FILES := dv/unit/pfc/tb_pfc.f
+pfc_SEED := 1
+pfc_SIMS := verilator sim
+pfc_seed2_TOP := tb_pfc
+pfc_seed2_FILES := dv/unit/pfc/tb_pfc.f
+pfc_seed2_SEED := 2
 
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
@@ -128,13 +176,35 @@ $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
 
+# RAM wrappers, as flip-flop arrays and tiled onto the macros' models
+TESTS += ram ram_macros
+ram_TOP := tb_ram
+ram_FILES := dv/unit/ram/tb_ram.f
+ram_macros_TOP := tb_ram
+ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
+ram_macros_SIMS := verilator sim
+
+# Flow control at the top level, and the lossless test on the build without
+# flow control, where no XOFF may rise
+PFC_TOP_TESTS := pfc_stop pfc_resume pfc_lossless pfc_lossless_slow pfc_unstarted pfc_lossy pfc_reset
+TESTS += $(PFC_TOP_TESTS:%=top_%) top_pfc_lossless_lite
+$(foreach test,$(PFC_TOP_TESTS) pfc_lossless_lite,$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
+top_pfc_lossless_ARGS += +packets=2000
+top_pfc_lossless_slow_ARGS := +TEST=pfc_lossless +packets=2000 +answer=400
+top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
+top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
+
 # Top level: multicast, WRED and ECN, the counters and the queue commands
-FEATURE_TESTS := mcast mcast_rate mcast_exhaust
+FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush cmds move cmds_random
 TESTS += $(FEATURE_TESTS:%=top_%)
 $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_mcast_ARGS += +packets=3000
+top_cmds_random_ARGS += +packets=3000
 top_mcast_KNOWN := a shared release comes before the last copy of its packet is done, then the multicast unit fails its retire-room assertion
 top_mcast_exhaust_KNOWN := the multicast unit fails its retire-room assertion while the stalled ports drain

@@ -136,6 +136,16 @@
 #define GTM_PORT_CFG_OVERHEAD_MASK   0x0000FF00u
 #define GTM_PORT_CFG_RESET           0x00001400u
 
+/* Flow control per port, p = 0..15; speed in Mb/s at a 425 MHz clock */
+#define GTM_PORT_PFC(p)              (0x0140u + 4u * (uint32_t)(p))
+#define GTM_PORT_PFC_SPEED_SHIFT     0u
+#define GTM_PORT_PFC_SPEED_MASK      0x0003FFFFu
+#define GTM_PORT_PFC_SPEED_MAX       217599u
+#define GTM_PORT_PFC_PAUSE_EN_SHIFT  24u
+#define GTM_PORT_PFC_PAUSE_EN_MASK   0xFF000000u
+#define GTM_PORT_PFC_RESET           0xFF0186A0u
+#define GTM_PFC_QUANTUM_UNITS        217600u
+
 /* Class nodes, p = 0..15, c = 0..7 */
 #define GTM_NODE_CFG(p, c)           (0x0200u + 32u * (uint32_t)(p) + 4u * (uint32_t)(c))
 #define GTM_NODE_CFG_QUANTUM_SHIFT   0u
@@ -203,5 +213,34 @@
 #define GTM_GROUP_MEMBERS            0x0A04u
 #define GTM_GROUP_MEMBERS_MASK       0x0000FFFFu
 #define GTM_NUM_GROUPS               1024u
+
+/* WRED ramps, r = 0..7, probability per cell in units of 2^-20 */
+#define GTM_WRED_MIN(r)              (0x0600u + 16u * (uint32_t)(r))
+#define GTM_WRED_MAX(r)              (0x0604u + 16u * (uint32_t)(r))
+#define GTM_WRED_SLOPE(r)            (0x0608u + 16u * (uint32_t)(r))
+#define GTM_WRED_SLOPE_MASK          0x0000FFFFu
+#define GTM_WRED_CTRL(r)             (0x060Cu + 16u * (uint32_t)(r))
+#define GTM_WRED_CTRL_ENABLE         0x00000001u
+#define GTM_WRED_CTRL_MARK_MAX       0x00000002u
+#define GTM_WRED_LFSR                0x0680u
+#define GTM_WRED_LFSR_RESET          0x00000001u
+#define GTM_WRED_LFSR_TAPS           0x80200003u
+#define GTM_WRED_LFSR_STEPS          32u
+#define GTM_WRED_RANDOM_MASK         0x000FFFFFu
+#define GTM_WRED_SLOPE_FRAC_BITS     20u
+
+/* Per-queue counters */
+#define GTM_STATS_SELECT             0x0C00u
+#define GTM_STATS_SELECT_QID_SHIFT   0u
+#define GTM_STATS_SELECT_QID_MASK    0x0000FFFFu
+#define GTM_STATS_SELECT_CNT_SHIFT   16u
+#define GTM_STATS_SELECT_CNT_MASK    0x00030000u
+#define GTM_STATS_SELECT_CLEAR       0x01000000u
+#define GTM_STATS_LOW                0x0C04u
+#define GTM_STATS_HIGH               0x0C08u
+#define GTM_STATS_TX_PACKETS         0u
+#define GTM_STATS_TX_BYTES           1u
+#define GTM_STATS_DROPS              2u
+#define GTM_STATS_MARKS              3u
 
 #endif

@@ -5,8 +5,10 @@
 
 #ifdef __cplusplus
 extern "C" int gm_selftest(void);
+extern "C" int gm_selftest_shaping(void);
 #else
 int gm_selftest(void);
+int gm_selftest_shaping(void);
 #endif
 
 enum { CELLS = 2048, QUEUES = 512 };
@@ -256,7 +258,7 @@ int gm_selftest(void)
 
   gm_report();
   printf("gm self-test: %d passed, %d failed\n", passed, failed);
-  return failed;
+  return failed + gm_selftest_shaping();
 }
 
 /* WRED ramp, random number and IPv4 checksum, worked by hand */
