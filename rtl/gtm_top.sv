@@ -196,14 +196,9 @@ module gtm_top
   copy_done_t flush_copy;
   logic flush_copy_ready;
 
-  // Flush drops for the statistics, which take them at once until they are built
   logic flush_drop_valid;
   qid_t flush_drop_qid;
   logic flush_drop_ready;
-  logic unused_flush_drop;
-
-  assign flush_drop_ready = 1'b1;
-  assign unused_flush_drop = ^{flush_drop_valid, flush_drop_qid};
   logic flush_chain_valid;
   chain_t flush_chain;
   logic flush_chain_ready;
@@ -567,16 +562,9 @@ module gtm_top
       .o_init_done(egr_init_done)
   );
 
-  // Per-queue counters. Flush drops stay idle until the flush command lands.
-  logic flush_drop_valid;
-  qid_t flush_drop_qid;
-  logic flush_drop_ready;
+  // Per-queue counters, with the drops of every flushed packet copy
   stats_tx_t stats_tx;
-  logic unused_flush_drop_ready;
 
-  assign flush_drop_valid = 1'b0;
-  assign flush_drop_qid = '0;
-  assign unused_flush_drop_ready = flush_drop_ready;
   assign stats_tx = '{qid: deq.qid, length: deq.desc.length};
 
   gtm_stats #(
