@@ -123,7 +123,8 @@ part it needs is named.
      - high
      - Classes with moved queues still linked get migration visits at least
        every 16 cycles.
-     - Planned with queue moves.
+     - ``sched`` (two of three backlogged queues of a class whose port is
+       never picked are moved, and every packet leaves by its new node).
    * - R13
      - The pause bound was counted from the commit instead of the first
        beat.
@@ -177,10 +178,11 @@ part it needs is named.
      - high
      - All copy completions go through one read-modify-write pipeline, which
        alone hands the chain back.
-     - Reference count unit test ``cell_refs`` (egress and flush
-       completions of the last two copies offered in one cycle, the packet
-       retired exactly once). The same case through a real flush is planned
-       with the flush command.
+     - ``cell_refs`` (egress and flush completions of the last two copies
+       offered in one cycle, the packet retired exactly once) and
+       ``queue_manager`` (a flushed multicast copy goes to that pipeline,
+       never to the free engine). The same case through a flush command at
+       the top level is planned.
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.

@@ -49,6 +49,10 @@ Multicast and flush
    * - Case
      - Check
      - Finding
+   * - Lossy multicast to 16 ports until the descriptors run out, then
+       lossless traffic with headroom configured
+     - No lossless drop
+     - R11
    * - The last two copies of a multicast packet finish in one cycle, one at
        the egress and one by a flush command, at the top level
      - The chain is freed exactly once and its accounting released
@@ -66,9 +70,6 @@ Queue moves
    * - Case
      - Check
      - Finding
-   * - A backlogged queue moved off a port whose ready stays low
-     - Its packets leave by the new port
-     - R12
    * - A move that meets an enqueue to the same queue in every relative cycle
      - Every packet leaves once, in order, and the packets enqueued after the
        move leave by the new port

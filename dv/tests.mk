@@ -37,11 +37,15 @@ TESTS :=
 # Flow-control and shaping references, linked into every model build
 SHAPING_MODEL_C := dv/model/gtm_model_pfc.c dv/model/gtm_model_shaper.c
 
+# Reference model: its core and the files of the queue commands, multicast,
+# WRED and the counters
+GM_C := dv/model/gtm_model.c dv/model/gtm_model_cmds.c dv/model/gtm_model_mcast.c \
+  dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c $(SHAPING_MODEL_C)
+
 TESTS += model_selftest
 model_selftest_TOP := tb_model
 model_selftest_FILES := dv/model/tb_model.f
-model_selftest_C := dv/model/gtm_model.c dv/model/gtm_model_test.c $(SHAPING_MODEL_C) \
-  dv/model/gtm_model_shaping_test.c
+model_selftest_C := $(GM_C) dv/model/gtm_model_test.c dv/model/gtm_model_shaping_test.c
 model_selftest_SIMS := verilator sim
 
 # Queue manager unit testbench
@@ -164,7 +168,7 @@ TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queu
 TESTS += $(TOP_TESTS:%=top_%)
 $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
-  $(eval top_$(test)_C := dv/model/gtm_model.c $(SHAPING_MODEL_C))\
+  $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_smoke_SIMS := verilator sim
 top_smoke_RANDOM_START := gtm_top
@@ -180,7 +184,7 @@ TOP_BUILD_TESTS := smoke_lite random_lite smoke_reduced random_reduced
 TESTS += $(TOP_BUILD_TESTS:%=top_%)
 $(foreach test,$(TOP_BUILD_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb_$(lastword $(subst _, ,$(test))).f)\
-  $(eval top_$(test)_C := dv/model/gtm_model.c $(SHAPING_MODEL_C))\
+  $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(firstword $(subst _, ,$(test))) +packets=2000))
 
 # RAM wrappers, as flip-flop arrays and tiled onto the macros' models
@@ -203,9 +207,21 @@ PFC_TOP_TESTS := pfc_stop pfc_resume pfc_lossless pfc_lossless_slow pfc_unstarte
 TESTS += $(PFC_TOP_TESTS:%=top_%) top_pfc_lossless_lite
 $(foreach test,$(PFC_TOP_TESTS) pfc_lossless_lite,$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
-  $(eval top_$(test)_C := dv/model/gtm_model.c $(SHAPING_MODEL_C))\
+  $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_pfc_lossless_ARGS += +packets=2000
 top_pfc_lossless_slow_ARGS := +TEST=pfc_lossless +packets=2000 +answer=400
 top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
 top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
+
+# Top level: multicast, WRED and ECN, the counters and the queue commands
+FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush cmds move cmds_random
+TESTS += $(FEATURE_TESTS:%=top_%)
+$(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
+top_mcast_ARGS += +packets=3000
+top_cmds_random_ARGS += +packets=3000
+top_mcast_KNOWN := a shared release comes before the last copy of its packet is done, then the multicast unit fails its retire-room assertion
+top_mcast_exhaust_KNOWN := the multicast unit fails its retire-room assertion while the stalled ports drain

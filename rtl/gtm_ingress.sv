@@ -456,6 +456,9 @@ module gtm_ingress
   logic         packet_enq;
   logic         replicate_push;
   logic         barrier_push;
+  logic         barrier_armed_r;
+  pkt_count_t   barrier_ahead_r;
+  logic         barrier_go;
   logic         enq_push;
   enq_t         enq_in;
   desc_t        desc;
@@ -491,8 +494,9 @@ module gtm_ingress
   assign head_verdict = beat_head.first ? packet_verdict : verdict_r;
   assign head_admitted = beat_head.first ? adm_admitted(packet_verdict.code) : code_admitted_r;
 
-  // A barrier takes the enqueue slot first, and the last cell waits a cycle.
-  assign enq_room = !enq_full && !i_barrier_valid;
+  // A barrier waits for the packets whose first beat came before it, then
+  // takes the enqueue slot first, and the last cell waits a cycle.
+  assign enq_room = !enq_full && !barrier_go;
   assign issue_room = !head_mcast || i_issue_ready;
   assign fault_room = !o_rel_valid && !o_chain_valid;
 
@@ -576,10 +580,25 @@ module gtm_ingress
   // Ordered enqueue stream. The copies after the first follow one per cycle,
   // and barriers wait for them so a packet's copies stay together.
   assign packet_enq = cw_fire && beat_head.last;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      barrier_armed_r <= 1'b0;
+      barrier_ahead_r <= '0;
+    end else if (barrier_push) begin
+      barrier_armed_r <= 1'b0;
+    end else if (i_barrier_valid && !barrier_armed_r) begin
+      barrier_armed_r <= 1'b1;
+      barrier_ahead_r <= info_count - pkt_count_t'(info_pop);
+    end else if (barrier_armed_r && info_pop && barrier_ahead_r != '0) begin
+      barrier_ahead_r <= barrier_ahead_r - 1'b1;
+    end
+  end
+
+  assign barrier_go = barrier_armed_r && barrier_ahead_r == '0;
   assign replicate_push = replicate_r && !enq_full;
-  assign barrier_push = i_barrier_valid && !enq_full && !replicate_r;
+  assign barrier_push = barrier_go && !enq_full && !replicate_r;
   assign enq_push = packet_enq || replicate_push || barrier_push;
-  assign o_barrier_ready = !enq_full && !replicate_r;
+  assign o_barrier_ready = barrier_push;
 
   always_comb begin
     enq_in = i_barrier;
@@ -811,6 +830,15 @@ module gtm_ingress
     a_no_copies_without_unit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_copy_valid);
   end
+
+  a_barrier_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_barrier_valid && !o_barrier_ready |=> i_barrier_valid && $stable(
+      i_barrier
+  ));
+
+  a_barrier_armed_while_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) barrier_armed_r |-> i_barrier_valid);
 
   a_drop_pending_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pend_r < drop_pend_t'(PKT_DEPTH + 4));

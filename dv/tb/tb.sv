@@ -199,5 +199,9 @@ module tb
 `include "gtm_tb_tests.svh"
 `include "gtm_tb_tests_pfc.svh"
 `include "gtm_tb_tests_shaper.svh"
+`include "gtm_tb_features.svh"
+`include "gtm_tb_tests_mcast.svh"
+`include "gtm_tb_tests_wred.svh"
+`include "gtm_tb_tests_cmds.svh"
 
 endmodule

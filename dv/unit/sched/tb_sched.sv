@@ -48,6 +48,7 @@ module tb_sched;
   qid_t                                   peek_qid;
   len_t                                   peek_len;
   logic                                   peek_more;
+  logic                                   peek_present;
   logic                                   pop_valid;
   qid_t                                   pop_qid;
   logic                                   pop_desc_valid;
@@ -78,10 +79,15 @@ module tb_sched;
       .o_peek_qid       (peek_qid),
       .i_peek_len       (peek_len),
       .i_peek_more      (peek_more),
+      .i_peek_present   (peek_present),
       .o_pop_valid      (pop_valid),
       .o_pop_qid        (pop_qid),
       .i_pop_desc_valid (pop_desc_valid),
       .i_pop_desc       (pop_desc),
+      .i_frozen_valid   (1'b0),
+      .i_frozen_qid     ('0),
+      .i_pick_hold      (1'b0),
+      .o_move_done      (),
       .i_pause          (pause),
       .i_cir_ok         (cir_ok),
       .i_eir_ok         (eir_ok),
@@ -114,6 +120,7 @@ module tb_sched;
   bit                          desc_next;
   pkt_t                        desc_pkt;
   sched_enq_t                  sched_enq             [         $];
+  longint                      move_start;
 
   // Egress model
   free_t                       free_list             [         $];
@@ -418,6 +425,10 @@ module tb_sched;
       act_t taken = act_pend.pop_front();
       act_waiting[taken.qid] = 1'b0;
       act_taken[taken.qid]   = cyc;
+      if (taken.op == ACT_MOVE) begin
+        q_port[taken.qid] = taken.port;
+        q_cls[taken.qid]  = taken.cls;
+      end
     end
 
     // Coverage of link port meetings
@@ -462,9 +473,11 @@ module tb_sched;
       int qid = int'(peek_qid);
       peek_len  <= len_t'(qm_q[qid].size() != 0 ? qm_q[qid][0].len : 0);
       peek_more <= qm_q[qid].size() > 1;
+      peek_present <= qm_q[qid].size() != 0;
     end else begin
       peek_len  <= 'x;
       peek_more <= 1'bx;
+      peek_present <= 1'bx;
     end
 
     // Descriptor of the pop
@@ -600,6 +613,24 @@ module tb_sched;
     q_cls[qid] = class_t'(cls);
     q_quantum[qid] = quantum;
     q_len_profile[qid] = profile;
+  endtask
+
+  // Delete through the settings port, as a delete command's last step sends
+  // it once the queue manager holds nothing of the queue
+  task automatic delete_queue(int qid, output longint cycles);
+    longint start = cyc;
+    @(posedge clk);
+    qcfg_valid <= 1'b1;
+    qcfg.qid <= qid_t'(qid);
+    qcfg.enable <= 1'b0;
+    qcfg.port <= q_port[qid];
+    qcfg.cls <= q_cls[qid];
+    qcfg.quantum <= 16'(q_quantum[qid]);
+    qcfg.profile <= '0;
+    do @(posedge clk); while (!qcfg_ready && cyc - start < 2000);
+    qcfg_valid <= 1'b0;
+    cycles = cyc - start;
+    q_live[qid] = 1'b0;
   endtask
 
   task automatic clear_stats();
@@ -909,6 +940,7 @@ module tb_sched;
     qcfg = '0;
     peek_len = '0;
     peek_more = 1'b0;
+    peek_present = 1'b0;
     pop_desc_valid = 1'b0;
     pop_desc = '0;
     pause = '0;
@@ -1209,6 +1241,40 @@ module tb_sched;
     gen_rate = 80;
     wait_cycles(5000);
     drain("after reset");
+
+    // R12: two of three backlogged queues of a class whose port is never
+    // picked are moved to other ports. Only the migration visits can take
+    // them out of their old list, and every packet must leave by its new node.
+    gen_queues.delete();
+    for (int qid = 1900; qid < 1903; qid++) create(qid, 9, 4, 9216, LEN_MEDIUM);
+    port_ok_want[9] = 1'b0;
+    for (int index = 0; index < 90; index++)
+      sched_enq.push_back('{cycle: cyc + 2 + index, qid: 1900 + index % 3, len: $urandom_range(1500, 64)});
+    wait_cycles(200);
+    begin
+      move_start = cyc;
+      act_pend.push_back('{op: ACT_MOVE, qid: qid_t'(1902), port: port_t'(3), cls: class_t'(6)});
+      act_pend.push_back('{op: ACT_MOVE, qid: qid_t'(1900), port: port_t'(12), cls: class_t'(0)});
+      while ((ref_q[1900].size() != 0 || ref_q[1902].size() != 0) && cyc - move_start < 20000)
+        @(posedge clk);
+      $display("MEASURED moves off a port never picked: 60 packets left by the new nodes %0d cycles after the moves",
+               cyc - move_start);
+      if (ref_q[1900].size() != 0 || ref_q[1902].size() != 0)
+        fail($sformatf("moved queues still hold %0d packets", ref_q[1900].size() + ref_q[1902].size()));
+      if (ref_q[1901].size() != 30) fail("the queue left on the stalled port sent packets");
+    end
+
+    // A delete of a queue that a flush emptied while its class is never
+    // picked: the visits take it out of its list, and the delete completes
+    qm_q[1901].delete();
+    ref_q[1901].delete();
+    begin
+      longint delete_cycles;
+      delete_queue(1901, delete_cycles);
+      $display("MEASURED delete of an emptied queue on a port never picked: %0d cycles", delete_cycles);
+      if (delete_cycles >= 2000) fail("the delete of a queue on a stalled port never completed");
+    end
+    drain("moves off a stalled port");
 
     // Weighted shares on a congested port. The port sends 32 bytes per cycle
     // (a quarter of the beats), so it mostly holds its eight pending packets
