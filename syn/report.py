@@ -6,22 +6,15 @@ import sys
 
 PATHS = 10
 TILE = re.compile(r"\.g_macro\..*\.u_macro/")
-REGISTER_BIT = re.compile(r"\[\d+\]\$[^/]*")
-PIN_BIT = re.compile(r"\[\d+\]$")
+INDEX = re.compile(r"\[\d+\]")
 CELL_TAG = re.compile(r"\$[^/]*")
 
 
-def fail(message):
-    print(f"synthesis report: {message}", file=sys.stderr)
-    sys.exit(1)
-
-
 def endpoint(name):
-    # Every tile of a RAM and every bit of a register or port ends the same
-    # path, so name the RAM, register or port once
+    # Every tile of a RAM and every bit or copy of a register or port ends the
+    # same path, so name the RAM, register or port once
     name = TILE.sub(".", name)
-    name = CELL_TAG.sub("", REGISTER_BIT.sub("[*]", name))
-    return PIN_BIT.sub("[*]", name)
+    return INDEX.sub("[*]", CELL_TAG.sub("", name))
 
 
 def ram_of(instance):
