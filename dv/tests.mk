@@ -113,6 +113,31 @@ egress_SEED := 1
 egress_ARGS := +cycles=60000 +pause=1
 egress_SIMS := verilator sim
 
+# Multicast reference counts, with egress and flush completions meeting
+TESTS += cell_refs
+cell_refs_TOP := tb_cell_refs
+cell_refs_FILES := dv/unit/cell_refs/tb_cell_refs.f
+cell_refs_SEED := 1
+cell_refs_SIMS := verilator sim
+
+# Multicast at the top level, with the testbench's own scoreboard of copies
+MCAST_TESTS := registers random exhaust
+TESTS += $(MCAST_TESTS:%=mcast_%)
+$(foreach test,$(MCAST_TESTS),$(eval mcast_$(test)_TOP := tb_mcast)\
+  $(eval mcast_$(test)_FILES := dv/tb/tb_mcast.f)\
+  $(eval mcast_$(test)_ARGS := +TEST=$(test)))
+mcast_random_ARGS += +packets=1000
+mcast_exhaust_ARGS += +packets=600
+TESTS += mcast_random_seed2 mcast_exhaust_seed2
+mcast_random_seed2_TOP := tb_mcast
+mcast_random_seed2_FILES := dv/tb/tb_mcast.f
+mcast_random_seed2_ARGS := +TEST=random +packets=1000
+mcast_random_seed2_SEED := 2
+mcast_exhaust_seed2_TOP := tb_mcast
+mcast_exhaust_seed2_FILES := dv/tb/tb_mcast.f
+mcast_exhaust_seed2_ARGS := +TEST=exhaust +packets=600
+mcast_exhaust_seed2_SEED := 2
+
 # Flow control: pause timers at every accumulator phase, XOFF, reset
 TESTS += pfc pfc_seed2
 pfc_TOP := tb_pfc

@@ -7,6 +7,7 @@ rtl/lib/gtm_rr_arb.sv
 rtl/gtm_wred.sv
 rtl/gtm_admission.sv
 rtl/gtm_cell_buffer.sv
+rtl/gtm_cell_refs.sv
 rtl/gtm_cell_free_fifo.sv
 rtl/gtm_class_port_sched.sv
 rtl/gtm_cmd.sv
@@ -18,6 +19,7 @@ rtl/gtm_egress_beats.sv
 rtl/gtm_egress_fetch.sv
 rtl/gtm_egress_gate.sv
 rtl/gtm_ingress.sv
+rtl/gtm_mcast.sv
 rtl/gtm_queue_manager.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_stats_rmw.sv

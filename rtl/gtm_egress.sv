@@ -20,6 +20,7 @@ module gtm_egress
     output node_t o_pend_free_node,
 
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_pause,
+    input logic i_hold,
 
     // Cell buffer reads
     output logic  o_rd_bank_nxt_valid,
@@ -35,6 +36,8 @@ module gtm_egress
     output cell_t o_free_cell,
     output logic  o_rel_valid,
     output rel_t  o_rel,
+    output logic       o_done_valid,
+    output copy_done_t o_done,
 
     // Egress stream
     output logic                  o_m_tvalid,
@@ -147,6 +150,7 @@ module gtm_egress
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_pause        (pause_r),
+      .i_hold         (i_hold),
       .i_reserve_valid(reserve_valid),
       .i_reserve_port (reserve_port),
       .o_room         (room),
@@ -169,7 +173,9 @@ module gtm_egress
       .o_free_valid   (o_free_valid),
       .o_free_cell    (o_free_cell),
       .o_rel_valid    (o_rel_valid),
-      .o_rel          (o_rel)
+      .o_rel          (o_rel),
+      .o_done_valid   (o_done_valid),
+      .o_done         (o_done)
   );
 
   assign o_pend_free_valid = started_valid;

@@ -56,6 +56,18 @@ module tb_cell_buffer;
       .i_chain_valid      (chain_valid),
       .i_chain            (chain),
       .o_chain_ready      (chain_ready),
+      .i_issue_valid      (1'b0),
+      .i_issue            ('0),
+      .o_issue_ready      (),
+      .i_egr_done_valid   (1'b0),
+      .i_egr_done         ('0),
+      .i_flush_done_valid (1'b0),
+      .i_flush_done       ('0),
+      .o_flush_done_ready (),
+      .o_rel_valid        (),
+      .o_rel              (),
+      .i_rel_ready        (1'b1),
+      .o_egr_hold         (),
       .o_free_cells       (free_cells),
       .o_init_done        (init_done)
   );

@@ -40,6 +40,8 @@ module tb_egress;
   cell_t free_cell;
   logic rel_valid;
   rel_t rel;
+  logic done_valid;
+  copy_done_t done;
   logic m_tvalid;
   port_t m_tdest;
   data_t m_tdata;
@@ -57,6 +59,7 @@ module tb_egress;
       .o_pend_free_valid(pend_free_valid),
       .o_pend_free_node(pend_free_node),
       .i_pause(pause),
+      .i_hold(1'b0),
       .o_rd_bank_nxt_valid(rd_bank_nxt_valid),
       .o_rd_bank_nxt(rd_bank_nxt),
       .o_rd_valid(rd_valid),
@@ -68,6 +71,8 @@ module tb_egress;
       .o_free_cell(free_cell),
       .o_rel_valid(rel_valid),
       .o_rel(rel),
+      .o_done_valid(done_valid),
+      .o_done(done),
       .o_m_tvalid(m_tvalid),
       .o_m_tdest(m_tdest),
       .o_m_tdata(m_tdata),
