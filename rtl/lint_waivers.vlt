@@ -5,10 +5,6 @@
 // that leaves a feature out reads only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/gtm_pkg.sv"
 
-// The cycle counter width is read by the shaper unit, which is not built
-// yet.
-lint_off -rule UNUSEDPARAM -file "*rtl/gtm_top.sv" -match "*'TIME_W'*"
-
 // The bank of a cell is the low bits of its number, so cell_bank takes the
 // whole number and reads only those bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gtm_pkg.sv" -match "*'cell_num'*"
