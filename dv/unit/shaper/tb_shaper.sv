@@ -144,6 +144,15 @@ module tb_shaper
     return level >= 0 ? level / ONE : -((-level + ONE - 1) / ONE);
   endfunction
 
+  // Stop early once the errors pile up, so a faulty engine fails in time
+  // instead of printing one line per bucket and cycle
+  always @(posedge clk) begin
+    if (errors >= 100) begin
+      $display("TEST FAILED: %0d errors, stopped at cycle %0d", errors, cycle);
+      $finish;
+    end
+  end
+
   // Checks of every bucket in every cycle
   always @(posedge clk) begin
     if (rst_n) begin
