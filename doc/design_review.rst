@@ -90,9 +90,9 @@ part it needs is named.
      - Cells are freed when their beat leaves. The beat arbiter never sends
        the first beat of a paused class and cancels that packet so it is
        fetched again.
-     - Top-level test ``pfc_stop`` (pauses at random points around commits
-       on ports of 25, 50 and 100 Gb/s, every first beat checked against the
-       bound of 12 cycles).
+     - Top-level test ``pfc_stop`` (pauses sent 0 to 59 cycles after a start
+       of the class, so all around the next commit, on ports of 25, 50 and
+       100 Gb/s, every first beat checked against the bound of 12 cycles).
    * - R10
      - Two paused lossless classes fill the port's pending entries and a
        lossy class on the same port starves.

@@ -5,12 +5,17 @@
 // that the first one started does not take every free place.
 int backlog_members;
 int backlog_turn;
+bit backlog_hold;
 
 task automatic keep_backlogged(int qid, int iport, int prio, int length_min, int length_max, int cells);
   int member = backlog_members++;
   while (!stop_traffic) begin
     wait (backlog_turn % backlog_members == member || stop_traffic);
     if (stop_traffic) break;
+    if (backlog_hold) begin
+      @(posedge clk);
+      continue;
+    end
     if (gm_queue_cells(qid) < cells && send_queue.size() < 2) begin
       offer(make_packet(qid, iport, prio, random_range(RNG_TEST, length_min, length_max), FAULT_NONE));
       backlog_turn++;
@@ -73,8 +78,7 @@ task automatic test_pfc_stop();
     keep_backlogged(76, 4, OTHER, 64, 600, 24);
     keep_backlogged(77, 5, OTHER, 64, 600, 24);
     begin
-      // Pauses at random points, so that frames land in every cycle around
-      // a commit, each ended by a zero-quanta frame
+      // Pauses around commits, each ended by a zero-quanta frame
       phase = "pauses around commits";
       fork
         pause_rounds(ports[0], CLASS, rounds);
@@ -95,18 +99,17 @@ task automatic test_pfc_stop();
       gm_pfc_lift_clear();
       for (int index = 0; index < 3; index++) begin
         for (int round = 0; round < expiry_rounds; round++) begin
+          settle_paused(ports[index], CLASS);
           pfc_send(ports[index], 1 << CLASS, 0);
           wait_first_beat(ports[index], CLASS, 2000, seen);
           if (!seen) tb_error($sformatf("no start on port %0d after a zero-quanta frame", ports[index]));
-          pfc_send(ports[index], 1 << CLASS, 65535);
-          wait_cycles(300);
 
+          settle_paused(ports[index], CLASS);
           pfc_send(ports[index], 1 << CLASS, random_range(RNG_TEST, 20, 400));
           wait_first_beat(ports[index], CLASS, 4000, seen);
           if (!seen) tb_error($sformatf("no start on port %0d after a pause expired", ports[index]));
-          pfc_send(ports[index], 1 << CLASS, 65535);
-          wait_cycles(300);
         end
+        backlog_hold = 1'b0;
         report_expiry(ports[index], speeds[index]);
       end
       stop_traffic = 1'b1;
@@ -116,13 +119,35 @@ task automatic test_pfc_stop();
   if (gm_pfc_late_starts() != 0) tb_error($sformatf("%0d first beats of paused classes after the bound", gm_pfc_late_starts()));
 endtask
 
+// Each frame follows a first beat of the class by an offset that steps
+// through 0 to 59 cycles, so that frames land at every point between one
+// start and the next, and so around the commit of the next packet
 task automatic pause_rounds(int port, int cls, int rounds);
-  repeat (rounds) begin
-    wait_cycles(random_range(RNG_TEST, 20, 300));
+  bit seen;
+  for (int round = 0; round < rounds; round++) begin
+    wait_first_beat(port, cls, 4000, seen);
+    wait_cycles(round * 7 % 60);
     pfc_send(port, 1 << cls, 4000);
     wait_cycles(random_range(RNG_TEST, 30, 200));
     pfc_send(port, 1 << cls, 0);
   end
+endtask
+
+// Bring a class to the same state before each measured end of a pause: its
+// pending entries filled behind a stalled port, then paused, so that its
+// fetched packets are cancelled, and the port ready again. The ingress stays
+// quiet until the caller has seen the next start, because enqueues around
+// the end of the pause change its latency by a cycle or two.
+task automatic settle_paused(int port, int cls);
+  backlog_hold = 1'b0;
+  set_ready(port, READY_NEVER);
+  pfc_send(port, 1 << cls, 0);
+  wait_cycles(150);
+  pfc_send(port, 1 << cls, 65535);
+  wait_cycles(20);
+  set_ready(port, READY_ALWAYS);
+  backlog_hold = 1'b1;
+  wait_cycles(200);
 endtask
 
 // Expiry error: the start after an expiry, timed from the exact quanta time,
