@@ -74,7 +74,9 @@ part it needs is named.
      - high
      - Scrubs enter the charge pipeline as zero-length charges under the same
        bypass.
-     - Planned with the shaper.
+     - Class and port buckets: unit test ``shaper_narrow``, whose scrubs
+       meet charges every few cycles. Queue buckets: planned with the queue
+       shaper.
    * - R8
      - Class and port nodes sharing the timing wheel with queues need more
        than one insert and drain per cycle.
@@ -82,7 +84,9 @@ part it needs is named.
      - The wheel holds queue nodes only, with separate link memories per
        level. Class and port buckets are flip-flops with their own
        eligibility registers.
-     - Planned with the shaper.
+     - Class and port buckets: unit tests ``shaper`` and ``shaper_narrow``.
+       The full-load test with shaped queues is planned with the queue
+       shaper and the wheel.
    * - R9
      - A packet committed just before a pause waits behind a slow port's
        beat buffer and starts long after the 12-cycle bound.
@@ -108,7 +112,11 @@ part it needs is named.
      - high
      - Descriptors are counted like cells, and lossy copies cannot take the
        lossless reserve (``LLR``).
-     - Admission unit test (descriptor reserve). Planned with multicast.
+     - Admission unit test ``admission`` (lossy copies to 16 queues take
+       the descriptors down to the reserve, then lossless traffic within its
+       pool and headroom is admitted in full). Top-level test
+       ``mcast_exhaust`` (lossy multicast runs out of cells and descriptors
+       while lossless copies and packets are never dropped).
    * - R12
      - A queue is moved off a port that never gets picked, and the lazy
        migration never happens.
@@ -169,11 +177,17 @@ part it needs is named.
      - high
      - All copy completions go through one read-modify-write pipeline, which
        alone hands the chain back.
-     - Planned with multicast and flush.
+     - Reference count unit test ``cell_refs`` (egress and flush
+       completions of the last two copies offered in one cycle, the packet
+       retired exactly once). The same case through a real flush is planned
+       with the flush command.
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.
      - high
      - Lossless descriptors are counted per (ingress port, priority) and
        raise XOFF like cells.
-     - Planned with multicast.
+     - Admission unit test ``admission`` (the count of every pair checked
+       in every cycle) and flow control unit test ``pfc`` (XOFF from random
+       descriptor counts). The whole case at the top level, lossless
+       multicast to 16 paused ports, is planned.

@@ -338,6 +338,9 @@ lossless or lossy. The block keeps these counts:
      - All cells held, the sum of ``P`` and ``H`` over everything
    * - ``D``
      - Descriptors held, one per admitted copy
+   * - ``L[i][p]``
+     - Descriptors held by ingress port ``i`` at priority ``p``, counted for
+       lossless priorities only, one per admitted copy (see Multicast)
 
 Every count starts at zero after reset. ``LLR``, the lossless reserve, is the
 descriptor count that lossless traffic may still need:
@@ -593,6 +596,173 @@ access phase that writes them. A priority's pool and lossless flag must only
 be changed while it holds no cells, because releases use the settings in force
 when they are applied.
 
+Multicast
+---------
+
+A packet whose sideband has ``mcast`` set is sent to a group instead of a
+queue. Its ``dest`` field holds the group number in its low 10 bits, and the
+two upper bits are ignored. A group is a set of member ports, up to all 16.
+The copy for member port ``p`` goes into the multicast queue of ``p`` for the
+packet's priority, which software sets in ``MCAST_QUEUE[p][prio]``. The
+packet is stored once, and every copy that is admitted points at the same
+cells (replication by reference).
+
+Replication order
+~~~~~~~~~~~~~~~~~
+
+The group's members are read once per packet, when its replication starts.
+Each member gives one admission request, in ascending port order, with
+``mcast`` set. The request of the lowest member has ``copy_first`` set and
+the request of the highest has ``copy_last`` set, so a group of one port
+gives one request with both set. The requests of one packet are decided in
+consecutive decisions, with no other decision between them, and packets are
+decided in arrival order.
+
+For example, a packet of priority 3 sent to a group with ports 2, 5 and 9
+gives three requests, for ``MCAST_QUEUE[2][3]`` (``copy_first``),
+``MCAST_QUEUE[5][3]`` and ``MCAST_QUEUE[9][3]`` (``copy_last``).
+
+A packet is written to the buffer if at least one of its copies is admitted,
+and is discarded otherwise. When its last beat has been written, one
+descriptor per admitted copy enters the ordered enqueue stream, in ascending
+port order, one per cycle, with no command between them. Every descriptor of
+the packet has the same headroom bit, and each has its own mark.
+
+A packet whose group has no members makes no admission request and no event.
+It is discarded and counted once in ``DROP_COUNT``, and it is not malformed.
+
+Rate
+~~~~
+
+Admission takes one request per cycle, and the enqueue stream takes one
+descriptor per cycle. So a multicast packet with ``n`` members and ``k``
+admitted copies uses ``n`` request cycles and ``k`` enqueue cycles where a
+unicast packet uses one of each, and the ingress holds the packet that
+follows it for about ``n + k`` cycles. Unicast packets between multicast
+packets still enter at one per cycle.
+
+Admission of copies
+~~~~~~~~~~~~~~~~~~~
+
+Every copy is admitted or dropped on its own. The packet's shared share
+(``c`` cells in ``S`` and ``P``, or in ``H``, and in ``T``) is taken once,
+by its first admitted copy, and the copies decided before that one are
+decided exactly as unicast packets. The copies decided after the first
+admitted copy find the cells already held, so they are decided by these
+rules alone:
+
+#. Queue ``q`` is not live: drop, ``ADM_DROP_DISABLED``.
+#. Lossless ``p``: ``D + 1 > NUM_CELLS``: drop, ``ADM_DROP_DESC``, otherwise
+   admit, ``ADM_ADMIT``.
+#. Lossy ``p``: rules 4b (queue threshold), 4d (descriptor reserve) and 4e
+   (WRED) of the list above, in that order, otherwise admit, ``ADM_ADMIT``.
+
+Such a copy adds ``c`` to ``Q[q]`` and 1 to ``D`` and nothing else, and its
+admission event reports the headroom bit of the packet's first admitted copy.
+Note that the dynamic threshold of a later copy is computed from ``P[k]`` with
+the packet's cells already in it. Because rule 4a is not applied to it,
+``P[k]`` can be above ``POOL_SIZE[k]`` (after the size was lowered), and the
+free cells of the pool then count as zero, so ``DT`` is zero and the copy is
+dropped by its queue threshold.
+
+Every admitted copy of a lossless priority, unicast or multicast, adds 1 to
+``L[i][p]``, and every release of its queue share takes 1 from it. So
+``L[i][p]`` is the number of lossless copies of (``i``, ``p``) that are
+queued or leaving, and flow control compares it with the XOFF and XON
+points as it does the cells.
+
+Buffer exhaustion while a packet is being replicated works out of these
+rules. Copies ahead of the first admitted one can each be dropped for cells
+(``ADM_DROP_BUFFER``, ``ADM_DROP_POOL`` and so on), and once one is admitted
+the later copies can be dropped only by their queue, the descriptors or
+WRED, never for cells. A lossless copy is dropped only for headroom (before
+the first admitted copy) or when every descriptor is held.
+
+Reference counts and releases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each admitted copy of a multicast packet is counted done when its last beat
+leaves the egress, or when it is discarded by a flush. When a copy is done:
+
+#. its queue share is released at once, in one release event with
+   ``rel_queue`` set and ``rel_shared`` clear, with the copy's ``qid``;
+#. if it is the last copy of the packet to be done, the shared share is
+   released afterwards, in one release event with ``rel_shared`` set and
+   ``rel_queue`` clear, whose ``qid`` is that of the copy;
+#. after that shared release, the packet's cells return to the free lists.
+
+So a multicast packet with ``k`` admitted copies gives ``k + 1`` release
+events. Copies can finish in any order and in the same cycle (two copies at
+the egress cannot, but a copy at the egress and one by a flush can). In
+every case the shared share is released exactly once and the cells are
+returned exactly once.
+
+A retired packet's shared release needs a cycle in which the egress reports
+no release, and its cells need free cycles of the free engine. While eight or
+more retired packets wait for these, the egress sends no beat on any port.
+Such a hold lasts a few cycles and is allowed by the one-cycle ready rule,
+because a ready port is never promised a beat.
+
+An admitted multicast packet that is found malformed gives one release
+event per admitted copy, in ascending port order, each with ``rel_queue``
+set and the last also with ``rel_shared`` set, and its written cells return
+to the free lists. It is counted once in ``LEN_ERROR_COUNT`` and once in
+``DROP_COUNT`` as a packet, and each copy dropped by its verdict is counted
+in ``DROP_COUNT`` as well.
+
+Registers
+~~~~~~~~~
+
+The multicast queues and the group table live in the multicast unit, behind
+the windows at 0x0800 and 0x0A00. A group is read and written through an
+index register and a data register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0800 + 32p + 4c
+     - ``MCAST_QUEUE[p][c]``, port p, priority c
+     - RW
+     - 0
+     - 11:0 ``QID``, the queue of the copies for port p at priority c
+   * - 0x0A00
+     - ``GROUP_INDEX``
+     - RW
+     - 0
+     - 9:0 ``GROUP``, the group that ``GROUP_MEMBERS`` reaches
+   * - 0x0A04
+     - ``GROUP_MEMBERS``
+     - RW
+     - 0 for every group
+     - 15:0 ``PORTS``, bit p set when port p is a member
+
+``QID`` keeps all 12 bits as written. A copy whose queue is
+``NUM_QUEUES`` or above is dropped as an arrival to a disabled queue. The
+multicast queues of different ports at one priority must be different
+queues, so that a queue never holds two copies of one packet and never counts
+more cells than the buffer holds. Every
+group has no members after reset. The other words of the group window
+(0x0A08 to 0x0A3C) complete with ``o_pslverr`` high and have no effect. A
+read of ``GROUP_MEMBERS`` can hold ``o_pready`` low for a few cycles more
+than other registers while packets are being replicated.
+
+A write of ``MCAST_QUEUE`` or ``GROUP_MEMBERS`` applies to the packets whose
+replication starts after it. A packet that arrives while the write is in
+progress uses the old or the new value, and the outcome is free. Every copy
+keeps the queue that it was decided for, so the setting never splits the
+accounting of a copy. A reset clears the group table and the multicast
+queues.
+
+In a build without multicast (``MCAST_EN`` = 0) a packet with the ``mcast``
+flag is treated as malformed: it makes no admission request and no event, is
+discarded, and is counted with the malformed packets. The two windows then
+read as zero and ignore writes.
+
 Queues and scheduling
 ---------------------
 
@@ -607,8 +777,7 @@ Among the ports that can take a packet and have an eligible class, ports are
 served round robin. Within a port, the classes that hold packets, are not
 paused and are under their limit are served in this order:
 
-#. classes within their committed rate, highest first (where the class
-   shaper is built);
+#. classes within their committed rate, highest first (see Shaping);
 #. strict-priority classes, highest first;
 #. weighted classes, by deficit round robin over the class quantum.
 
@@ -639,6 +808,205 @@ A change to a class quantum applies from that class's next charge.
 
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
+
+Shaping
+-------
+
+Every queue, every class and every port has token buckets that can limit
+its rate. A queue has one bucket (its maximum rate). A class has two, the
+committed rate (CIR) and the excess rate (EIR). A port has one. Each bucket
+is set by the ``SET_SHAPER`` command (see Commands), and after reset every
+bucket is unshaped, so it limits nothing.
+
+Buckets
+~~~~~~~
+
+A shaped bucket has a rate ``R``, a burst ``B`` and a level ``T``. The rate
+is in bytes per cycle of ``i_clk``, an unsigned 30-bit number with 24
+fraction bits, so one LSB is 2^-24 bytes per cycle. At 425 MHz a rate of
+``r`` bits per second is ``R = round(r / 8 / 425e6 * 2^24)``. For example
+1 Mb/s is 4,934, 1 Gb/s is 4,934,475 and 100 Gb/s is 493,447,529. The burst
+is in bytes, 1 to 2^24 - 1. The level is in bytes with 24 fraction bits and
+can be negative. It is computed exactly: no rounding ever enters a level.
+
+The level follows these rules:
+
+* Setting the bucket shaped fills it, ``T = B``.
+* Between charges it rises by ``R`` per cycle and stops at ``B``. So from a
+  cycle ``t0``, ``T(t) = min(B, T(t0) + R * (t - t0))``.
+* A charge subtracts ``L + OVERHEAD`` bytes, where ``L`` is the packet
+  length and ``OVERHEAD`` is the signed field of ``PORT_CFG`` of the port
+  the packet leaves by. A sum below zero charges zero.
+
+A bucket is *open* in a cycle when it is unshaped or its level is zero or
+more, and *closed* otherwise. A packet is sent only from a node whose
+buckets are open, and it may take the level below zero by up to its own
+charge. The bucket then closes, and opens again at the first cycle in which
+the level is back to zero, which is ``ceil(-T / R)`` cycles (``T`` and ``R``
+in LSB) after the charge. A stream that keeps a bucket closed is therefore
+sent at ``R`` bytes per cycle over the long run, counting ``L + OVERHEAD``
+per packet. A bucket is never opened early.
+
+For example, take a port shaped to 25 Gb/s (``R`` = 123,361,882, about
+7.353 bytes per cycle) with ``OVERHEAD`` 20 and a burst of 1,538. It sends
+one 1,518-byte packet, its level is -1,538 bytes and it opens again 210
+cycles later at 6.1 bytes. The next packet takes it to -1,531.9 bytes, so
+the gap after it is 209 cycles. The gaps of a backlogged stream alternate
+in this way and average 209.17 cycles, because the level keeps its
+fraction and the rounding never accumulates.
+
+Every shaped bucket is refreshed by the block at least once every
+2^(``TIME_W`` - 2) cycles, so a bucket that stays idle for any length of
+time, even many times the wrap of the cycle counter, is exactly full when it
+is next used. ``TIME_W`` must be 16 or more.
+
+Which buckets a decision charges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every shaped bucket is charged at the dequeue decision of the packet
+(when the queue's packet is taken for its port, as the first beat on the
+egress shows a fixed delay later). A decision charges:
+
+* the queue's bucket;
+* the port's bucket;
+* the EIR bucket of the class;
+* the CIR bucket of the class, only when the class was picked as a class
+  within its committed rate (the first tier below).
+
+With shapers the class order of a port (see Queues and scheduling) reads
+as follows. A class whose EIR bucket is closed is not picked at all. A
+class whose CIR bucket is shaped and open is within its committed rate, and
+these classes are served first, highest class first, whether they are
+strict or weighted. An unshaped CIR bucket gives the class no committed
+rate. The other classes follow as before, strict classes by priority, then
+weighted classes by their quanta. A port whose bucket is closed is not
+picked, so its classes wait.
+
+Class and port buckets
+~~~~~~~~~~~~~~~~~~~~~~
+
+A class or port bucket does not see a charge at once. The charge reaches
+the level, and a level that crosses zero closes or opens the bucket for
+the pick, at most 24 cycles after the decision or the crossing. A class or
+port can therefore be picked for up to 24 cycles after the decision that
+closed its bucket. On a congested port this is at most 12 packets of one
+class (a class is picked at most every second cycle) or 24 packets of the
+port. The tests bound the over-service by that many packets at the largest
+length they send. A bucket is never opened before its level is back to
+zero, and at most 24 cycles after.
+
+The long-run rate of a class or port that is kept closed is ``R`` exactly,
+because every charge is made in full and no refill is lost, as long as
+``BURST`` is at least the largest charge plus 24 cycles of the rate. A
+smaller burst can fill up while the bucket waits to be opened, and the refill
+above it is lost. For example, 64-byte packets on a port shaped to 100 Gb/s
+need a burst of at least 84 + 24 x 29.4, that is 790 bytes. A charge that
+is delayed while the bucket is full loses the refill of those cycles (at
+most 24 cycles of ``R``), so the first packets after an idle time can leave
+up to 24 cycles later than an ideal bucket would send them. Once the level
+is below ``B``, nothing is lost.
+
+Queue buckets
+~~~~~~~~~~~~~
+
+A shaped queue is sent only while its bucket is open. A queue whose bucket
+closes with its charge leaves its class list, keeps its deficit and waits.
+At the cycle its bucket opens, it rejoins the tail of its class list if it
+holds packets. A shaped-out queue that has emptied does not rejoin when its
+next packet arrives: it rejoins when its bucket opens, so a queue with sparse
+arrivals is held to its rate as well.
+
+A queue whose bucket stays open after a charge stays at the head while it
+has deficit, as without a shaper. When its previous charge was more than
+eight cycles before (the bucket is cold), the queue leaves the head for a
+few cycles while its refill is computed, and the class goes on with the
+queues behind it. It then returns to the front of its class list with its
+deficit kept, not to the tail. So the order of queues within a class is
+free within the fairness bound of Queues and scheduling, which holds for a
+shaped queue beside unshaped queues in one class as long as the shaped
+queue is backlogged and its bucket open.
+
+The departure of a shaped packet is its dequeue decision. For a lone
+backlogged queue on its port (every other bucket unshaped or open, the
+port's ready held high, no other traffic on the port), the decision of
+packet ``k`` is at most 8 cycles after its ideal time ``I(k)``, and never
+before it. The ideal times follow the bucket rules above with every charge
+made at its ideal time: ``I(0)`` is the decision of the first packet, and
+``I(k+1)`` is the first cycle after ``I(k)`` at which the level, after the
+charge of packet ``k`` at ``I(k)``, is zero or more. A test observes the
+first beats on the egress, which follow the decisions by a delay that
+varies by a few cycles, so it checks ``F(k) - F(0)`` against
+``I(k) - I(0)`` with the 8 cycles plus that variation. The bound holds while
+the packets are spaced by the shaper rather than by the port, so a test
+sets a burst no larger than one packet charge and a rate below what the
+port carries for that packet size.
+
+Reading shaper state
+~~~~~~~~~~~~~~~~~~~~
+
+The class and port buckets can be read in the shaper window (0x1000 to
+0x1FFF). Every register there is read only. A write, or a read of an
+address in the window that is not listed, completes with ``o_pslverr``
+high. A node number ``n`` is ``8p + c`` for class ``c`` of port ``p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Reset
+   * - 0x1000 + 4n
+     - ``CIR_RATE[n]``
+     - 0
+   * - 0x1200 + 4n
+     - ``CIR_BURST[n]``
+     - 0
+   * - 0x1400 + 4n
+     - ``CIR_LEVEL[n]``
+     - 0
+   * - 0x1600 + 4n
+     - ``EIR_RATE[n]``
+     - 0
+   * - 0x1800 + 4n
+     - ``EIR_BURST[n]``
+     - 0
+   * - 0x1A00 + 4n
+     - ``EIR_LEVEL[n]``
+     - 0
+   * - 0x1C00 + 4p
+     - ``PORT_RATE[p]``
+     - 0
+   * - 0x1C40 + 4p
+     - ``PORT_BURST[p]``
+     - 0
+   * - 0x1C80 + 4p
+     - ``PORT_LEVEL[p]``
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``*_RATE``
+     - 29:0, 31
+     - ``RATE``, ``SHAPED``
+     - Rate and shaped flag as last set
+   * - ``*_BURST``
+     - 23:0
+     - ``BURST``
+     - Burst in bytes as last set
+   * - ``*_LEVEL``
+     - 31:0
+     - ``LEVEL``
+     - Level in whole bytes, signed, rounded down, as refreshed by the read.
+       Zero for an unshaped bucket.
+
+A read of a level refreshes that bucket and returns the level at a cycle
+between the start of the access phase and its end, so that a bucket left
+idle reads as its burst. Such a read takes up to 200 cycles.
 
 Flow control
 ------------
@@ -907,6 +1275,13 @@ Where requests meet
      - A create completes before the queue accepts packets; packets that
        arrive before the create's completion may be dropped as arrivals to a
        disabled queue.
+   * - The last two copies of a multicast packet done in one cycle, one at
+       the egress and one by a flush
+     - Both queue shares are released, and the shared share is released
+       and the cells returned exactly once.
+   * - Write of the group table or a multicast queue while packets arrive
+     - Packets whose replication starts after the write use the new value.
+       Around the write the outcome is free (see Multicast).
    * - Read of a counter and an update of that counter
      - Each event is counted once, in the value returned or in the counter
        left behind (see Statistics).
@@ -915,6 +1290,12 @@ Where requests meet
        from the second cycle after the access phase use the new sequence.
    * - Mark of a multicast copy
      - Only that copy leaves with CE. The shared cells are not changed.
+   * - ``SET_SHAPER`` of a bucket that is being charged
+     - A decision in the 24 cycles before the completion is charged to the
+       old setting or not at all. Every decision after the completion is
+       charged to the new setting.
+   * - Read of a bucket level during traffic
+     - The level read includes or misses the charges of the last 24 cycles.
    * - Pause and a packet being committed on the same port
      - The packet's first beat does not leave later than 12 cycles after the
        pause frame. If it has not left by then, it is cancelled and fetched
@@ -935,20 +1316,11 @@ The following parts are specified by the architecture but are not in the
 block yet. The rules below are settled, and the block will follow them
 when the parts land.
 
-* **Multicast.** One admission request per member port. Lossless
-  descriptors are counted per (ingress port, priority) like cells and raise
-  XOFF in the same way, so lossless fan-out cannot use up the descriptors.
-  Every copy completion, from the egress and from a flush, goes through one
-  read-modify-write pipeline, which alone hands the chain back.
-* **Shaping.** A queue whose shaper is not limiting it keeps the rest of its
-  visit. A queue whose bucket is cold leaves the head while its refill is
-  computed, so its class goes on with the next queue, and returns to the
-  front of its class list (not the tail) when the result is non-negative.
-* **Commands** to delete, flush and move a queue and to set a shaper.
-
-Until multicast is built, a packet with the ``mcast`` sideband flag is
-treated as malformed: it makes no admission request and no event, is
-discarded, and is counted with the malformed packets.
+* **Queue shapers.** The queue buckets and the wheel that holds shaped-out
+  queues (see Shaping) are not built yet. A ``SET_SHAPER`` with ``TARGET``
+  0 is checked and completes like the others, and the queue stays
+  unshaped.
+* **Commands** to delete, flush and move a queue.
 
 Registers
 ---------
@@ -1299,7 +1671,8 @@ cleared.
 
 The three counters count malformed packets (``LEN_ERROR_COUNT``), headroom
 overflows (``HEADROOM_FAULT_COUNT``) and every packet or copy that is
-dropped, by an admission verdict or as malformed (``DROP_COUNT``). They
+dropped, by an admission verdict, as malformed or for an empty multicast
+group (``DROP_COUNT``). They
 saturate at 0xFFFFFFFF. Reading has no side effect. Any write sets the
 counter to zero. An event that arrives during the access phase of the
 clearing write is counted after the clear, and one that arrives in its setup
@@ -1375,8 +1748,9 @@ after that is refused with ``o_pslverr``. A refused push changes nothing.
      - Completes with ``UNSUPPORTED`` and changes nothing
    * - 6
      - ``SET_SHAPER``
-     - reserved
-     - Completes with ``UNSUPPORTED`` and changes nothing
+     - ``QID``, ``PORT``, ``CLASS``, ``TARGET``, ``RATE``, ``BURST``,
+       ``SHAPED``
+     - Sets one shaper bucket (see below)
    * - 7 to 15
      - none
      - none
@@ -1393,6 +1767,41 @@ it keeps. The ``PORT`` and ``CLASS`` fields of ``CMD_ARG0`` are ignored and
 not checked. The scheduler uses the new quantum for every quantum that it
 adds to the queue after step 1, and admission uses the new profile for every
 decision after step 2.
+
+A ``SET_SHAPER`` sets one bucket. ``TARGET`` in ``CMD_ARG1`` names it, and
+``CMD_ARG0`` names its owner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``TARGET``
+     - Bucket
+     - Owner fields
+   * - 0
+     - Queue maximum rate
+     - ``QID``
+   * - 1
+     - Class committed rate (CIR)
+     - ``PORT``, ``CLASS``
+   * - 2
+     - Class excess rate (EIR)
+     - ``PORT``, ``CLASS``
+   * - 3
+     - Port
+     - ``PORT``
+
+With ``SHAPED`` set in ``CMD_ARG3`` the bucket takes ``RATE`` from
+``CMD_ARG2`` and ``BURST`` from ``CMD_ARG3``, and is full from the
+command's completion. With ``SHAPED`` clear the bucket becomes unshaped and
+``RATE`` and ``BURST`` are neither checked nor used. A queue's bucket can be
+set whether or not the queue is live, and it keeps its setting through
+``CREATE``. Fields of ``CMD_ARG0`` that the target does not use are ignored
+and not checked.
+
+Setting a bucket discards charges of decisions made before the command
+completes that the bucket had not yet taken. A decision after the
+completion is charged to the new setting. The command holds the
+command queue for up to 100 cycles while the block prepares the bucket.
 
 Checks
 ~~~~~~
@@ -1414,19 +1823,22 @@ gives the completion status, and the command then changes nothing.
    * - 2
      - ``UNSUPPORTED``
      - 2
-     - The opcode is ``DELETE``, ``FLUSH``, ``MOVE`` or ``SET_SHAPER``
+     - The opcode is ``DELETE``, ``FLUSH`` or ``MOVE``
    * - 3
      - ``BAD_QUEUE``
      - 3
-     - ``QID`` is ``NUM_QUEUES`` or above (``CREATE``, ``MODIFY``)
+     - ``QID`` is ``NUM_QUEUES`` or above (``CREATE``, ``MODIFY``,
+       ``SET_SHAPER`` with ``TARGET`` 0)
    * - 4
      - ``BAD_PORT``
      - 4
-     - ``PORT`` is 16 or above (``CREATE``)
+     - ``PORT`` is 16 or above (``CREATE``, ``SET_SHAPER`` with ``TARGET``
+       1 to 3)
    * - 5
      - ``BAD_CLASS``
      - 5
-     - ``CLASS`` is 8 or above (``CREATE``)
+     - ``CLASS`` is 8 or above (``CREATE``, ``SET_SHAPER`` with ``TARGET``
+       1 or 2)
    * - 6
      - ``BAD_QUANTUM``
      - 6
@@ -1443,6 +1855,15 @@ gives the completion status, and the command then changes nothing.
      - ``QUEUE_NOT_LIVE``
      - 9
      - ``MODIFY`` of a queue that is not live
+   * - 10
+     - ``BAD_RATE``
+     - 10
+     - ``SET_SHAPER`` with ``SHAPED`` set and ``RATE`` below 4,096 (about
+       0.83 Mb/s)
+   * - 11
+     - ``BAD_BURST``
+     - 11
+     - ``SET_SHAPER`` with ``SHAPED`` set and ``BURST`` zero
    * - none
      - ``OK``
      - 0

@@ -7,6 +7,7 @@ rtl/lib/gtm_rr_arb.sv
 rtl/gtm_wred.sv
 rtl/gtm_admission.sv
 rtl/gtm_cell_buffer.sv
+rtl/gtm_cell_refs.sv
 rtl/gtm_cell_free_fifo.sv
 rtl/gtm_class_port_sched.sv
 rtl/gtm_cmd.sv
@@ -18,9 +19,12 @@ rtl/gtm_egress_beats.sv
 rtl/gtm_egress_fetch.sv
 rtl/gtm_egress_gate.sv
 rtl/gtm_ingress.sv
+rtl/gtm_mcast.sv
 rtl/gtm_queue_manager.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_stats_rmw.sv
 rtl/gtm_stats.sv
 rtl/gtm_sched.sv
+rtl/gtm_shaper_lane.sv
+rtl/gtm_shaper.sv
 rtl/gtm_top.sv

@@ -28,6 +28,7 @@ package gtm_egress_pkg;
     port_t       iport;
     prio_t       prio;
     logic        headroom;
+    logic        mcast;
     ecn_mark_t   ecn;
   } egr_pkt_t;
 
@@ -41,6 +42,8 @@ package gtm_egress_pkg;
     prio_t       prio;
     pkt_cells_t  cells;
     logic        headroom;
+    logic        mcast;
+    cell_t       first_cell;
   } beat_info_t;
 
   // Beat fields the arbiter needs before it reads the RAM, kept in flops

@@ -303,6 +303,18 @@ package gtm_pkg;
     logic [BURST_W-1:0]  burst;
   } shaper_cfg_t;
 
+  // Shaper engine: charge bytes (length plus overhead), reciprocal of a
+  // rate, the slowest rate a command may set, and the fields of the window
+  localparam int SHAPER_CHARGE_W = 14;
+  localparam int SHAPER_RECIP_W = 32;
+  localparam int SHAPER_RATE_MIN = 4096;
+
+  typedef enum logic [1:0] {
+    SHAPER_FIELD_RATE  = 2'd0,
+    SHAPER_FIELD_BURST = 2'd1,
+    SHAPER_FIELD_LEVEL = 2'd2
+  } shaper_field_e;
+
   // Per (ingress port, priority) occupancy for flow control
   typedef struct packed {
     cell_cnt_t shared;
@@ -314,6 +326,35 @@ package gtm_pkg;
     qid_t qid;
     len_t length;
   } stats_tx_t;
+
+  // Multicast copies
+  typedef logic [NUM_PORTS-1:0] port_set_t;
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [COPIES_W-1:0] copies_t;
+
+  // Copy requested for the packet at the ingress head, in request order. An
+  // entry with 'none' set stands for a packet whose group is empty.
+  typedef struct packed {
+    qid_t qid;
+    logic last;
+    logic none;
+  } copy_t;
+
+  // Copies issued for a packet, set in the cell buffer when it ends
+  typedef struct packed {
+    cell_t   first_cell;
+    copies_t copies;
+  } copy_issue_t;
+
+  // A copy that has left or been flushed
+  typedef struct packed {
+    qid_t       qid;
+    port_t      iport;
+    prio_t      prio;
+    logic       headroom;
+    pkt_cells_t cells;
+    cell_t      first_cell;
+  } copy_done_t;
 
   // ECN marking. The IPv4 mark writes the type-of-service byte and the header
   // checksum, the IPv6 mark the traffic class. An IPv4 header at the split

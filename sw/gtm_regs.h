@@ -125,6 +125,8 @@
 #define GTM_CPL_BAD_PROFILE          0x7u
 #define GTM_CPL_QUEUE_LIVE           0x8u
 #define GTM_CPL_QUEUE_NOT_LIVE       0x9u
+#define GTM_CPL_BAD_RATE             0xAu
+#define GTM_CPL_BAD_BURST            0xBu
 
 /* Ports, p = 0..15 */
 #define GTM_PORT_CFG(p)              (0x0100u + 4u * (uint32_t)(p))
@@ -184,6 +186,17 @@
 #define GTM_WIN_SHAPER_BASE          0x1000u
 #define GTM_WIN_SHAPER_END           0x1FFFu
 
+/* Multicast queue of port p (0..15) at priority c (0..7) */
+#define GTM_MCAST_QUEUE(p, c)        (0x0800u + 32u * (uint32_t)(p) + 4u * (uint32_t)(c))
+#define GTM_MCAST_QUEUE_QID_MASK     0x00000FFFu
+
+/* Group table: write the group to GROUP_INDEX, then read or write its ports */
+#define GTM_GROUP_INDEX              0x0A00u
+#define GTM_GROUP_INDEX_MASK         0x000003FFu
+#define GTM_GROUP_MEMBERS            0x0A04u
+#define GTM_GROUP_MEMBERS_MASK       0x0000FFFFu
+#define GTM_NUM_GROUPS               1024u
+
 /* WRED ramps, r = 0..7, probability per cell in units of 2^-20 */
 #define GTM_WRED_MIN(r)              (0x0600u + 16u * (uint32_t)(r))
 #define GTM_WRED_MAX(r)              (0x0604u + 16u * (uint32_t)(r))
@@ -212,5 +225,21 @@
 #define GTM_STATS_TX_BYTES           1u
 #define GTM_STATS_DROPS              2u
 #define GTM_STATS_MARKS              3u
+
+/* Shaper window, node n = 8 * port + class, all read only */
+#define GTM_SHAPER_CIR_RATE(n)       (0x1000u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_CIR_BURST(n)      (0x1200u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_CIR_LEVEL(n)      (0x1400u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_EIR_RATE(n)       (0x1600u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_EIR_BURST(n)      (0x1800u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_EIR_LEVEL(n)      (0x1A00u + 4u * (uint32_t)(n))
+#define GTM_SHAPER_PORT_RATE(p)      (0x1C00u + 4u * (uint32_t)(p))
+#define GTM_SHAPER_PORT_BURST(p)     (0x1C40u + 4u * (uint32_t)(p))
+#define GTM_SHAPER_PORT_LEVEL(p)     (0x1C80u + 4u * (uint32_t)(p))
+#define GTM_SHAPER_RATE_MASK         0x3FFFFFFFu
+#define GTM_SHAPER_RATE_SHAPED       0x80000000u
+#define GTM_SHAPER_BURST_MASK        0x00FFFFFFu
+#define GTM_SHAPER_RATE_MIN          4096u
+#define GTM_SHAPER_RATE_FRAC_BITS    24u
 
 #endif
