@@ -119,7 +119,9 @@ part it needs is named.
      - high
      - Classes with moved queues still linked get migration visits at least
        every 16 cycles.
-     - Planned with queue moves.
+     - Top-level test ``move`` (a backlogged queue moved off a port whose
+       ready stays low sends on its new port, and moves meet arriving
+       packets at delays of 0 to 23 cycles).
    * - R13
      - The pause bound was counted from the commit instead of the first
        beat.
@@ -175,8 +177,9 @@ part it needs is named.
        alone hands the chain back.
      - Reference count unit test ``cell_refs`` (egress and flush
        completions of the last two copies offered in one cycle, the packet
-       retired exactly once). The same case through a real flush is planned
-       with the flush command.
+       retired exactly once). Top-level test ``mcast_flush`` sweeps a real
+       flush of one copy's queue over 48 delays around the egress of the
+       other copy, and is known to fail (see the README).
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.
@@ -184,4 +187,5 @@ part it needs is named.
      - Lossless descriptors are counted per (ingress port, priority) and
        raise XOFF like cells.
      - Admission unit test ``admission`` (the count of every pair checked
-       in every cycle). XOFF from it is planned with flow control.
+       in every cycle). Top-level test ``mcast_xoff`` (XOFF rises at the
+       fourth 16-copy packet, on the descriptors alone).

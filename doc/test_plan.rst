@@ -53,23 +53,3 @@ Multicast and flush
        the egress and one by a flush command, at the top level
      - The chain is freed exactly once and its accounting released
      - R18
-   * - Lossless 64-byte multicast to a 16-port group whose ports are paused
-     - XOFF rises on descriptors and no lossless packet is dropped
-     - R19
-
-Queue moves
------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Check
-     - Finding
-   * - A backlogged queue moved off a port whose ready stays low
-     - Its packets leave by the new port
-     - R12
-   * - A move that meets an enqueue to the same queue in every relative cycle
-     - Every packet leaves once, in order, and the packets enqueued after the
-       move leave by the new port
-     - none

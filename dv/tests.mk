@@ -198,7 +198,8 @@ top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
 top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
 
 # Top level: multicast, WRED and ECN, the counters and the queue commands
-FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush cmds move cmds_random
+FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush mcast_xoff wred stats cmds move \
+  cmds_random
 TESTS += $(FEATURE_TESTS:%=top_%)
 $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -206,5 +207,7 @@ $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_mcast_ARGS += +packets=3000
 top_cmds_random_ARGS += +packets=3000
-top_mcast_KNOWN := a shared release comes before the last copy of its packet is done, then the multicast unit fails its retire-room assertion
-top_mcast_exhaust_KNOWN := the multicast unit fails its retire-room assertion while the stalled ports drain
+top_wred_ARGS += +packets=3000
+top_stats_ARGS += +packets=3000
+top_mcast_flush_KNOWN := the flush of a multicast queue whose port holds eight pending packets never completes, so the sweep ends at the watchdog
+top_stats_KNOWN := a shared release of a multicast packet matches no packet whose copies are all done, so the model waits for it until the watchdog
