@@ -187,5 +187,7 @@ part it needs is named.
      - Lossless descriptors are counted per (ingress port, priority) and
        raise XOFF like cells.
      - Admission unit test ``admission`` (the count of every pair checked
-       in every cycle). Top-level test ``mcast_xoff`` (XOFF rises at the
-       fourth 16-copy packet, on the descriptors alone).
+       in every cycle) and flow control unit test ``pfc`` (XOFF from random
+       descriptor counts). Top-level test ``mcast_xoff``: lossless
+       multicast to 16 stalled (not paused) ports raises XOFF at the fourth
+       packet, on the descriptors alone.

@@ -184,6 +184,12 @@ ram_macros_TOP := tb_ram
 ram_macros_FILES := dv/unit/ram/tb_ram_macros.f
 ram_macros_SIMS := verilator sim
 
+# Cell buffer and its free engine
+TESTS += cell_buffer
+cell_buffer_TOP := tb_cell_buffer
+cell_buffer_FILES := dv/unit/cell_buffer/tb_cell_buffer.f
+cell_buffer_SIMS := verilator sim
+
 # Flow control at the top level, and the lossless test on the build without
 # flow control, where no XOFF may rise
 PFC_TOP_TESTS := pfc_stop pfc_resume pfc_lossless pfc_lossless_slow pfc_unstarted pfc_lossy pfc_reset
