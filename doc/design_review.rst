@@ -124,7 +124,10 @@ part it needs is named.
      - Classes with moved queues still linked get migration visits at least
        every 16 cycles.
      - ``sched`` (two of three backlogged queues of a class whose port is
-       never picked are moved, and every packet leaves by its new node).
+       never picked are moved, and every packet leaves by its new node) and
+       top-level test ``move`` (a backlogged queue moved off a port whose
+       ready stays low sends on its new port, and moves meet arriving
+       packets at delays of 0 to 23 cycles).
    * - R13
      - The pause bound was counted from the commit instead of the first
        beat.
@@ -178,11 +181,13 @@ part it needs is named.
      - high
      - All copy completions go through one read-modify-write pipeline, which
        alone hands the chain back.
-     - ``cell_refs`` (egress and flush completions of the last two copies
-       offered in one cycle, the packet retired exactly once) and
-       ``queue_manager`` (a flushed multicast copy goes to that pipeline,
-       never to the free engine). The same case through a flush command at
-       the top level is planned.
+     - Reference count unit test ``cell_refs`` (egress and flush
+       completions of the last two copies offered in one cycle, the packet
+       retired exactly once) and ``queue_manager`` (a flushed multicast copy
+       goes to that pipeline, never to the free engine). Top-level test
+       ``mcast_flush`` sweeps a real flush of one copy's queue over 48 delays
+       around the egress of the other copy, and is known to fail (see the
+       README).
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.
@@ -191,5 +196,6 @@ part it needs is named.
        raise XOFF like cells.
      - Admission unit test ``admission`` (the count of every pair checked
        in every cycle) and flow control unit test ``pfc`` (XOFF from random
-       descriptor counts). The whole case at the top level, lossless
-       multicast to 16 paused ports, is planned.
+       descriptor counts). Top-level test ``mcast_xoff``: lossless
+       multicast to 16 stalled (not paused) ports raises XOFF at the fourth
+       packet, on the descriptors alone.
