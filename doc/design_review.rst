@@ -120,7 +120,8 @@ part it needs is named.
      - Classes with moved queues still linked get migration visits at least
        every 16 cycles.
      - ``sched`` (two of three backlogged queues of a class whose port is
-       never picked are moved, and every packet leaves by its new node).
+       never picked are moved, and every packet leaves by its new node) and
+       ``top_move`` (a move off a port that never sends).
    * - R13
      - The pause bound was counted from the commit instead of the first
        beat.

@@ -60,17 +60,3 @@ Multicast and flush
    * - Lossless 64-byte multicast to a 16-port group whose ports are paused
      - XOFF rises on descriptors and no lossless packet is dropped
      - R19
-
-Queue moves
------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Check
-     - Finding
-   * - A move that meets an enqueue to the same queue in every relative cycle
-     - Every packet leaves once, in order, and the packets enqueued after the
-       move leave by the new port
-     - none
