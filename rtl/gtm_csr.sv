@@ -376,13 +376,19 @@ module gtm_csr
 
   // Window requests
   always_comb begin
-    o_win_valid            = '0;
-    o_win_valid[win_sel_r] = win_valid_r;
+    o_win_valid = '0;
+    win_answer  = 1'b0;
+    win_rsp     = '0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      if (win_sel_r == win_e'(w)) begin
+        o_win_valid[w] = win_valid_r;
+        win_answer     = apb_r == APB_WINDOW && i_win_ready[w];
+        win_rsp        = i_win_rsp[w];
+      end
+    end
   end
 
-  assign o_win_req  = '{write: write_r, addr: addr_r, wdata: wdata_r};
-  assign win_answer = apb_r == APB_WINDOW && i_win_ready[win_sel_r];
-  assign win_rsp    = i_win_rsp[win_sel_r];
+  assign o_win_req = '{write: write_r, addr: addr_r, wdata: wdata_r};
 
   assign o_prdata  = prdata_r;
   assign o_pslverr = pslverr_r;
