@@ -162,6 +162,8 @@ shaper_SIMS := verilator sim
 shaper_narrow_TOP := tb_shaper
 shaper_narrow_FILES := dv/unit/shaper/tb_shaper_narrow.f
 shaper_narrow_SEED := 2
+shaper_TIMEOUT := 1500
+shaper_narrow_TIMEOUT := 1500
 
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
