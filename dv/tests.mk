@@ -164,6 +164,7 @@ shaper_narrow_FILES := dv/unit/shaper/tb_shaper_narrow.f
 shaper_narrow_SEED := 2
 shaper_TIMEOUT := 1500
 shaper_narrow_TIMEOUT := 1500
+shaper_narrow_ARGS := +watchdog=1500000
 
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
@@ -228,5 +229,4 @@ top_mcast_ARGS += +packets=3000
 top_cmds_random_ARGS += +packets=3000
 top_wred_ARGS += +packets=3000
 top_stats_ARGS += +packets=3000
-top_mcast_flush_KNOWN := the flush of a multicast queue whose port holds eight pending packets never completes, so the sweep ends at the watchdog
 top_stats_KNOWN := a shared release of a multicast packet matches no packet whose copies are all done, so the model waits for it until the watchdog

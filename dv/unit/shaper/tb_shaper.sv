@@ -574,6 +574,7 @@ module tb_shaper
     $display("MEASURED shaper open-flag checks: %0d", checks);
     $display("MEASURED shaper largest debt: %0d bytes", worst_debt / ONE);
     $display("MEASURED shaper level reads: %0d", reads_done);
+    $display("MEASURED shaper cycles: %0d of the watchdog's %0d", cycle, watchdog_cycles);
     if (errors == 0 && checks > 100000 && reads_done > 40 && edges_checked > 10) begin
       $display("TEST PASSED");
     end else begin
@@ -582,9 +583,14 @@ module tb_shaper
     $finish;
   end
 
+  // A run can set a tighter watchdog, so that a faulty engine that stalls a
+  // phase ends on cycles rather than on the wall clock
+  longint watchdog_cycles;
+
   initial begin
-    #(2 * WATCHDOG_CYCLES);
-    $display("ERROR watchdog: %0d cycles without finishing", WATCHDOG_CYCLES);
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = WATCHDOG_CYCLES;
+    repeat (watchdog_cycles) @(posedge clk);
+    $display("ERROR watchdog: %0d cycles without finishing", watchdog_cycles);
     $display("TEST FAILED");
     $finish;
   end
