@@ -186,8 +186,7 @@ part it needs is named.
        retired exactly once) and ``queue_manager`` (a flushed multicast copy
        goes to that pipeline, never to the free engine). Top-level test
        ``mcast_flush`` sweeps a real flush of one copy's queue over 48 delays
-       around the egress of the other copy, and is known to fail (see the
-       README).
+       around the egress of the other copy.
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.
