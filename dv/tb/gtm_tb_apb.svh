@@ -58,14 +58,14 @@ endfunction
 longint apb_transfers;
 longint apb_end_cycle = -1;
 
-// One transfer, started right after a clock edge. The setup phase is the next
-// cycle, and the call returns at the edge that ends the access phase.
 function automatic bit is_window(int addr);
   return (addr >= 'h0140 && addr <= 'h017F) || (addr >= 'h0600 && addr <= 'h06FF)
       || (addr >= 'h0800 && addr <= 'h0A3F) || (addr >= 'h0C00 && addr <= 'h0C3F)
       || (addr >= 'h1000 && addr <= 'h1FFF);
 endfunction
 
+// One transfer, started right after a clock edge. The setup phase is the next
+// cycle, and the call returns at the edge that ends the access phase.
 task automatic apb_transfer(bit write, int addr, int data, logic [3:0] strb, output int rdata,
                             output bit slverr);
   int access_cycles = 0;
