@@ -309,6 +309,15 @@ package gtm_pkg;
   localparam int SHAPER_RECIP_W = 32;
   localparam int SHAPER_RATE_MIN = 4096;
 
+  // Queue bucket settings, with the reciprocal ceil(2^43 / rate)
+  typedef struct packed {
+    qid_t                      qid;
+    logic                      shaped;
+    logic [RATE_W-1:0]         rate;
+    logic [BURST_W-1:0]        burst;
+    logic [SHAPER_RECIP_W-1:0] recip;
+  } queue_shape_t;
+
   typedef enum logic [1:0] {
     SHAPER_FIELD_RATE  = 2'd0,
     SHAPER_FIELD_BURST = 2'd1,

@@ -20,6 +20,12 @@ module gtm_shaper
     input  shaper_cfg_t i_set,
     output logic        o_set_ready,
 
+    // Queue bucket settings and the cycle counter, for the queue shaper
+    output logic                 o_queue_set_valid,
+    output queue_shape_t         o_queue_set,
+    input  logic                 i_queue_set_ready,
+    output logic  [TIME_W-1:0]   o_time,
+
     // Charges of the decision pipeline
     input logic  i_charge_valid,
     input node_t i_charge_node,
@@ -108,7 +114,7 @@ module gtm_shaper
     end else begin
       case (set_state_r)
         SET_IDLE: begin
-          if (i_set_valid && i_set.target != SHAPE_QUEUE) begin
+          if (i_set_valid) begin
             set_state_r <= i_set.shaped ? SET_DIVIDE : SET_APPLY;
             step_r      <= STEP_W'(DIVIDEND_LOG2);
           end
@@ -121,7 +127,7 @@ module gtm_shaper
         end
         SET_ROUND: set_state_r <= SET_APPLY;
         SET_APPLY: begin
-          if (|lane_set_ready) begin
+          if (o_set_ready) begin
             set_state_r <= SET_IDLE;
           end
         end
@@ -148,9 +154,18 @@ module gtm_shaper
     end
   end
 
-  // Queue buckets are not built, so their settings complete at once
-  assign o_set_ready = set_state_r == SET_IDLE ? i_set_valid && i_set.target == SHAPE_QUEUE
-      : set_state_r == SET_APPLY && |lane_set_ready;
+  assign o_set_ready = set_state_r == SET_APPLY
+      && (|lane_set_ready || (o_queue_set_valid && i_queue_set_ready));
+
+  assign o_queue_set_valid = set_state_r == SET_APPLY && set_r.target == SHAPE_QUEUE;
+  assign o_queue_set = '{
+          qid: set_r.index,
+          shaped: set_r.shaped,
+          rate: set_r.rate,
+          burst: set_r.burst,
+          recip: quotient_r
+      };
+  assign o_time = time_r;
 
   assign set_node = node_t'(set_r.index);
   assign lane_set_valid[LANE_CIR] = set_state_r == SET_APPLY && set_r.target == SHAPE_CIR;

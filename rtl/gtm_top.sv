@@ -145,6 +145,16 @@ module gtm_top
   len_t  charge_len;
   logic  charge_committed;
 
+  // Queue buckets are not built, so their settings are taken and dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               queue_shape_valid;
+  queue_shape_t       queue_shape;
+  logic  [TIME_W-1:0] shaper_time;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               queue_shape_ready;
+
+  assign queue_shape_ready = 1'b1;
+
   gtm_shaper #(
       .TIME_W(TIME_W)
   ) u_shaper (
@@ -154,6 +164,10 @@ module gtm_top
       .i_set_valid(shaper_cfg_valid),
       .i_set(shaper_cfg),
       .o_set_ready(shaper_cfg_ready),
+      .o_queue_set_valid(queue_shape_valid),
+      .o_queue_set(queue_shape),
+      .i_queue_set_ready(queue_shape_ready),
+      .o_time(shaper_time),
       .i_charge_valid(charge_valid),
       .i_charge_node(charge_node),
       .i_charge_len(charge_len),
