@@ -5,7 +5,8 @@
 // caps it at the burst, takes the pending bytes and, if the level is negative,
 // turns the debt into an open cycle through the reciprocal of the rate. We
 // close a bucket as soon as its level is known negative and open it when the
-// cycle counter reaches that open cycle.
+// cycle counter reaches that open cycle. Settings and levels sit in RAMs, and
+// a setting only marks its bucket fresh, so that its first pass starts full.
 module gtm_shaper_lane
   import gtm_pkg::*;
 #(
@@ -66,23 +67,33 @@ module gtm_shaper_lane
   typedef struct packed {
     logic  valid;
     logic  read;
+    logic  fresh;
     idx_t  idx;
     time_t when;
   } op_t;
 
+  typedef struct packed {
+    logic [RATE_W-1:0]         rate;
+    logic [BURST_W-1:0]        burst;
+    logic [SHAPER_RECIP_W-1:0] recip;
+  } setting_t;
+
+  typedef struct packed {
+    level_t level;
+    frac_t  frac;
+  } level_entry_t;
+
   typedef enum logic [1:0] {
     READ_IDLE,
+    READ_SETTING,
     READ_ISSUE,
     READ_LEVEL
   } read_state_e;
 
   // Bucket state
   logic       [ NUM_BUCKETS-1:0] shaped_r;
-  logic       [      RATE_W-1:0] rate_r      [NUM_BUCKETS];
-  logic       [     BURST_W-1:0] burst_r     [NUM_BUCKETS];
-  logic       [SHAPER_RECIP_W-1:0] recip_r   [NUM_BUCKETS];
-  level_t                        level_r     [NUM_BUCKETS];
-  frac_t                         frac_r      [NUM_BUCKETS];
+  logic       [ NUM_BUCKETS-1:0] configured_r;
+  logic       [ NUM_BUCKETS-1:0] fresh_r;
   time_t                         last_r      [NUM_BUCKETS];
   pend_t                         pend_r      [NUM_BUCKETS];
   logic       [ NUM_BUCKETS-1:0] dirty_r;
@@ -91,6 +102,16 @@ module gtm_shaper_lane
   logic       [ NUM_BUCKETS-1:0] far_r;
   time_t                         open_time_r [NUM_BUCKETS];
   logic       [ NUM_BUCKETS-1:0] reached;
+
+  // Setting and level RAMs
+  logic                          setting_re;
+  idx_t                          setting_raddr;
+  setting_t                      setting_rdata;
+  setting_t                      setting_wdata;
+  level_entry_t                  level_rdata;
+  level_entry_t                  level_wdata;
+  logic                          level_forward_r;
+  level_entry_t                  level_forward_data_r;
 
   // Issue
   logic       [ NUM_BUCKETS-1:0] request;
@@ -186,6 +207,9 @@ module gtm_shaper_lane
   read_state_e                   read_state_r;
   logic                          read_start;
   logic                          read_level;
+  logic                          read_setting;
+  logic                          read_shaped_r;
+  logic                          read_configured_r;
   logic                          read_answer;
   logic       [  REG_DATA_W-1:0] read_data;
 
@@ -206,6 +230,10 @@ module gtm_shaper_lane
     request = dirty_r & shaped_r & ~recent;
     if (i_set_valid) begin
       request[i_set_idx] = 1'b0;
+    end
+    // A register read of a rate or burst takes the setting RAM for a cycle
+    if (read_setting) begin
+      request = '0;
     end
   end
 
@@ -267,18 +295,37 @@ module gtm_shaper_lane
       s1_r <= '{
           valid: grant_valid,
           read: read_state_r == READ_ISSUE && grant_idx == i_read_idx,
+          fresh: |(grant & fresh_r),
           idx: grant_idx,
           when: '0
       };
     end
   end
 
+  // Settings, read at the issue and by register reads
+  assign setting_re = grant_valid || read_setting;
+  assign setting_raddr = read_setting ? i_read_idx : grant_idx;
+  assign setting_wdata = '{rate: i_set_rate, burst: i_set_burst, recip: i_set_recip};
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_BUCKETS),
+      .WIDTH($bits(setting_t))
+  ) u_setting_ram (
+      .i_clk  (i_clk),
+      .i_re   (setting_re),
+      .i_raddr(setting_raddr),
+      .o_rdata(setting_rdata),
+      .i_we   (set_apply),
+      .i_waddr(i_set_idx),
+      .i_wdata(setting_wdata)
+  );
+
   always_ff @(posedge i_clk) begin
     s2_r <= s1_r;
     s2_r.when <= i_time;
-    s2_rate_r <= rate_r[s1_r.idx];
-    s2_burst_r <= burst_r[s1_r.idx];
-    s2_recip_r <= recip_r[s1_r.idx];
+    s2_rate_r <= setting_rdata.rate;
+    s2_burst_r <= setting_rdata.burst;
+    s2_recip_r <= setting_rdata.recip;
     s2_pend_r <= pend_r[s1_r.idx];
     s2_last_r <= last_r[s1_r.idx];
     if (!i_rst_n) begin
@@ -286,9 +333,10 @@ module gtm_shaper_lane
     end
   end
 
-  // Elapsed cycles since the last pass, modulo the counter width
+  // Elapsed cycles since the last pass, modulo the counter width. A fresh
+  // bucket has no last pass and starts full, so it takes no refill.
   time_t s2_elapsed;
-  assign s2_elapsed = s2_r.when - s2_last_r;
+  assign s2_elapsed = s2_r.fresh ? '0 : s2_r.when - s2_last_r;
 
   always_ff @(posedge i_clk) begin
     s3_r <= s2_r;
@@ -330,8 +378,34 @@ module gtm_shaper_lane
     end
   end
 
-  // Product with its carry, saturated above any level. The level is read
-  // here, with the write-back of this cycle forwarded.
+  // Level, read a stage ahead. A write-back in the read cycle is missed by the
+  // RAM and kept here instead.
+  assign level_wdata = '{level: new_level, frac: new_frac};
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_BUCKETS),
+      .WIDTH($bits(level_entry_t))
+  ) u_level_ram (
+      .i_clk  (i_clk),
+      .i_re   (s5_r.valid),
+      .i_raddr(s5_r.idx),
+      .o_rdata(level_rdata),
+      .i_we   (wb_level),
+      .i_waddr(s10_r.idx),
+      .i_wdata(level_wdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_forward_r <= 1'b0;
+    end else begin
+      level_forward_r <= wb_level && s10_r.idx == s5_r.idx;
+    end
+    level_forward_data_r <= level_wdata;
+  end
+
+  // Product with its carry, saturated above any level. The level of a fresh
+  // bucket is its burst, and the write-back of this cycle is forwarded.
   logic [30:0] s6_high_sum;
   logic        s6_saturate;
   assign s6_high_sum = s6_high_r + 31'(s6_low_r[32]);
@@ -346,12 +420,18 @@ module gtm_shaper_lane
       s7_prod_int_r  <= level_t'({s6_high_sum[PROD_SAT_LOG2-33:0], s6_low_r[31:FRAC_W]});
       s7_prod_frac_r <= s6_low_r[FRAC_W-1:0];
     end
-    if (wb_level && s10_r.idx == s6_r.idx) begin
+    if (s6_r.fresh) begin
+      s7_level_r <= level_t'({1'b0, burst_pipe_r[6]});
+      s7_frac_r  <= '0;
+    end else if (wb_level && s10_r.idx == s6_r.idx) begin
       s7_level_r <= new_level;
       s7_frac_r  <= new_frac;
+    end else if (level_forward_r) begin
+      s7_level_r <= level_forward_data_r.level;
+      s7_frac_r  <= level_forward_data_r.frac;
     end else begin
-      s7_level_r <= level_r[s6_r.idx];
-      s7_frac_r  <= frac_r[s6_r.idx];
+      s7_level_r <= level_rdata.level;
+      s7_frac_r  <= level_rdata.frac;
     end
     if (!i_rst_n) begin
       s7_r.valid <= 1'b0;
@@ -499,21 +579,22 @@ module gtm_shaper_lane
   // Bucket state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shaped_r <= '0;
-      dirty_r  <= '0;
-      closed_r <= '0;
-      timed_r  <= '0;
-      far_r    <= '0;
+      shaped_r     <= '0;
+      configured_r <= '0;
+      fresh_r      <= '0;
+      dirty_r      <= '0;
+      closed_r     <= '0;
+      timed_r      <= '0;
+      far_r        <= '0;
       for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
-        pend_r[bucket]  <= '0;
-        rate_r[bucket]  <= '0;
-        burst_r[bucket] <= '0;
+        pend_r[bucket] <= '0;
       end
     end else begin
       // Marks: charges, scrubs, level reads and far open cycles
       for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
         if (grant_valid && grant[bucket]) begin
           dirty_r[bucket] <= 1'b0;
+          fresh_r[bucket] <= 1'b0;
         end
         if (reached[bucket]) begin
           timed_r[bucket] <= 1'b0;
@@ -552,35 +633,24 @@ module gtm_shaper_lane
       end
 
       if (set_apply) begin
-        shaped_r[i_set_idx] <= i_set_shaped;
-        dirty_r[i_set_idx]  <= 1'b0;
-        closed_r[i_set_idx] <= 1'b0;
-        timed_r[i_set_idx]  <= 1'b0;
-        pend_r[i_set_idx]   <= '0;
-        rate_r[i_set_idx]   <= i_set_rate;
-        burst_r[i_set_idx]  <= i_set_burst;
+        shaped_r[i_set_idx]     <= i_set_shaped;
+        configured_r[i_set_idx] <= 1'b1;
+        fresh_r[i_set_idx]      <= 1'b1;
+        dirty_r[i_set_idx]      <= 1'b0;
+        closed_r[i_set_idx]     <= 1'b0;
+        timed_r[i_set_idx]      <= 1'b0;
+        pend_r[i_set_idx]       <= '0;
       end
     end
   end
 
-  // Datapath state, written by passes and settings only. Rate and burst are
-  // kept with the reset state above, because software reads them.
+  // Datapath state, written by passes only
   always_ff @(posedge i_clk) begin
     if (s1_r.valid) begin
       last_r[s1_r.idx] <= i_time;
     end
-    if (wb_level) begin
-      level_r[s10_r.idx] <= new_level;
-      frac_r[s10_r.idx]  <= new_frac;
-    end
     if (wb_open) begin
       open_time_r[w_r[7].idx] <= open_time;
-    end
-    if (set_apply) begin
-      recip_r[i_set_idx] <= i_set_recip;
-      level_r[i_set_idx] <= level_t'({1'b0, i_set_burst});
-      frac_r[i_set_idx]  <= '0;
-      last_r[i_set_idx]  <= i_time;
     end
   end
 
@@ -609,23 +679,39 @@ module gtm_shaper_lane
     end
   end
 
-  // Register reads. Rate and burst answer at once. A level read marks the
+  // Register reads. Rate and burst answer from the setting RAM in the next
+  // cycle, and a bucket never set reads as zero. A level read marks the
   // bucket, tags its next pass and answers when that pass has its level.
   assign read_level = i_read_field == SHAPER_FIELD_LEVEL && shaped_r[i_read_idx];
   assign read_start = i_read_valid && read_state_r == READ_IDLE;
+  assign read_setting = read_start
+      && (i_read_field == SHAPER_FIELD_RATE || i_read_field == SHAPER_FIELD_BURST);
+
+  always_ff @(posedge i_clk) begin
+    if (read_setting) begin
+      read_shaped_r     <= shaped_r[i_read_idx];
+      read_configured_r <= configured_r[i_read_idx];
+    end
+  end
 
   always_comb begin
     read_answer = 1'b0;
     read_data   = '0;
     case (read_state_r)
       READ_IDLE: begin
-        if (i_read_valid && !read_level) begin
+        // Levels of unshaped buckets and unknown fields read as zero
+        if (i_read_valid && !read_level && !read_setting) begin
           read_answer = 1'b1;
-          case (i_read_field)
-            SHAPER_FIELD_RATE: read_data = {shaped_r[i_read_idx], 1'b0, rate_r[i_read_idx]};
-            SHAPER_FIELD_BURST: read_data = REG_DATA_W'(burst_r[i_read_idx]);
-            default: read_data = '0;
-          endcase
+        end
+      end
+      READ_SETTING: begin
+        read_answer = 1'b1;
+        if (read_configured_r) begin
+          if (i_read_field == SHAPER_FIELD_RATE) begin
+            read_data = {read_shaped_r, 1'b0, setting_rdata.rate};
+          end else begin
+            read_data = REG_DATA_W'(setting_rdata.burst);
+          end
         end
       end
       READ_ISSUE: begin
@@ -649,7 +735,14 @@ module gtm_shaper_lane
       read_state_r <= READ_IDLE;
     end else begin
       case (read_state_r)
-        READ_IDLE: if (read_start && read_level) read_state_r <= READ_ISSUE;
+        READ_IDLE: begin
+          if (read_setting) begin
+            read_state_r <= READ_SETTING;
+          end else if (read_start && read_level) begin
+            read_state_r <= READ_ISSUE;
+          end
+        end
+        READ_SETTING: read_state_r <= READ_IDLE;
         READ_ISSUE: begin
           if (read_answer) begin
             read_state_r <= READ_IDLE;
@@ -683,6 +776,13 @@ module gtm_shaper_lane
   a_set_rate_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_set_valid && i_set_shaped |-> i_set_rate >= RATE_W'(SHAPER_RATE_MIN) && i_set_burst != '0);
+
+  a_setting_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_setting |-> !grant_valid);
+
+  a_fresh_pass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s6_r.valid && s6_r.fresh |-> !level_forward_r && !(wb_level && s10_r.idx == s6_r.idx));
 
   a_pass_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

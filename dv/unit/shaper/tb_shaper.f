@@ -1,4 +1,5 @@
 rtl/gtm_pkg.sv
+rtl/lib/gtm_ram_1r1w.sv
 rtl/lib/gtm_rr_arb.sv
 rtl/gtm_shaper_lane.sv
 rtl/gtm_shaper.sv
