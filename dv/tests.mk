@@ -229,4 +229,3 @@ top_mcast_ARGS += +packets=3000
 top_cmds_random_ARGS += +packets=3000
 top_wred_ARGS += +packets=3000
 top_stats_ARGS += +packets=3000
-top_stats_KNOWN := a shared release of a multicast packet matches no packet whose copies are all done, so the model waits for it until the watchdog

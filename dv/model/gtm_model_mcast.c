@@ -48,6 +48,8 @@ struct mpacket {
   int admitted;
   int done;
   int shared_released;
+  int last_qid;
+  long long done_order;
   struct copy copies[PORTS];
 };
 
@@ -73,6 +75,7 @@ static struct {
   int copies_received;
   int copies_flushed;
   int empty_groups;
+  long long done_packets;
 } mc;
 
 void gm_mcast_build(int built)
@@ -349,6 +352,60 @@ int gm_mcast_adm(long long cycle, long long adm)
   return verdict == expected;
 }
 
+/* The last copy done is the one whose queue release comes last */
+static void note_done(struct mpacket *packet, int port)
+{
+  packet->last_qid = packet->copies[port].qid;
+  if (packet->done == packet->admitted)
+    packet->done_order = mc.done_packets++;
+}
+
+/* Shared releases come in the order in which the packets' last copies were
+   done, and each names the queue of its packet's last copy */
+static int shared_release(long long cycle, int qid, int iport, int prio, int cells, int headroom)
+{
+  struct mpacket *match = NULL, *other = NULL, *first = NULL;
+  int index;
+
+  for (index = mc.first_open; index < mc.count; index++) {
+    struct mpacket *packet = &mc.packets[index];
+
+    if (packet->admitted == 0 || packet->shared_released || packet->done != packet->admitted)
+      continue;
+    if (first == NULL || packet->done_order < first->done_order)
+      first = packet;
+    if (packet->iport != iport || packet->prio != prio || packet->cells != cells ||
+        packet->headroom != headroom)
+      continue;
+    if (qid == packet->last_qid) {
+      if (match == NULL || packet->done_order < match->done_order)
+        match = packet;
+    } else if (other == NULL || packet->done_order < other->done_order) {
+      other = packet;
+    }
+  }
+  if (match == NULL && other != NULL) {
+    gmc_error(cycle, "shared release (queue %d, port %d, priority %d, %d cells, headroom %d) names "
+              "a queue other than that of the last copy of any packet whose copies are done; taken "
+              "as seq %d, whose last copy was in queue %d", qid, iport, prio, cells, headroom,
+              other->seq, other->last_qid);
+    match = other;
+  }
+  gmc_give(cycle, qid, iport, prio, cells, headroom, 0, 1);
+  if (match == NULL) {
+    gmc_error(cycle, "shared release (queue %d, port %d, priority %d, %d cells, headroom %d) matches "
+              "no multicast packet whose copies are all done", qid, iport, prio, cells, headroom);
+    return 1;
+  }
+  match->shared_released = 1;
+  if (match != first) {
+    gmc_error(cycle, "shared release of multicast seq %d comes before that of seq %d, whose last "
+              "copy was done earlier", match->seq, first->seq);
+    return 1;
+  }
+  return 0;
+}
+
 /* Returns the errors found, or -1 for a release that is not multicast */
 int gm_mcast_rel(long long cycle, int rel)
 {
@@ -363,6 +420,8 @@ int gm_mcast_rel(long long cycle, int rel)
 
   if (!mc.built || (shared && queue_share && mc.count == mc.first_open))
     return -1;
+  if (shared && !queue_share)
+    return shared_release(cycle, qid, iport, prio, cells, headroom);
 
   for (index = mc.first_open; index < mc.count; index++) {
     struct mpacket *packet = &mc.packets[index];
@@ -374,18 +433,6 @@ int gm_mcast_rel(long long cycle, int rel)
     /* The last copy of a malformed packet releases both shares at once */
     if (shared && queue_share && !(packet->framing_error && packet->done + 1 == packet->admitted))
       continue;
-    if (shared && !queue_share) {
-      if (packet->done != packet->admitted)
-        continue;
-      for (port = 0; port < PORTS; port++)
-        if (packet->copies[port].admitted && packet->copies[port].qid == qid)
-          break;
-      if (port == PORTS)
-        continue;
-      packet->shared_released = 1;
-      gmc_give(cycle, qid, iport, prio, cells, headroom, 0, 1);
-      return 0;
-    }
     for (port = 0; port < PORTS; port++) {
       struct copy *copy = &packet->copies[port];
 
@@ -398,6 +445,7 @@ int gm_mcast_rel(long long cycle, int rel)
     packet->done++;
     gmc_give(cycle, qid, iport, prio, cells, headroom, 1, shared);
     note_flushed(cycle, packet, port);
+    note_done(packet, port);
     if (shared)
       packet->shared_released = 1;
     return 0;
