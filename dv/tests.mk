@@ -166,6 +166,16 @@ shaper_TIMEOUT := 1500
 shaper_narrow_TIMEOUT := 1500
 shaper_narrow_ARGS := +watchdog=1500000
 
+# Timing wheel against a list of held nodes, at both counter widths
+TESTS += wheel wheel_time16
+wheel_TOP := tb_wheel
+wheel_FILES := dv/unit/wheel/tb_wheel.f
+wheel_SEED := 1
+wheel_SIMS := verilator sim
+wheel_time16_TOP := tb_wheel
+wheel_time16_FILES := dv/unit/wheel/tb_wheel_time16.f
+wheel_time16_SEED := 2
+
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)

@@ -25,6 +25,7 @@ rtl/gtm_queue_sched.sv
 rtl/gtm_stats_rmw.sv
 rtl/gtm_stats.sv
 rtl/gtm_sched.sv
+rtl/gtm_shaper_wheel.sv
 rtl/gtm_shaper_lane.sv
 rtl/gtm_shaper.sv
 rtl/gtm_top.sv

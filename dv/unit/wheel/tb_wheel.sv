@@ -1,0 +1,359 @@
+// Unit testbench of the timing wheel, against a list of held (queue, time)
+module tb_wheel
+  import gtm_pkg::*;
+#(
+    parameter int TIME_W = 32
+);
+
+  // A node is offered at the earliest three cycles after its time, or four
+  // after the insert that is accepted already due.
+  localparam int LATENCY = 3;
+  localparam longint HORIZON = 64'd1 << (TIME_W - 2);
+  localparam longint WRAP = 64'd1 << TIME_W;
+  localparam int WATCHDOG_CYCLES = 3000000;
+
+  logic              clk;
+  logic              rst_n;
+  logic [TIME_W-1:0] wheel_time;
+  logic              insert_valid;
+  qid_t              insert_qid;
+  logic [TIME_W-1:0] insert_time;
+  logic              insert_ready;
+  logic              expire_valid;
+  qid_t              expire_qid;
+  logic              expire_ready;
+  logic              init_done;
+
+  gtm_shaper_wheel #(
+      .TIME_W(TIME_W)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_time        (wheel_time),
+      .i_insert_valid(insert_valid),
+      .i_insert_qid  (insert_qid),
+      .i_insert_time (insert_time),
+      .o_insert_ready(insert_ready),
+      .o_expire_valid(expire_valid),
+      .o_expire_qid  (expire_qid),
+      .i_expire_ready(expire_ready),
+      .o_init_done   (init_done)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Reference: every held node with its time and the first cycle it may be
+  // offered, all counted from the first cycle after reset
+  bit     held          [MAX_QUEUES];
+  longint when_abs      [MAX_QUEUES];
+  longint offer_at      [MAX_QUEUES];
+  int     due_by_cycle  [longint];
+  int     free_qids     [         $];
+  longint cycle;
+  longint start_time;
+  int     held_count;
+  int     overdue;
+  int     errors;
+  int     expiries;
+  int     inserts;
+  int     worst_late;
+  int     lone_checked;
+
+  // Options of the running phase
+  bit     check_busy;
+  int     slack;
+  int     ready_percent;
+
+  function automatic logic [TIME_W-1:0] wheel_of(longint abs_cycle);
+    return TIME_W'((start_time + abs_cycle) % WRAP);
+  endfunction
+
+  // Checks and bookkeeping on each edge, on the values driven before it
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (due_by_cycle.exists(cycle)) begin
+        overdue += due_by_cycle[cycle];
+        due_by_cycle.delete(cycle);
+      end
+
+      if (expire_valid) begin
+        if (!held[expire_qid]) begin
+          $display("ERROR cycle %0d: queue %0d offered but not held", cycle, expire_qid);
+          errors++;
+        end else if (cycle < offer_at[expire_qid]) begin
+          $display("ERROR cycle %0d: queue %0d offered early, time %0d, first allowed %0d", cycle,
+                   expire_qid, when_abs[expire_qid], offer_at[expire_qid]);
+          errors++;
+        end else if (expire_ready) begin
+          if (cycle - offer_at[expire_qid] > worst_late) begin
+            worst_late = int'(cycle - offer_at[expire_qid]);
+          end
+          if (offer_at[expire_qid] + slack <= cycle) begin
+            overdue--;
+          end else begin
+            due_by_cycle[offer_at[expire_qid]+slack]--;
+          end
+          held[expire_qid] = 1'b0;
+          held_count--;
+          expiries++;
+          free_qids.push_back(int'(expire_qid));
+        end
+      end else if (check_busy && overdue > 0) begin
+        $display("ERROR cycle %0d: %0d nodes overdue and nothing offered", cycle, overdue);
+        errors++;
+      end
+
+      if (insert_valid && insert_ready) begin
+        longint when;
+        when = cycle + longint'($signed(insert_time - wheel_time));
+        held[insert_qid] = 1'b1;
+        when_abs[insert_qid] = when;
+        offer_at[insert_qid] = (when > cycle + 1 ? when : cycle + 1) + LATENCY;
+        if (offer_at[insert_qid] + slack <= cycle + 1) begin
+          overdue++;
+        end else if (due_by_cycle.exists(offer_at[insert_qid] + slack)) begin
+          due_by_cycle[offer_at[insert_qid]+slack]++;
+        end else begin
+          due_by_cycle[offer_at[insert_qid]+slack] = 1;
+        end
+        held_count++;
+        inserts++;
+      end
+      cycle++;
+    end
+  end
+
+  // Time and the ready of the expiry port
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wheel_time <= wheel_of(0);
+    end else begin
+      wheel_time <= wheel_time + 1'b1;
+    end
+  end
+
+  always @(negedge clk) begin
+    expire_ready = $urandom_range(99) < ready_percent;
+  end
+
+  // Inputs change on the falling edge, by blocking assignments. The insert
+  // ready depends on registers only, so its value there is the one the next
+  // rising edge takes.
+  task automatic offer(longint when);
+    int qid;
+    qid = free_qids.pop_front();
+    if (when >= cycle + HORIZON) when = cycle + HORIZON - 1;
+    insert_valid = 1'b1;
+    insert_qid   = qid_t'(qid);
+    insert_time  = wheel_of(when);
+    while (!insert_ready) @(negedge clk);
+    @(negedge clk);
+    insert_valid = 1'b0;
+  endtask
+
+  // Lone insert, its delay counted from the edge that may take it
+  task automatic insert(longint delay);
+    offer(cycle + delay);
+  endtask
+
+  // Back-to-back inserts: one per cycle while the port is ready
+  task automatic insert_burst(int count, longint delay_min, longint delay_max);
+    for (int index = 0; index < count && free_qids.size() > 0; index++) begin
+      offer(cycle + delay_min + longint'($urandom_range(32'(delay_max - delay_min))));
+    end
+  endtask
+
+  task automatic wait_empty(longint limit);
+    longint deadline;
+    deadline = cycle + limit;
+    while (held_count > 0 && cycle < deadline) @(negedge clk);
+    if (held_count > 0) begin
+      $display("ERROR cycle %0d: %0d nodes still held", cycle, held_count);
+      errors++;
+    end
+    repeat (8) @(negedge clk);
+  endtask
+
+  function automatic longint far_delay();
+    longint limit;
+    limit = HORIZON - 1 < 64'd300000 ? HORIZON - 1 : 64'd300000;
+    return 64'd66000 + longint'($urandom_range(32'(limit - 64'd66000)));
+  endfunction
+
+  // A delay drawn from the mix of the random phase
+  function automatic longint random_delay();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 8) return -longint'($urandom_range(40));
+    if (pick < 50) return longint'($urandom_range(700));
+    if (pick < 60) return 64'd256 * longint'($urandom_range(40)) + longint'($urandom_range(2)) - 1;
+    if (pick < 94) return longint'($urandom_range(20000));
+    if (TIME_W > 16) return far_delay();
+    return longint'($urandom_range(32'(HORIZON - 1)));
+  endfunction
+
+  initial begin
+    int seed;
+    int lone_delays[$];
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    held_count = 0;
+    overdue = 0;
+    worst_late = 0;
+    lone_checked = 0;
+    check_busy = 1'b1;
+    slack = 0;
+    ready_percent = 100;
+    // The counter starts near its wrap, so every width wraps in the run
+    start_time = WRAP - 64'd5000 - longint'($urandom_range(1000));
+    for (int qid = 0; qid < MAX_QUEUES; qid++) begin
+      held[qid] = 1'b0;
+      free_qids.push_back(qid);
+    end
+    free_qids.shuffle();
+    insert_valid = 1'b0;
+    insert_qid = '0;
+    insert_time = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (init_done !== 1'b1) begin
+      $display("ERROR init_done not set after reset");
+      errors++;
+    end
+
+    // Lone nodes, each offered exactly LATENCY cycles after its time
+    lone_delays = '{
+        -9,
+        -1,
+        0,
+        1,
+        2,
+        3,
+        4,
+        254,
+        255,
+        256,
+        257,
+        511,
+        512,
+        513,
+        767,
+        768,
+        1000,
+        65535
+    };
+    for (int index = 0; index < 140; index++) begin
+      lone_delays.push_back(index < 120 ? int'($urandom_range(3000)) : int'($urandom_range(70000)));
+    end
+    if (TIME_W > 16) begin
+      lone_delays.push_back(65536);
+      lone_delays.push_back(65537 + 256);
+      lone_delays.push_back(int'(far_delay()));
+    end
+    foreach (lone_delays[index]) begin
+      longint delay;
+      delay = longint'(lone_delays[index]);
+      if (delay >= HORIZON) delay = HORIZON - 1;
+      // Insert at every phase of a window
+      repeat ($urandom_range(300)) @(negedge clk);
+      insert(delay);
+      wait_empty(delay + 100);
+      lone_checked++;
+    end
+    if (worst_late != 0) begin
+      $display("ERROR lone nodes were offered up to %0d cycles late", worst_late);
+      errors++;
+    end
+    $display("MEASURED wheel lone nodes: %0d, each offered %0d cycles after its time",
+             lone_checked, LATENCY);
+
+    // Many nodes of one cycle, in level zero and through a level-one slot
+    slack = 1;
+    worst_late = 0;
+    for (int round = 0; round < 2; round++) begin
+      longint target;
+      target = cycle + (round == 0 ? 600 : 3000);
+      for (int index = 0; index < 200; index++) begin
+        offer(target);
+      end
+      wait_empty(4000);
+    end
+    $display("MEASURED wheel 200 nodes of one cycle: the last offered %0d cycles after its time",
+             worst_late + LATENCY);
+
+    // Bursts of inserts, one per cycle
+    for (int round = 0; round < 6; round++) begin
+      insert_burst(600, 0, round < 3 ? 3000 : 30000);
+      repeat ($urandom_range(2000)) @(negedge clk);
+    end
+    wait_empty(40000);
+
+    // Random inserts with a random ready
+    for (int round = 0; round < 4; round++) begin
+      ready_percent = round == 0 ? 100 : 40 + 20 * round;
+      for (int step = 0; step < 40000; step++) begin
+        if ($urandom_range(99) < 30 && free_qids.size() > 0) begin
+          offer(cycle + random_delay());
+        end else begin
+          @(negedge clk);
+        end
+      end
+    end
+    ready_percent = 100;
+    wait_empty(HORIZON + 1000);
+
+    // Nodes beyond the horizon of level one, parked and placed again
+    for (int index = 0; index < 100; index++) begin
+      insert(TIME_W > 16 ? far_delay() : longint'($urandom_range(32'(HORIZON - 1))));
+    end
+    wait_empty(HORIZON + 1000);
+
+    // Expiry held off while nodes fall due, then released
+    insert_burst(500, 0, 1500);
+    ready_percent = 0;
+    repeat (3000) @(negedge clk);
+    ready_percent = 100;
+    wait_empty(4000);
+    insert_burst(500, 0, 1500);
+    ready_percent = 15;
+    wait_empty(40000);
+    ready_percent = 100;
+
+    // A level-one slot too full to migrate in one window: late, never early
+    check_busy = 1'b0;
+    begin
+      longint window_start;
+      window_start = ((start_time + cycle) / 256 + 20) * 256 - start_time;
+      for (int index = 0; index < 1500; index++) begin
+        offer(window_start + longint'($urandom_range(255)));
+      end
+    end
+    wait_empty(20000);
+
+    $display("MEASURED wheel expiries: %0d of %0d inserts, %0d cycles", expiries, inserts, cycle);
+    if (errors == 0 && expiries == inserts && expiries > 20000 && lone_checked > 150) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors, %0d expiries of %0d inserts", errors, expiries, inserts);
+    end
+    $finish;
+  end
+
+  initial begin
+    longint watchdog_cycles;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = WATCHDOG_CYCLES;
+    repeat (watchdog_cycles) @(posedge clk);
+    $display("ERROR watchdog: %0d cycles without finishing", watchdog_cycles);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
+
