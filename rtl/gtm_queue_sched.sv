@@ -101,6 +101,13 @@ module gtm_queue_sched
     deficit_t data;
   } deficit_write_t;
 
+  // Change of a moved flag, applied one cycle after it is decided
+  typedef struct packed {
+    logic   valid;
+    qaddr_t addr;
+    node_t  node;
+  } moved_event_t;
+
   // Activation taken from the FIFO, waiting for its node
   typedef struct packed {
     logic valid;
@@ -158,6 +165,13 @@ module gtm_queue_sched
   logic             [  NUM_QUEUES-1:0] moved_nxt;
   count_t                              moved_count_r      [NUM_NODES];
   count_t                              moved_count_nxt    [NUM_NODES];
+  logic             [   NUM_NODES-1:0] moved_held_r;
+  moved_event_t                        moved_set_r;
+  moved_event_t                        moved_mark_r;
+  moved_event_t                        moved_clear_r;
+  logic                                move_set;
+  logic                                act_moved;
+  logic                                qcfg_moved;
   logic                                move_pop;
   logic                                move_member;
   node_t                               move_node;
@@ -407,7 +421,9 @@ module gtm_queue_sched
   // Head loop: subtract and choice. A queue that a flush has emptied leaves
   // without service, and the frozen queue rotates with its deficit kept.
   assign upd_frozen = i_frozen_valid && upd_qid_r == i_frozen_qid;
-  assign upd_moved = moved_r[upd_addr];
+  assign upd_moved = moved_r[upd_addr]
+      || moved_set_r.valid && moved_set_r.addr == upd_addr
+      || moved_mark_r.valid && moved_mark_r.addr == upd_addr;
   assign upd_gone = upd_valid_r && !upd_visit_r && !i_peek_present;
   assign upd_served = upd_valid_r && !upd_visit_r && upd_deficit > 0 && i_peek_present
       && !upd_frozen && !upd_moved;
@@ -586,23 +602,6 @@ module gtm_queue_sched
 
   assign unused_setting_node = ^{setting_rdata.port, setting_rdata.cls};
 
-  always_comb begin
-    moved_nxt = moved_r;
-    moved_count_nxt = moved_count_r;
-    if (upd_leave && upd_moved) begin
-      moved_nxt[upd_addr] = 1'b0;
-      moved_count_nxt[upd_node_r] = moved_count_nxt[upd_node_r] - 1'b1;
-    end
-    if (move_pop && move_member && !moved_r[act_addr]) begin
-      moved_nxt[act_addr] = 1'b1;
-      moved_count_nxt[act_node] = moved_count_nxt[act_node] + 1'b1;
-    end
-    if (evict_mark && !moved_r[qcfg_in_addr]) begin
-      moved_nxt[qcfg_in_addr] = 1'b1;
-      moved_count_nxt[qcfg_in_node] = moved_count_nxt[qcfg_in_node] + 1'b1;
-    end
-  end
-
   // A delete waits for its queue to leave its class list, which a flush has
   // emptied. The queue is marked like a moved one, so that the visits reach it
   // even when its class is never picked, and it leaves without activation.
@@ -622,15 +621,71 @@ module gtm_queue_sched
     end
   end
 
+  // Moved flags and per-class counts. Every change is registered first and
+  // applied in the next cycle, to keep the 4,096 flag enables and the count
+  // arithmetic off the path from the queue manager's read. Until then the
+  // flag is forwarded from the registered change. A flag that is cleared
+  // belongs to a queue that just left its list, so nothing reads it in the
+  // cycle before the clear lands.
+  assign act_moved = moved_r[act_addr]
+      || moved_set_r.valid && moved_set_r.addr == act_addr
+      || moved_mark_r.valid && moved_mark_r.addr == act_addr;
+  assign qcfg_moved = moved_r[qcfg_in_addr]
+      || moved_set_r.valid && moved_set_r.addr == qcfg_in_addr
+      || moved_mark_r.valid && moved_mark_r.addr == qcfg_in_addr;
+  assign move_set = move_pop && move_member && !act_moved;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_set_r   <= '0;
+      moved_mark_r  <= '0;
+      moved_clear_r <= '0;
+    end else begin
+      moved_set_r   <= '{valid: move_set, addr: act_addr, node: act_node};
+      moved_mark_r  <= '{
+          valid: evict_mark && !qcfg_moved,
+          addr: qcfg_in_addr,
+          node: qcfg_in_node
+      };
+      moved_clear_r <= '{valid: upd_leave && upd_moved, addr: upd_addr, node: upd_node_r};
+    end
+  end
+
+  always_comb begin
+    moved_nxt = moved_r;
+    if (moved_set_r.valid) begin
+      moved_nxt[moved_set_r.addr] = 1'b1;
+    end
+    if (moved_mark_r.valid) begin
+      moved_nxt[moved_mark_r.addr] = 1'b1;
+    end
+    if (moved_clear_r.valid) begin
+      moved_nxt[moved_clear_r.addr] = 1'b0;
+    end
+  end
+
+  for (genvar node = 0; node < NUM_NODES; node++) begin : g_moved_count
+    logic [1:0] gained;
+
+    assign gained = 2'(moved_set_r.valid && moved_set_r.node == node_t'(node))
+        + 2'(moved_mark_r.valid && moved_mark_r.node == node_t'(node));
+    assign moved_count_nxt[node] = moved_count_r[node] + count_t'(gained)
+        - count_t'(moved_clear_r.valid && moved_clear_r.node == node_t'(node));
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       moved_r <= '0;
+      moved_held_r <= '0;
       for (int node = 0; node < NUM_NODES; node++) begin
         moved_count_r[node] <= '0;
       end
     end else begin
       moved_r <= moved_nxt;
-      moved_count_r <= moved_count_nxt;
+      for (int node = 0; node < NUM_NODES; node++) begin
+        moved_count_r[node] <= moved_count_nxt[node];
+        moved_held_r[node]  <= moved_count_nxt[node] != '0;
+      end
     end
   end
 
@@ -653,13 +708,13 @@ module gtm_queue_sched
     visit_want = 1'b0;
     visit_want_node = '0;
     for (int node = NUM_NODES - 1; node >= 0; node--) begin
-      if (moved_count_r[node] != '0) begin
+      if (moved_held_r[node]) begin
         visit_want = 1'b1;
         visit_want_node = node_t'(node);
       end
     end
     for (int node = NUM_NODES - 1; node >= 0; node--) begin
-      if (moved_count_r[node] != '0 && node_t'(node) > visit_node_r) begin
+      if (moved_held_r[node] && node_t'(node) > visit_node_r) begin
         visit_want_node = node_t'(node);
       end
     end
@@ -689,7 +744,7 @@ module gtm_queue_sched
   assign act_joins = act_append && upd_valid_r && upd_node_r == act_node;
   assign upd_alone = upd_single && !act_joins;
   assign upd_after = act_joins && upd_single ? act_head.qid : upd_next;
-  assign upd_tail = act_joins ? qaddr_t'(act_head.qid) : qaddr_t'(tail_r[upd_node_r]);
+  assign upd_tail  = act_joins ? qaddr_t'(act_head.qid) : qaddr_t'(tail_r[upd_node_r]);
 
   // List heads, tails and member counts
   always_comb begin
@@ -828,8 +883,31 @@ module gtm_queue_sched
   a_visit_only_in_held_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_pick |-> !i_pick_valid);
 
+  // A flag whose clear is pending belongs to a queue that has just left
+  logic [NUM_QUEUES-1:0] moved_leaving;
+  int moved_total;
+
+  always_comb begin
+    moved_leaving = '0;
+    if (moved_clear_r.valid) begin
+      moved_leaving[moved_clear_r.addr] = 1'b1;
+    end
+    moved_total = 0;
+    for (int node = 0; node < NUM_NODES; node++) begin
+      moved_total += int'(moved_count_r[node]);
+    end
+  end
+
   a_moved_only_members :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (moved_r & ~member_set) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (moved_r & ~member_set & ~moved_leaving) == '0);
+
+  a_moved_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) moved_total == $countones(moved_r));
+
+  a_cleared_flag_was_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      moved_clear_r.valid |-> moved_r[moved_clear_r.addr]);
 
   a_migration_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
