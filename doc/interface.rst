@@ -697,6 +697,25 @@ the egress cannot, but a copy at the egress and one by a flush can). In
 every case the shared share is released exactly once and the cells are
 returned exactly once.
 
+The order of copies done is the order of their queue releases on the event
+port, so the last copy of a packet is the one whose queue release is
+reported last. Two copies that finish in one cycle are put in order too,
+with the copy at the egress first. Shared releases of different packets are
+reported in the order in which their last copies were done. Releases of
+other packets can come between a packet's last queue release and its shared
+release, which waits while retired packets back up. A model therefore pairs
+a shared release with a packet of the same ``iport``, ``prio``, ``cells``
+and ``headroom`` whose copies are all done, whose shared share is still held
+and whose last queue release had the release's ``qid``. Where several
+packets qualify, they are alike for every count.
+
+For example, packet A has copies in queues 2048 and 2104, and packet B,
+with the same ingress port, priority, cell count and headroom bit, has
+copies in queues 2080 and 2104. If B's copy in 2104 is done last of B, and
+then A's copy in 2048 last of A, the shared releases come in that order
+with ``qid`` 2104 and then 2048. The first one belongs to B, although A
+also has a copy in 2104.
+
 A retired packet's shared release needs a cycle in which the egress reports
 no release, and its cells need free cycles of the free engine. While eight or
 more retired packets wait for these, the egress sends no beat on any port.
@@ -1340,8 +1359,9 @@ Where requests meet
      - The level read includes or misses the charges of the last 24 cycles.
    * - The last two copies of a multicast packet done in one cycle, one at
        the egress and one by a flush
-     - Both queue shares are released, and the shared share is released
-       and the cells returned exactly once.
+     - Both queue shares are released, the egress copy's first, and then
+       the shared share is released, with the flushed copy's ``qid``, and
+       the cells are returned, exactly once.
    * - Write of the group table or a multicast queue while packets arrive
      - Packets whose replication starts after the write use the new value.
        Around the write the outcome is free (see Multicast).
