@@ -72,10 +72,12 @@ module gtm_shaper_lane
     time_t when;
   } op_t;
 
+  // Settings and the time of the bucket's last pass, one RAM word
   typedef struct packed {
     logic [RATE_W-1:0]         rate;
     logic [BURST_W-1:0]        burst;
     logic [SHAPER_RECIP_W-1:0] recip;
+    time_t                     last;
   } setting_t;
 
   typedef struct packed {
@@ -94,12 +96,12 @@ module gtm_shaper_lane
   logic       [ NUM_BUCKETS-1:0] shaped_r;
   logic       [ NUM_BUCKETS-1:0] configured_r;
   logic       [ NUM_BUCKETS-1:0] fresh_r;
-  time_t                         last_r      [NUM_BUCKETS];
   pend_t                         pend_r      [NUM_BUCKETS];
   logic       [ NUM_BUCKETS-1:0] dirty_r;
   logic       [ NUM_BUCKETS-1:0] closed_r;
   logic       [ NUM_BUCKETS-1:0] timed_r;
   logic       [ NUM_BUCKETS-1:0] far_r;
+  logic       [ NUM_BUCKETS-1:0] due_r;
   time_t                         open_time_r [NUM_BUCKETS];
   logic       [ NUM_BUCKETS-1:0] reached;
 
@@ -107,6 +109,8 @@ module gtm_shaper_lane
   logic                          setting_re;
   idx_t                          setting_raddr;
   setting_t                      setting_rdata;
+  logic                          setting_we;
+  idx_t                          setting_waddr;
   setting_t                      setting_wdata;
   level_entry_t                  level_rdata;
   level_entry_t                  level_wdata;
@@ -192,11 +196,14 @@ module gtm_shaper_lane
   logic       [      WAIT_W-1:0] w7_wait_r;
   logic       [         7:1]     w_kill;
   time_t                         open_time;
+  time_t                         w7_since_r;
+  logic                          open_due;
   logic                          open_far;
   logic                          wb_open;
 
   // Settings
   logic                          set_inflight;
+  logic                          set_waiting;
   logic                          set_apply;
 
   // Scrubber
@@ -213,11 +220,12 @@ module gtm_shaper_lane
   logic                          read_answer;
   logic       [  REG_DATA_W-1:0] read_data;
 
-  // Open cycle reached, looked at from registered state only
+  // Open cycle reached, looked at from registered state only. An open cycle
+  // lies ahead when written, unless it is marked due, so an equal compare
+  // finds it.
   for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_reached
-    time_t ahead;
-    assign ahead = i_time - open_time_r[bucket];
-    assign reached[bucket] = closed_r[bucket] && timed_r[bucket] && !ahead[TIME_W-1];
+    assign reached[bucket] = closed_r[bucket] && timed_r[bucket]
+        && (due_r[bucket] || i_time == open_time_r[bucket]);
   end
 
   // Issue. A bucket is issued again only four cycles after its last issue, so
@@ -231,8 +239,10 @@ module gtm_shaper_lane
     if (i_set_valid) begin
       request[i_set_idx] = 1'b0;
     end
-    // A register read of a rate or burst takes the setting RAM for a cycle
-    if (read_setting) begin
+    // A register read of a rate or burst takes the setting RAM's read port
+    // for a cycle, and a setting held up by a first stage takes its write
+    // port in the next
+    if (read_setting || set_waiting && s1_r.valid) begin
       request = '0;
     end
   end
@@ -268,7 +278,8 @@ module gtm_shaper_lane
     end
   end
 
-  assign set_apply = i_set_valid && !set_inflight;
+  assign set_waiting = i_set_valid && !set_inflight;
+  assign set_apply = set_waiting && !s1_r.valid;
   assign o_set_ready = set_apply;
 
   // Scrubber, one bucket every 2^(TIME_W-2) / NUM_BUCKETS cycles
@@ -302,10 +313,23 @@ module gtm_shaper_lane
     end
   end
 
-  // Settings, read at the issue and by register reads
+  // Settings, read at the issue and by register reads. The first stage
+  // writes the word back with the time of its pass, and a setting writes it
+  // in a cycle with no first stage.
   assign setting_re = grant_valid || read_setting;
   assign setting_raddr = read_setting ? i_read_idx : grant_idx;
-  assign setting_wdata = '{rate: i_set_rate, burst: i_set_burst, recip: i_set_recip};
+  assign setting_we = set_apply || s1_r.valid;
+
+  always_comb begin
+    if (set_apply) begin
+      setting_waddr = i_set_idx;
+      setting_wdata = '{rate: i_set_rate, burst: i_set_burst, recip: i_set_recip, last: i_time};
+    end else begin
+      setting_waddr = s1_r.idx;
+      setting_wdata = setting_rdata;
+      setting_wdata.last = i_time;
+    end
+  end
 
   gtm_ram_1r1w #(
       .DEPTH(NUM_BUCKETS),
@@ -315,8 +339,8 @@ module gtm_shaper_lane
       .i_re   (setting_re),
       .i_raddr(setting_raddr),
       .o_rdata(setting_rdata),
-      .i_we   (set_apply),
-      .i_waddr(i_set_idx),
+      .i_we   (setting_we),
+      .i_waddr(setting_waddr),
       .i_wdata(setting_wdata)
   );
 
@@ -327,7 +351,7 @@ module gtm_shaper_lane
     s2_burst_r <= setting_rdata.burst;
     s2_recip_r <= setting_rdata.recip;
     s2_pend_r <= pend_r[s1_r.idx];
-    s2_last_r <= last_r[s1_r.idx];
+    s2_last_r <= setting_rdata.last;
     if (!i_rst_n) begin
       s2_r.valid <= 1'b0;
     end
@@ -576,6 +600,14 @@ module gtm_shaper_lane
       : w_r[7].when + time_t'(w7_wait_r);
   assign wb_open = w_r[7].valid && !w_kill[7];
 
+  // Due already in the cycle after the write-back: the wait is no longer than
+  // the cycles since the pass's time
+  always_ff @(posedge i_clk) begin
+    w7_since_r <= i_time + time_t'(2) - w_r[6].when;
+  end
+
+  assign open_due = !open_far && w7_wait_r <= WAIT_W'(w7_since_r);
+
   // Bucket state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -586,6 +618,7 @@ module gtm_shaper_lane
       closed_r     <= '0;
       timed_r      <= '0;
       far_r        <= '0;
+      due_r        <= '0;
       for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
         pend_r[bucket] <= '0;
       end
@@ -626,6 +659,7 @@ module gtm_shaper_lane
       if (wb_open) begin
         timed_r[w_r[7].idx] <= 1'b1;
         far_r[w_r[7].idx]   <= open_far;
+        due_r[w_r[7].idx]   <= open_due;
       end
       if (wb_level) begin
         closed_r[s10_r.idx] <= new_closed;
@@ -644,11 +678,8 @@ module gtm_shaper_lane
     end
   end
 
-  // Datapath state, written by passes only
+  // Open cycles, written by passes only
   always_ff @(posedge i_clk) begin
-    if (s1_r.valid) begin
-      last_r[s1_r.idx] <= i_time;
-    end
     if (wb_open) begin
       open_time_r[w_r[7].idx] <= open_time;
     end
@@ -780,9 +811,26 @@ module gtm_shaper_lane
   a_setting_read_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_setting |-> !grant_valid);
 
+  a_setting_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_apply && s1_r.valid));
+
+  a_set_waits_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_waiting |=> !s1_r.valid || !i_set_valid);
+
   a_fresh_pass_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s6_r.valid && s6_r.fresh |-> !level_forward_r && !(wb_level && s10_r.idx == s6_r.idx));
+
+  // The equal compare finds every open cycle that the counter has passed
+  for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_reached_check
+    time_t ahead;
+
+    assign ahead = i_time - open_time_r[bucket];
+
+    a_reached_when_passed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        closed_r[bucket] && timed_r[bucket] |-> reached[bucket] == !ahead[TIME_W-1]);
+  end
 
   a_pass_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
