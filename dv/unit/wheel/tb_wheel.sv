@@ -124,6 +124,14 @@ module tb_wheel
     end
   end
 
+  // Stop at the first error, so a faulty wheel fails in a short run
+  always @(negedge clk) begin
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors at cycle %0d", errors, cycle);
+      $finish;
+    end
+  end
+
   // Time and the ready of the expiry port
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -221,6 +229,10 @@ module tb_wheel
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
+    if (init_done !== 1'b0) begin
+      $display("ERROR init_done not clear in reset");
+      errors++;
+    end
     rst_n = 1'b1;
     @(negedge clk);
     if (init_done !== 1'b1) begin
