@@ -166,6 +166,14 @@ shaper_TIMEOUT := 1500
 shaper_narrow_TIMEOUT := 1500
 shaper_narrow_ARGS := +watchdog=1500000
 
+# A short run of the narrow build for the mutant rows, since a row's test runs
+# whole on a survivor and unoptimized
+TESTS += shaper_quick
+shaper_quick_TOP := tb_shaper
+shaper_quick_FILES := dv/unit/shaper/tb_shaper_narrow.f
+shaper_quick_SEED := 3
+shaper_quick_ARGS := +rounds=3 +longest_wait=50000 +watchdog=200000
+
 # Timing wheel against a list of held nodes, at both counter widths
 TESTS += wheel wheel_time16
 wheel_TOP := tb_wheel

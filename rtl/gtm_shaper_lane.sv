@@ -708,6 +708,12 @@ module gtm_shaper_lane
 
   a_time_wide_enough :
   assert property (@(posedge i_clk) TIME_W >= 16 && TIME_W <= 32);
+
+  for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_level_checks
+    a_level_within_burst :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        shaped_r[bucket] |-> level_r[bucket] <= level_t'({1'b0, burst_r[bucket]}));
+  end
 `endif
 
 endmodule

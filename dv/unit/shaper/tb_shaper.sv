@@ -53,6 +53,10 @@ module tb_shaper
   logic [NUM_NODES-1:0]  cir_ok;
   logic [NUM_NODES-1:0]  eir_ok;
   logic [NUM_PORTS-1:0]  port_ok;
+  logic                  queue_set_valid;
+  queue_shape_t          queue_set;
+  logic                  queue_set_ready;
+  logic [TIME_W-1:0]     shaper_time;
 
   gtm_shaper #(
       .TIME_W(TIME_W)
@@ -63,10 +67,10 @@ module tb_shaper
       .i_set_valid       (set_valid),
       .i_set             (set),
       .o_set_ready       (set_ready),
-      .o_queue_set_valid (),
-      .o_queue_set       (),
-      .i_queue_set_ready (1'b1),
-      .o_time            (),
+      .o_queue_set_valid (queue_set_valid),
+      .o_queue_set       (queue_set),
+      .i_queue_set_ready (queue_set_ready),
+      .o_time            (shaper_time),
       .i_charge_valid    (charge_valid),
       .i_charge_node     (charge_node),
       .i_charge_len      (charge_len),
@@ -101,6 +105,8 @@ module tb_shaper
   int      direct_len;
   longint  direct_cycle;
   int      edges_checked;
+  int      recips_checked;
+  longint  longest_wait;
 
   initial begin
     clk = 1'b0;
@@ -148,10 +154,9 @@ module tb_shaper
     return level >= 0 ? level / ONE : -((-level + ONE - 1) / ONE);
   endfunction
 
-  // Stop early once the errors pile up, so a faulty engine fails in time
-  // instead of printing one line per bucket and cycle
+  // Stop at the first error, so a faulty engine fails in a short run
   always @(posedge clk) begin
-    if (errors >= 100) begin
+    if (errors != 0) begin
       $display("TEST FAILED: %0d errors, stopped at cycle %0d", errors, cycle);
       $finish;
     end
@@ -200,6 +205,45 @@ module tb_shaper
         end
       end
     end
+  end
+
+  // Queue settings: every field handed on, the reciprocal ceil(2^43 / rate)
+  // exact, and the command completed only when the queue shaper takes the
+  // record. The cycle counter advances by one every cycle.
+  int                queue_ready_percent;
+  bit                queue_done;
+  logic [TIME_W-1:0] time_seen;
+
+  always @(negedge clk) begin
+    queue_set_ready = $urandom_range(0, 99) < queue_ready_percent;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cycle > 2 && shaper_time != TIME_W'(time_seen + 1'b1)) begin
+        $display("ERROR cycle %0d: counter %0d after %0d", cycle, shaper_time, time_seen);
+        errors++;
+      end
+      if (set_ready && set.target == SHAPE_QUEUE) begin
+        longint recip;
+        recip = ((64'd1 << 43) + longint'(set.rate) - 1) / longint'(set.rate);
+        if (!queue_set_valid || !queue_set_ready || queue_set.qid != set.index
+            || queue_set.shaped != set.shaped || queue_set.rate != set.rate
+            || queue_set.burst != set.burst || (set.shaped && longint'(queue_set.recip) != recip)) begin
+          $display("ERROR cycle %0d: queue setting done with record %0b/%0b queue %0d shaped %0b rate %0d burst %0d recip %0d, expected %0d %0b %0d %0d %0d",
+                   cycle, queue_set_valid, queue_set_ready, queue_set.qid, queue_set.shaped,
+                   queue_set.rate, queue_set.burst, queue_set.recip, set.index, set.shaped,
+                   set.rate, set.burst, recip);
+          errors++;
+        end
+        queue_done = 1'b1;
+        recips_checked++;
+      end else if (queue_set_valid && (!set_valid || set.target != SHAPE_QUEUE)) begin
+        $display("ERROR cycle %0d: queue record offered with no queue setting", cycle);
+        errors++;
+      end
+    end
+    time_seen = shaper_time;
   end
 
   // Drivers
@@ -383,6 +427,7 @@ module tb_shaper
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 20;
+    if (!$value$plusargs("longest_wait=%d", longest_wait)) longest_wait = 2000000;
     void'($urandom(seed));
     errors = 0;
     checks = 0;
@@ -392,6 +437,8 @@ module tb_shaper
     charge_percent = 0;
     direct_valid = 1'b0;
     edges_checked = 0;
+    recips_checked = 0;
+    queue_ready_percent = 100;
     quiet_node = -1;
     cycle = 0;
     rst_n = 1'b0;
@@ -414,6 +461,31 @@ module tb_shaper
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+
+    // Queue settings at random ready of the queue shaper. The first rates
+    // are the extremes and the divisors of 2^43 - 1, the only rates whose
+    // rounded-up reciprocal a dividend short by one would change.
+    queue_ready_percent = 50;
+    for (int trial = 0; trial < 300; trial++) begin
+      longint rate;
+      longint edge_rates[6] = '{SHAPER_RATE_MIN, 2 ** RATE_W - 1, 9719, 2099863, 4188889, 905040953};
+      rate = trial < 6 ? edge_rates[trial] : random_rate();
+      @(negedge clk);
+      queue_done = 1'b0;
+      set_valid = 1'b1;
+      set = '{
+          target: SHAPE_QUEUE,
+          index: qid_t'($urandom_range(0, MAX_QUEUES - 1)),
+          shaped: $urandom_range(0, 7) != 0,
+          rate: RATE_W'(rate),
+          burst: BURST_W'($urandom_range(1, 2 ** BURST_W - 1))
+      };
+      while (!queue_done) @(negedge clk);
+      set_valid = 1'b0;
+    end
+    queue_ready_percent = 100;
+    @(negedge clk);
+    $display("MEASURED shaper queue settings: %0d reciprocals checked", recips_checked);
 
     // Window: unshaped buckets read zero, writes and holes are errors
     window(1'b0, 'h1000, data, error);
@@ -527,9 +599,11 @@ module tb_shaper
     // The charge is registered at the engine's input, marks its bucket in the
     // next cycle and is taken by a pass that starts in the one after, so the
     // pass's cycle is four after the drive. The flag is seen two cycles after
-    // the open cycle. So the flag must rise exactly 6 + ceil(debt / rate)
-    // cycles after the drive. Waits shorter than the pipeline open late by
-    // design and are left out.
+    // the open cycle. So the flag must rise exactly 6 + wait cycles after the
+    // drive, where the wait is the debt times the reciprocal ceil(2^43 / rate),
+    // shifted down by 43 and rounded up. That is ceil(debt / rate), or one more
+    // where the exact quotient lies just below a whole number. Waits shorter
+    // than the pipeline open late by design and are left out.
     for (int trial = 0; trial < 24; trial++) begin
       int port;
       longint rate;
@@ -550,8 +624,21 @@ module tb_shaper
       @(posedge clk);
       while (direct_valid) @(posedge clk);
       debt = (longint'(direct_len + int'($signed(cfg.port[port].overhead))) - burst) * ONE;
-      wait_cycles = (debt + rate - 1) / rate;
-      if (wait_cycles > 2000000) begin
+      begin
+        longint recip;
+        longint exact;
+        logic [95:0] product;
+        recip = ((64'd1 << 43) + rate - 1) / rate;
+        product = 96'(debt) * 96'(recip);
+        wait_cycles = longint'((product + (96'd1 << 43) - 1) >> 43);
+        exact = (debt + rate - 1) / rate;
+        if (wait_cycles < exact || wait_cycles > exact + 1) begin
+          $display("ERROR testbench: wait %0d for debt %0d at rate %0d, exact %0d", wait_cycles,
+                   debt, rate, exact);
+          errors++;
+        end
+      end
+      if (wait_cycles > longest_wait) begin
         // Too slow to wait for here: only the closing is checked
         idle(4 * LAG);
         if (port_ok[port]) begin
@@ -579,7 +666,8 @@ module tb_shaper
     $display("MEASURED shaper largest debt: %0d bytes", worst_debt / ONE);
     $display("MEASURED shaper level reads: %0d", reads_done);
     $display("MEASURED shaper cycles: %0d of the watchdog's %0d", cycle, watchdog_cycles);
-    if (errors == 0 && checks > 100000 && reads_done > 40 && edges_checked > 10) begin
+    if (errors == 0 && checks > 100000 && reads_done > 2 * rounds + 10 && edges_checked > 10
+        && recips_checked == 300) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors, %0d checks, %0d reads", errors, checks, reads_done);
