@@ -527,6 +527,14 @@ module gtm_shaper_wheel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_r[scan_r] |-> scan_overdue[TIME_W-1] || scan_overdue < time_t'(2 ** (TIME_W - 2)));
 
+  a_list_not_expiring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write0 && !place_due |-> place_list != expire_list);
+
+  a_slot_not_captured :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write1 && capture |-> place_slot != capture_slot);
+
   a_placed_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write1 |-> !place_near && !place_due);
 
