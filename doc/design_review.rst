@@ -85,10 +85,10 @@ part it needs is named.
        level. Class and port buckets are flip-flops with their own
        eligibility registers.
      - Class and port buckets: unit tests ``shaper`` and ``shaper_narrow``.
-       Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert in every
-       cycle with the port stalled at most one cycle in two, an expiry in
-       every cycle). The full-load test with shaped queues is planned with
-       the queue shaper.
+       Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert through
+       level one and an expiry in most cycles with no insert stall, bursts
+       of one insert per cycle). The full-load test with shaped queues is
+       planned with the queue shaper.
    * - R9
      - A packet committed just before a pause waits behind a slow port's
        beat buffer and starts long after the 12-cycle bound.

@@ -1,12 +1,12 @@
-// Timing wheel of shaped-out queues. A placer takes one node per cycle, from
-// the insert port or from the migration of a level-one slot, and links it into
-// a level-zero list (its exact cycle, for nodes due within two windows) or a
-// level-one slot (its window, or the farthest slot for nodes beyond the
-// horizon). Each cycle the level-zero list of that cycle is queued as expired,
-// and a drain walks the expired lists one node per cycle onto the expiry port.
-// A level-one slot is captured at the start of the window before its own and
-// migrated node by node, each node placed again by its absolute time, so a
-// node never leaves before its time and a late migration only makes it late.
+// Timing wheel of shaped-out queues. A placer links each node, inserted or
+// migrated, into a level-zero list (its exact cycle, for nodes due within two
+// windows) or a level-one slot (its window, or the farthest slot for nodes
+// beyond the horizon), one node per level and cycle. Each cycle the
+// level-zero list of that cycle is queued as expired, and a drain walks the
+// expired lists one node per cycle onto the expiry port. A level-one slot is
+// captured at the start of the window before its own and migrated node by
+// node, each node placed again by its absolute time, so a node never leaves
+// before its time and a late migration only makes it late.
 module gtm_shaper_wheel
   import gtm_pkg::*;
 #(
@@ -62,90 +62,127 @@ module gtm_shaper_wheel
     time_t when;
   } entry_t;
 
+  // Where a node goes: level zero (due now or within two windows) with its
+  // list, or level one with its slot
+  typedef struct packed {
+    logic  due;
+    logic  zero;
+    list_t list;
+    slot_t slot;
+  } place_t;
+
   // Slot heads
-  logic    [     NUM_LISTS-1:0] head0_valid_r;
-  qid_t                         head0_r              [   NUM_LISTS];
-  logic    [     NUM_SLOTS-1:0] head1_valid_r;
-  qid_t                         head1_r              [   NUM_SLOTS];
+  logic   [     NUM_LISTS-1:0] head0_valid_r;
+  qid_t                        head0_r              [   NUM_LISTS];
+  logic   [     NUM_SLOTS-1:0] head1_valid_r;
+  qid_t                        head1_r              [   NUM_SLOTS];
 
   // Placer
-  entry_t                       insert_r;
-  entry_t                       migrate_r;
-  logic                         favor_migrate_r;
-  logic                         take_insert;
-  logic                         take_migrate;
-  entry_t                       place;
-  time_t                        place_ahead;
-  window_t                      place_windows;
-  logic                         place_due;
-  logic                         place_near;
-  logic                         place_far;
-  list_t                        place_list;
-  slot_t                        place_slot;
-  logic                         write0;
-  qid_t                         write0_qid;
-  link0_t                       write0_link;
-  logic                         write1;
-  link1_t                       write1_link;
+  entry_t                      insert_r;
+  entry_t                      migrate_r;
+  logic                        favor_migrate_r;
+  place_t                      insert_place;
+  place_t                      migrate_place;
+  logic                        clash;
+  logic                        take_insert;
+  logic                        take_migrate;
+  logic                        zero_from_insert;
+  logic                        one_from_insert;
+  qid_t                        zero_qid;
+  list_t                       zero_list;
+  logic                        zero_due;
+  qid_t                        one_qid;
+  time_t                       one_when;
+  slot_t                       one_slot;
+  logic                        write0;
+  link0_t                      write0_link;
+  logic                        write1;
+  link1_t                      write1_link;
 
   // Expiry of the list of this cycle
-  list_t                        expire_list;
-  logic                         expire_push;
-  qid_t                         expire_head;
+  list_t                       expire_list;
+  logic                        expire_push;
+  qid_t                        expire_head;
 
   // Expired lists: a RAM queue with a short buffer ahead of the drain
-  logic                         expired_bypass;
-  logic                         expired_write;
-  qid_t                         expired_wr_ptr_r;
-  qid_t                         expired_rd_ptr_r;
-  logic    [       COUNT_W-1:0] expired_count_r;
-  logic                         expired_read;
-  logic                         expired_read_r;
-  qid_t                         expired_rdata;
-  logic                         buffer_room;
-  qid_t                         buffer_r             [BUFFER_DEPTH];
-  logic    [  BUFFER_PTR_W-1:0] buffer_wr_ptr_r;
-  logic    [  BUFFER_PTR_W-1:0] buffer_rd_ptr_r;
-  logic    [  BUFFER_PTR_W-1:0] buffer_second;
-  logic    [BUFFER_COUNT_W-1:0] buffer_count_r;
-  logic                         buffer_pop;
-  qid_t                         buffer_head;
-  logic                         buffer_empty;
+  logic                        expired_bypass;
+  logic                        expired_write;
+  qid_t                        expired_wr_ptr_r;
+  qid_t                        expired_rd_ptr_r;
+  logic   [       COUNT_W-1:0] expired_count_r;
+  logic                        expired_read;
+  logic                        expired_read_r;
+  qid_t                        expired_rdata;
+  logic                        buffer_room;
+  qid_t                        buffer_r             [BUFFER_DEPTH];
+  logic   [  BUFFER_PTR_W-1:0] buffer_wr_ptr_r;
+  logic   [  BUFFER_PTR_W-1:0] buffer_rd_ptr_r;
+  logic   [  BUFFER_PTR_W-1:0] buffer_second;
+  logic   [BUFFER_COUNT_W-1:0] buffer_count_r;
+  logic                        buffer_pop;
+  qid_t                        buffer_head;
+  logic                        buffer_empty;
 
   // Drain
-  logic                         drain_read;
-  qid_t                         drain_addr;
-  logic                         drain_read_r;
-  qid_t                         drain_qid_r;
-  link0_t                       drain_link;
-  logic                         out_full;
-  logic                         out_push;
-  logic                         out_empty;
-  logic    [               1:0] unused_out_count;
+  logic                        drain_read;
+  qid_t                        drain_addr;
+  logic                        drain_read_r;
+  qid_t                        drain_qid_r;
+  link0_t                      drain_link;
+  logic                        out_full;
+  logic                        out_push;
+  logic                        out_empty;
+  logic   [               1:0] unused_out_count;
 
   // Migration
-  logic                         capture;
-  slot_t                        capture_slot;
-  logic                         capture_push;
-  logic                         migrate_fifo_full;
-  logic                         migrate_fifo_empty;
-  logic                         migrate_fifo_pop;
-  qid_t                         migrate_fifo_head;
-  logic    [               6:0] unused_migrate_count;
-  logic                         walk_read;
-  qid_t                         walk_addr;
-  logic                         walk_read_r;
-  qid_t                         walk_qid_r;
-  link1_t                       walk_link;
-  logic                         walk_accept;
+  logic                        capture;
+  slot_t                       capture_slot;
+  logic                        capture_push;
+  logic                        migrate_fifo_full;
+  logic                        migrate_fifo_empty;
+  logic                        migrate_fifo_pop;
+  qid_t                        migrate_fifo_head;
+  logic   [               6:0] unused_migrate_count;
+  logic                        walk_read;
+  qid_t                        walk_addr;
+  logic                        walk_read_r;
+  qid_t                        walk_qid_r;
+  link1_t                      walk_link;
+  logic                        walk_accept;
 
-  logic                         init_done_r;
+  logic                        init_done_r;
 
-  // Placer. The insert register and the migration register take turns when
-  // both hold a node, so the insert port is never stalled two cycles running.
-  assign take_insert = insert_r.valid && (!migrate_r.valid || !favor_migrate_r);
-  assign take_migrate = migrate_r.valid && !take_insert;
-  assign place = take_insert ? insert_r : migrate_r;
+  // Where a node goes. A time at or before this cycle is due now, since
+  // nothing is inserted more than 2^(TIME_W-2) cycles ahead. A node due
+  // within this window or the next is linked by its cycle, one up to 256
+  // windows ahead by its window, and any later one into the farthest slot.
+  function automatic place_t place_of(time_t when, time_t now);
+    time_t   ahead;
+    window_t windows;
+    place_t  place;
+    ahead = when - now;
+    windows = when[TIME_W-1:SLOT_W] - now[TIME_W-1:SLOT_W];
+    place.due = ahead == '0 || ahead[TIME_W-1];
+    place.zero = place.due || windows <= window_t'(1);
+    place.list = when[LIST_W-1:0];
+    if ({1'b0, windows} > (WINDOW_W + 1)'(NUM_SLOTS)) begin
+      place.slot = now[2*SLOT_W-1:SLOT_W];
+    end else begin
+      place.slot = when[2*SLOT_W-1:SLOT_W];
+    end
+    return place;
+  endfunction
+
+  assign insert_place = place_of(insert_r.when, i_time);
+  assign migrate_place = place_of(migrate_r.when, i_time);
+
+  // Placer. Each level takes one node per cycle, so the insert and the
+  // migrated node are placed together when they go to different levels and
+  // take turns for one level. The insert port is never stalled two cycles
+  // running.
+  assign clash = insert_r.valid && migrate_r.valid && insert_place.zero == migrate_place.zero;
+  assign take_insert = insert_r.valid && (!clash || !favor_migrate_r);
+  assign take_migrate = migrate_r.valid && (!clash || favor_migrate_r);
   assign o_insert_ready = !insert_r.valid || take_insert;
 
   always_ff @(posedge i_clk) begin
@@ -156,8 +193,8 @@ module gtm_shaper_wheel
       if (o_insert_ready) begin
         insert_r.valid <= i_insert_valid;
       end
-      if (insert_r.valid && migrate_r.valid) begin
-        favor_migrate_r <= take_insert;
+      if (clash) begin
+        favor_migrate_r <= !favor_migrate_r;
       end
     end
   end
@@ -169,44 +206,31 @@ module gtm_shaper_wheel
     end
   end
 
-  // Where the node goes. A time at or before this cycle is due now, since
-  // nothing is inserted more than 2^(TIME_W-2) cycles ahead. A node due
-  // within this window or the next is linked by its cycle, one up to 256
-  // windows ahead by its window, and any later one into the farthest slot.
-  assign place_ahead = place.when - i_time;
-  assign place_windows = place.when[TIME_W-1:SLOT_W] - i_time[TIME_W-1:SLOT_W];
-  assign place_due = place_ahead == '0 || place_ahead[TIME_W-1];
-  assign place_near = place_windows <= window_t'(1);
-  assign place_far = {1'b0, place_windows} > (WINDOW_W + 1)'(NUM_SLOTS);
-  assign place_list = place.when[LIST_W-1:0];
-  assign place_slot = place_far ? i_time[2*SLOT_W-1:SLOT_W] : place.when[2*SLOT_W-1:SLOT_W];
+  // Node of each level
+  assign zero_from_insert = take_insert && insert_place.zero;
+  assign one_from_insert = take_insert && !insert_place.zero;
+  assign write0 = zero_from_insert || take_migrate && migrate_place.zero;
+  assign write1 = one_from_insert || take_migrate && !migrate_place.zero;
+  assign zero_qid = zero_from_insert ? insert_r.qid : migrate_r.qid;
+  assign zero_list = zero_from_insert ? insert_place.list : migrate_place.list;
+  assign zero_due = zero_from_insert ? insert_place.due : take_migrate && migrate_place.due;
+  assign one_qid = one_from_insert ? insert_r.qid : migrate_r.qid;
+  assign one_when = one_from_insert ? insert_r.when : migrate_r.when;
+  assign one_slot = one_from_insert ? insert_place.slot : migrate_place.slot;
   assign expire_list = i_time[LIST_W-1:0];
 
   // A due node is linked ahead of the list that expires in this cycle
   always_comb begin
-    write0 = 1'b0;
-    write1 = 1'b0;
-    write0_qid = place.qid;
-    write0_link = '{last: !head0_valid_r[place_list], next: head0_r[place_list]};
-    write1_link = '{
-        last: !head1_valid_r[place_slot],
-        next: head1_r[place_slot],
-        when: place.when
-    };
-    if (place.valid) begin
-      if (place_due) begin
-        write0 = 1'b1;
-        write0_link = '{last: !head0_valid_r[expire_list], next: head0_r[expire_list]};
-      end else if (place_near) begin
-        write0 = 1'b1;
-      end else begin
-        write1 = 1'b1;
-      end
+    if (zero_due) begin
+      write0_link = '{last: !head0_valid_r[expire_list], next: head0_r[expire_list]};
+    end else begin
+      write0_link = '{last: !head0_valid_r[zero_list], next: head0_r[zero_list]};
     end
+    write1_link = '{last: !head1_valid_r[one_slot], next: head1_r[one_slot], when: one_when};
   end
 
-  assign expire_push = head0_valid_r[expire_list] || (write0 && place_due);
-  assign expire_head = write0 && place_due ? place.qid : head0_r[expire_list];
+  assign expire_push = head0_valid_r[expire_list] || zero_due;
+  assign expire_head = zero_due ? zero_qid : head0_r[expire_list];
 
   // Level-one slot of the next window, captured as this window starts. No
   // node is placed into it in this cycle, because one due in the next window
@@ -221,12 +245,12 @@ module gtm_shaper_wheel
       head0_valid_r <= '0;
       head1_valid_r <= '0;
     end else begin
-      if (write0 && !place_due) begin
-        head0_valid_r[place_list] <= 1'b1;
+      if (write0 && !zero_due) begin
+        head0_valid_r[zero_list] <= 1'b1;
       end
       head0_valid_r[expire_list] <= 1'b0;
       if (write1) begin
-        head1_valid_r[place_slot] <= 1'b1;
+        head1_valid_r[one_slot] <= 1'b1;
       end
       if (capture) begin
         head1_valid_r[capture_slot] <= 1'b0;
@@ -235,11 +259,11 @@ module gtm_shaper_wheel
   end
 
   always_ff @(posedge i_clk) begin
-    if (write0 && !place_due) begin
-      head0_r[place_list] <= place.qid;
+    if (write0 && !zero_due) begin
+      head0_r[zero_list] <= zero_qid;
     end
     if (write1) begin
-      head1_r[place_slot] <= place.qid;
+      head1_r[one_slot] <= one_qid;
     end
   end
 
@@ -253,7 +277,7 @@ module gtm_shaper_wheel
       .i_raddr(drain_addr),
       .o_rdata(drain_link),
       .i_we   (write0),
-      .i_waddr(write0_qid),
+      .i_waddr(zero_qid),
       .i_wdata(write0_link)
   );
 
@@ -267,7 +291,7 @@ module gtm_shaper_wheel
       .i_raddr(walk_addr),
       .o_rdata(walk_link),
       .i_we   (write1),
-      .i_waddr(place.qid),
+      .i_waddr(one_qid),
       .i_wdata(write1_link)
   );
 
@@ -529,14 +553,19 @@ module gtm_shaper_wheel
 
   a_list_not_expiring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write0 && !place_due |-> place_list != expire_list);
+      write0 && !zero_due |-> zero_list != expire_list);
 
   a_slot_not_captured :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write1 && capture |-> place_slot != capture_slot);
+      write1 && capture |-> one_slot != capture_slot);
 
   a_placed_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write1 |-> !place_near && !place_due);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write1 |-> (one_from_insert ? !insert_place.zero : !migrate_place.zero));
+
+  a_one_node_per_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(take_insert && take_migrate && insert_place.zero == migrate_place.zero));
 
   a_expired_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -59,6 +59,9 @@ module tb_wheel
   int     inserts;
   int     worst_late;
   int     lone_checked;
+  int     recycled      [         $];
+  bit     recycle;
+  int     insert_stalls;
 
   // Options of the running phase
   bit     check_busy;
@@ -97,7 +100,11 @@ module tb_wheel
           held[expire_qid] = 1'b0;
           held_count--;
           expiries++;
-          free_qids.push_back(int'(expire_qid));
+          if (recycle) begin
+            recycled.push_back(int'(expire_qid));
+          end else begin
+            free_qids.push_back(int'(expire_qid));
+          end
         end
       end else if (check_busy && overdue > 0) begin
         $display("ERROR cycle %0d: %0d nodes overdue and nothing offered", cycle, overdue);
@@ -148,16 +155,21 @@ module tb_wheel
   // Inputs change on the falling edge, by blocking assignments. The insert
   // ready depends on registers only, so its value there is the one the next
   // rising edge takes.
-  task automatic offer(longint when);
-    int qid;
-    qid = free_qids.pop_front();
+  task automatic offer_queue(int qid, longint when);
     if (when >= cycle + HORIZON) when = cycle + HORIZON - 1;
     insert_valid = 1'b1;
     insert_qid   = qid_t'(qid);
     insert_time  = wheel_of(when);
-    while (!insert_ready) @(negedge clk);
+    while (!insert_ready) begin
+      insert_stalls++;
+      @(negedge clk);
+    end
     @(negedge clk);
     insert_valid = 1'b0;
+  endtask
+
+  task automatic offer(longint when);
+    offer_queue(free_qids.pop_front(), when);
   endtask
 
   // Lone insert, its delay counted from the edge that may take it
@@ -214,6 +226,8 @@ module tb_wheel
     worst_late = 0;
     lone_checked = 0;
     check_busy = 1'b1;
+    recycle = 1'b0;
+    insert_stalls = 0;
     slack = 0;
     ready_percent = 100;
     // The counter starts near its wrap, so every width wraps in the run
@@ -306,6 +320,43 @@ module tb_wheel
       repeat ($urandom_range(2000)) @(negedge clk);
     end
     wait_empty(40000);
+
+    // Steady load through level one: every queue taken is inserted again
+    // 3,000 cycles ahead, 2,800 queues in all, so that an insert and an
+    // expiry come in most cycles and every node is migrated
+    begin
+      longint start_cycle;
+      int     start_expiries;
+      int     start_inserts;
+      recycle = 1'b1;
+      insert_stalls = 0;
+      for (int index = 0; index < 2800; index++) begin
+        offer(cycle + 3000);
+      end
+      start_cycle = cycle;
+      start_expiries = expiries;
+      start_inserts = inserts;
+      while (cycle < start_cycle + 30000) begin
+        if (recycled.size() > 0) begin
+          offer_queue(recycled.pop_front(), cycle + 3000);
+        end else begin
+          @(negedge clk);
+        end
+      end
+      $display(
+          "MEASURED wheel steady load: %.3f inserts and %.3f expiries per cycle, %0d insert stalls",
+          real'(inserts - start_inserts) / real'(cycle - start_cycle),
+          real'(expiries - start_expiries) / real'(cycle - start_cycle), insert_stalls);
+      if (expiries - start_expiries < 27000 || insert_stalls != 0) begin
+        $display("ERROR steady load: %0d expiries and %0d insert stalls in %0d cycles",
+                 expiries - start_expiries, insert_stalls, cycle - start_cycle);
+        errors++;
+      end
+      recycle = 1'b0;
+      while (recycled.size() > 0) free_qids.push_back(recycled.pop_front());
+      wait_empty(4000);
+      while (recycled.size() > 0) free_qids.push_back(recycled.pop_front());
+    end
 
     // Random inserts with a random ready
     for (int round = 0; round < 4; round++) begin
