@@ -157,18 +157,24 @@ void gm_pfc_report(void);
 
 /* Token buckets in bytes with 24 fraction bits, and the ideal departures of
  * a lone backlogged shaped queue. gm_shape_track starts following a queue,
- * gm_shape_departure takes the first beat of each of its packets. */
+ * gm_shape_meter only measures its rate, and gm_shape_departure takes the
+ * first beat of each of its packets. */
 long long gm_shape_rate_code(double bits_per_second);
 double gm_shape_rate_bps(long long rate_code);
 long long gm_shape_refill(long long level, long long rate, long long elapsed, long long burst_bytes);
 long long gm_shape_wait(long long level, long long rate);
 long long gm_shape_elapsed(long long now, long long then, int time_bits);
-void gm_shape_track(int qid, long long rate, int burst, int overhead, long long start_level);
-long long gm_shape_departure(long long cycle, int qid, int length, int tolerance);
+void gm_shape_track(int qid, long long rate, int burst, int overhead, long long start_level, int variation);
+void gm_shape_meter(int qid, long long rate, int burst, int overhead, int variation);
+void gm_shape_untrack(int qid);
+long long gm_shape_departure(long long cycle, int qid, int length);
 int gm_shape_departures(int qid);
 int gm_shape_bound_departures(int qid);
 double gm_shape_measured_bps(int qid);
 long long gm_shape_worst(int qid, int which);
+int gm_shape_over_service(int qid);
+long long gm_shape_span(int qid);
+long long gm_shape_window_bytes(int qid);
 void gm_shape_built(int built);
 int gm_shape_write_refused(int addr);
 void gm_shape_apb_write(int addr, int data);

@@ -16,11 +16,17 @@ struct bucket {
   long long stamp;
 };
 
+/* A followed queue. Cycles of the ideal schedule are counted from I(0), and
+   the observed ones from F(0). */
 struct tracked {
   int active;
+  int ideal_checked;
   int overhead;
+  int variation;
   struct bucket bucket;
   int departures;
+  long long first_cycle;
+  long long ideal;
   long long first_bound;
   long long last_bound;
   long long running_bytes;
@@ -30,6 +36,9 @@ struct tracked {
   long long worst_early;
   long long worst_late;
   int off_departures;
+  long long charged;
+  long long lowest_credit;
+  int over_service;
 };
 
 static struct tracked shaped[SHAPE_QUEUES];
@@ -130,9 +139,10 @@ long long gm_shape_elapsed(long long now, long long then, int time_bits)
   return (long long)(((unsigned long long)now - (unsigned long long)then) & mask);
 }
 
-/* Follow one lone, backlogged shaped queue. The first departure anchors the
-   schedule, with the bucket at the given level then. */
-void gm_shape_track(int qid, long long rate, int burst, int overhead, long long start_level)
+/* Follow one lone, backlogged shaped queue against its ideal decision times.
+   The bucket holds start_level at the first decision, and variation is the
+   spread of the delay from a decision to its first beat at the egress. */
+void gm_shape_track(int qid, long long rate, int burst, int overhead, long long start_level, int variation)
 {
   struct tracked *queue;
 
@@ -141,50 +151,119 @@ void gm_shape_track(int qid, long long rate, int burst, int overhead, long long 
   queue = &shaped[qid];
   memset(queue, 0, sizeof *queue);
   queue->active = 1;
+  queue->ideal_checked = 1;
   queue->overhead = overhead;
+  queue->variation = variation;
   queue->bucket.rate = rate;
   queue->bucket.burst = burst;
   queue->bucket.level = start_level;
   queue->first_bound = -1;
 }
 
-/* Departure of a tracked queue's packet at the egress (its first beat). One
-   that the bucket held back is checked against the ideal cycle, and the
-   schedule goes on from the ideal cycle, so errors add up rather than hide.
-   One that the bucket allowed at once restarts the schedule from its own
-   cycle. Returns the deviation of a held-back departure, 0 otherwise. */
-long long gm_shape_departure(long long cycle, int qid, int length, int tolerance)
+/* Measure the long-run rate of a shaped queue that shares its port, without
+   ideal times. The window opens at its next departure. */
+void gm_shape_meter(int qid, long long rate, int burst, int overhead, int variation)
+{
+  if (qid < 0 || qid >= SHAPE_QUEUES)
+    return;
+  memset(&shaped[qid], 0, sizeof shaped[qid]);
+  shaped[qid].active = 1;
+  shaped[qid].overhead = overhead;
+  shaped[qid].variation = variation;
+  shaped[qid].bucket.rate = rate;
+  shaped[qid].bucket.burst = burst;
+  shaped[qid].first_bound = -1;
+}
+
+/* No over-service, from the bucket rules alone: the charges of departures j
+   to k-1 are at most B + R x (D(k) - D(j)), because the level is at most B
+   at D(j) and at least zero at D(k). With D(k) - D(j) at most
+   F(k) - F(j) + variation, we keep the lowest C(j) - R F(j) over the earlier
+   departures and check departure k against it in constant time. */
+static void check_conformance(struct tracked *queue, long long cycle, int qid)
+{
+  const struct bucket *bucket = &queue->bucket;
+  long long credit = (queue->charged << FRACTION_BITS) - bucket->rate * cycle;
+  long long allowed = (bucket->burst << FRACTION_BITS) + bucket->rate * queue->variation;
+
+  if (queue->departures > 0 && credit - queue->lowest_credit > allowed) {
+    queue->over_service++;
+    gm_report_error(cycle, "shaped queue %d: departure %d at cycle %lld exceeds its bucket by %.2f bytes",
+                    qid, queue->departures, cycle,
+                    (double)(credit - queue->lowest_credit - allowed) / (double)(1LL << FRACTION_BITS));
+  }
+  if (queue->departures == 0 || credit < queue->lowest_credit)
+    queue->lowest_credit = credit;
+}
+
+void gm_shape_untrack(int qid)
+{
+  if (qid >= 0 && qid < SHAPE_QUEUES)
+    shaped[qid].active = 0;
+}
+
+/* Departure of a followed queue's packet, seen as its first beat. Packet k
+   has its ideal time I(k) from I(k-1) and the level after the charge of
+   packet k-1 there, so the observed F(k) - F(0) is checked against
+   I(k) - I(0) with no restart, and errors add up rather than hide. A
+   decision is at most 8 cycles late and never early, and the egress delay
+   adds its variation either way. Returns the deviation. */
+long long gm_shape_departure(long long cycle, int qid, int length)
 {
   struct tracked *queue;
   struct bucket *bucket;
-  long long deviation = 0, wait;
+  long long deviation = 0, wait, late_bound;
+  int held;
 
   if (qid < 0 || qid >= SHAPE_QUEUES || !shaped[qid].active)
     return 0;
   queue = &shaped[qid];
   bucket = &queue->bucket;
+  check_conformance(queue, cycle, qid);
+  queue->charged += length + queue->overhead;
+
+  if (!queue->ideal_checked) {
+    /* Metered only: every departure after the first closes the window */
+    if (queue->first_bound < 0) {
+      queue->first_bound = cycle;
+    } else {
+      queue->bound_bytes += queue->last_charge;
+      queue->last_bound = cycle;
+      queue->bound_count++;
+    }
+    queue->last_charge = length + queue->overhead;
+    queue->departures++;
+    return 0;
+  }
 
   if (queue->departures == 0) {
-    bucket->stamp = cycle;
+    queue->first_cycle = cycle;
+    queue->ideal = 0;
   } else {
+    wait = gm_shape_wait(bucket->level, bucket->rate);
+    held = wait > 0;
+    if (wait < 1)
+      wait = 1;
+    bucket->level = gm_shape_refill(bucket->level, bucket->rate, wait, bucket->burst);
+    queue->ideal += wait;
+    deviation = (cycle - queue->first_cycle) - queue->ideal;
+    late_bound = 8 + queue->variation;
+    if (deviation < queue->worst_early)
+      queue->worst_early = deviation;
+    if (deviation > queue->worst_late)
+      queue->worst_late = deviation;
+    if (deviation > late_bound || deviation < -queue->variation) {
+      queue->off_departures++;
+      gm_report_error(cycle, "shaped queue %d: departure %d at cycle %lld, ideal %lld from the first "
+                      "departure at %lld (%lld cycles off, bound %d early and %lld late)", qid,
+                      queue->departures, cycle, queue->first_cycle + queue->ideal, queue->first_cycle,
+                      deviation, queue->variation, late_bound);
+    }
+
+    /* The rate window runs between departures that a closed bucket held back */
     if (queue->first_bound >= 0)
       queue->running_bytes += queue->last_charge;
-    wait = gm_shape_wait(bucket->level, bucket->rate);
-    if (wait > 0) {
-      /* Held back, so the ideal cycle follows from the previous ideal one */
-      long long ideal = bucket->stamp + wait;
-
-      deviation = cycle - ideal;
-      if (deviation < queue->worst_early)
-        queue->worst_early = deviation;
-      if (deviation > queue->worst_late)
-        queue->worst_late = deviation;
-      if (deviation > tolerance || deviation < -tolerance) {
-        queue->off_departures++;
-        gm_report_error(cycle, "shaped queue %d: departure %d at cycle %lld, ideal %lld "
-                        "(%lld cycles off, bound %d)", qid, queue->departures, cycle, ideal,
-                        deviation, tolerance);
-      }
+    if (held) {
       if (queue->first_bound < 0) {
         queue->first_bound = cycle;
         queue->running_bytes = 0;
@@ -193,13 +272,6 @@ long long gm_shape_departure(long long cycle, int qid, int length, int tolerance
         queue->bound_bytes = queue->running_bytes;
       }
       queue->bound_count++;
-      bucket->level = gm_shape_refill(bucket->level, bucket->rate, wait, bucket->burst);
-      bucket->stamp = ideal;
-    } else {
-      /* Allowed at once, so its time is the scheduler's */
-      bucket->level = gm_shape_refill(bucket->level, bucket->rate, cycle - bucket->stamp,
-                                      bucket->burst);
-      bucket->stamp = cycle;
     }
   }
   queue->last_charge = length + queue->overhead;
@@ -213,14 +285,16 @@ int gm_shape_departures(int qid)
   return qid >= 0 && qid < SHAPE_QUEUES ? shaped[qid].departures : 0;
 }
 
-/* Departures that the bucket held back, the first of which opens the rate window */
+/* Departures that the bucket held back (or, for a metered queue, that close
+   its window) */
 int gm_shape_bound_departures(int qid)
 {
   return qid >= 0 && qid < SHAPE_QUEUES ? shaped[qid].bound_count : 0;
 }
 
 /* Long-run rate in bits per second between the first and the last held-back
-   departure, from the charged bytes sent in between */
+   departure (metered: the first and the last departure), from the charged
+   bytes sent in between */
 double gm_shape_measured_bps(int qid)
 {
   const struct tracked *queue;
@@ -231,6 +305,26 @@ double gm_shape_measured_bps(int qid)
   if (queue->bound_count < 2 || queue->last_bound <= queue->first_bound)
     return 0.0;
   return (double)queue->bound_bytes * 8.0 * CLOCK_HZ / (double)(queue->last_bound - queue->first_bound);
+}
+
+/* Cycles and charged bytes from the first to the last departure of the rate
+   window */
+long long gm_shape_span(int qid)
+{
+  if (qid < 0 || qid >= SHAPE_QUEUES || shaped[qid].first_bound < 0 || shaped[qid].last_bound <= 0)
+    return 0;
+  return shaped[qid].last_bound - shaped[qid].first_bound;
+}
+
+long long gm_shape_window_bytes(int qid)
+{
+  return qid >= 0 && qid < SHAPE_QUEUES ? shaped[qid].bound_bytes : 0;
+}
+
+/* Departures that went beyond the bucket */
+int gm_shape_over_service(int qid)
+{
+  return qid >= 0 && qid < SHAPE_QUEUES ? shaped[qid].over_service : 0;
 }
 
 /* Worst deviation from the ideal cycle, early (which 0, negative) or late */

@@ -104,27 +104,85 @@ static void buckets(void)
 
 static void departures(void)
 {
-  int errors;
+  static const long long gaps_25g[7] = {1, 210, 419, 628, 837, 1046, 1256};
+  int errors, k, exact;
 
-  /* One byte per cycle, burst 84, overhead 20, 64-byte packets. The first
-     leaves with a full bucket, the second at once on the refill since, and
-     the rest every 84 cycles from the second. */
-  gm_shape_track(7, ONE_BYTE, 84, 20, 84LL * ONE_BYTE);
+  /* One byte per cycle, burst 84, overhead 20, 64-byte packets and an egress
+     variation of 2. The first leaves with a full bucket that it empties, so
+     the second is ideal one cycle later, then every 84 cycles. */
+  gm_shape_track(7, ONE_BYTE, 84, 20, 84LL * ONE_BYTE, 2);
   errors = gm_errors();
-  expect(gm_shape_departure(1000, 7, 64, 8) == 0, "first departure anchors");
-  expect(gm_shape_departure(1002, 7, 64, 8) == 0, "second departure is within the burst");
-  expect(gm_shape_departure(1090, 7, 64, 8) == 6, "third departure 6 cycles after 1084");
-  expect(gm_errors() == errors, "departures within 8 cycles");
-  expect(gm_shape_departure(1180, 7, 64, 8) == 12, "fourth departure 12 cycles after 1168");
+  expect(gm_shape_departure(1000, 7, 64) == 0, "first departure anchors");
+  expect(gm_shape_departure(1002, 7, 64) == 1, "second departure 1 cycle after I(1) = 1");
+  expect(gm_shape_departure(1090, 7, 64) == 6, "third departure 6 cycles after I(2) = 84");
+  expect(gm_errors() == errors, "departures within 8 plus 2 cycles");
+  expect(gm_shape_departure(1180, 7, 64) == 12, "fourth departure 12 cycles after I(3) = 168");
   expect(gm_errors() == errors + 1, "a departure 12 cycles late is an error");
-  expect(gm_shape_departure(1250, 7, 64, 8) == -2, "fifth departure 2 cycles before 1252");
-  expect(gm_shape_bound_departures(7) == 3, "three held-back departures");
+  expect(gm_shape_departure(1250, 7, 64) == -2, "fifth departure 2 cycles before I(4) = 252");
+  expect(gm_errors() == errors + 1, "2 cycles early is within the egress variation");
+  expect(gm_shape_departure(1335, 7, 64) == -1, "sixth departure 1 cycle before I(5) = 336");
+  expect(gm_errors() == errors + 1, "1 cycle early is within the egress variation");
+  expect(gm_shape_over_service(7) == 0, "504 bytes from cycle 1000 to 1335 are within the bucket");
+  expect(gm_shape_departure(1417, 7, 64) == -3, "seventh departure 3 cycles before I(6) = 420");
+  expect(gm_errors() == errors + 3 && gm_shape_over_service(7) == 1,
+         "3 cycles early is an error, and 1 byte beyond the bucket");
+  expect(gm_shape_bound_departures(7) == 5, "five held-back departures");
 
-  /* 168 bytes between the held-back departures at 1090 and 1250 */
-  expect(gm_shape_measured_bps(7) > 0.99999 * 168 * 8 * 425.0e6 / 160 &&
-         gm_shape_measured_bps(7) < 1.00001 * 168 * 8 * 425.0e6 / 160,
-         "rate from the observed cycles, 168 bytes in 160 cycles");
-  expect(gm_shape_worst(7, 0) == -2 && gm_shape_worst(7, 1) == 12, "worst early and late");
+  /* 336 bytes between the held-back departures at 1090 and 1417 */
+  expect(gm_shape_measured_bps(7) > 0.99999 * 336 * 8 * 425.0e6 / 327 &&
+         gm_shape_measured_bps(7) < 1.00001 * 336 * 8 * 425.0e6 / 327,
+         "rate from the observed cycles, 336 bytes in 327 cycles");
+  expect(gm_shape_worst(7, 0) == -3 && gm_shape_worst(7, 1) == 12, "worst early and late");
+
+  /* The 25 Gb/s port example: 1,518-byte packets with overhead 20 against a
+     burst of 1,538. Gaps of 209 cycles keep the fraction until one of 210. */
+  gm_shape_track(8, 123361882, 1538, 20, 1538LL * ONE_BYTE, 0);
+  errors = gm_errors();
+  exact = gm_shape_departure(5000, 8, 1518) == 0;
+  for (k = 0; k < 7; k++)
+    exact = exact && gm_shape_departure(5000 + gaps_25g[k], 8, 1518) == 0;
+  expect(exact && gm_errors() == errors, "25 Gb/s ideal times 1, 210, 419, 628, 837, 1046, 1256");
+  expect(gm_shape_departure(5000 + 1256 + 210, 8, 1518) == 1, "the next gap is 209");
+
+  /* 1 Mb/s with a full burst of 169 bytes: 169, 85 and 1 leave three at
+     once, and the fourth waits for 83 bytes, 282,228 cycles after the first
+     however the three were spaced */
+  gm_shape_track(12, 4934, 169, 20, 169LL * ONE_BYTE, 0);
+  errors = gm_errors();
+  gm_shape_departure(100000, 12, 64);
+  expect(gm_shape_departure(100002, 12, 64) == 1 && gm_shape_departure(100004, 12, 64) == 2,
+         "the burst at the pace of the class");
+  expect(gm_shape_departure(100000 + 282228, 12, 64) == 0 && gm_errors() == errors,
+         "the fourth 282,228 cycles after the first");
+
+  /* A queue that sent nothing since its start is not measured */
+  gm_shape_track(9, ONE_BYTE, 84, 20, 84LL * ONE_BYTE, 0);
+  expect(gm_shape_measured_bps(9) == 0.0 && gm_shape_bound_departures(9) == 0, "no departures, no rate");
+
+  /* Metered: 64 and 1,000 bytes between the departures at 100 and 500 */
+  gm_shape_meter(10, 4934, 2000, 20, 0);
+  gm_shape_departure(100, 10, 44);
+  gm_shape_departure(300, 10, 980);
+  gm_shape_departure(500, 10, 64);
+  expect(gm_shape_measured_bps(10) > 0.99999 * 1064 * 8 * 425.0e6 / 400 &&
+         gm_shape_measured_bps(10) < 1.00001 * 1064 * 8 * 425.0e6 / 400,
+         "metered rate, 1,064 bytes in 400 cycles");
+  gm_shape_untrack(10);
+  expect(gm_shape_departure(600, 10, 64) == 0 && gm_shape_bound_departures(10) == 2,
+         "an untracked queue is not followed");
+
+  /* One byte per cycle and a burst of 100: 252 bytes from 1000 to 1110 are
+     40 beyond the 100 + 110 + 2 allowed, and the later pairs are within */
+  gm_shape_meter(11, ONE_BYTE, 100, 20, 2);
+  errors = gm_errors();
+  gm_shape_departure(1000, 11, 64);
+  gm_shape_departure(1020, 11, 64);
+  gm_shape_departure(1100, 11, 64);
+  expect(gm_errors() == errors, "168 bytes in 100 cycles are within the bucket");
+  gm_shape_departure(1110, 11, 64);
+  expect(gm_errors() == errors + 1 && gm_shape_over_service(11) == 1, "the fourth packet is over-service");
+  gm_shape_departure(1240, 11, 64);
+  expect(gm_errors() == errors + 1, "336 bytes from 1000 to 1240 are within the bucket again");
 }
 
 static void pauses(void)

@@ -181,15 +181,28 @@ import "DPI-C" function void gm_shape_track(
   input longint rate,
   input int burst,
   input int overhead,
-  input longint start_level
+  input longint start_level,
+  input int variation
 );
+import "DPI-C" function void gm_shape_meter(
+  input int qid,
+  input longint rate,
+  input int burst,
+  input int overhead,
+  input int variation
+);
+import "DPI-C" function int gm_shape_over_service(input int qid);
+import "DPI-C" function void gm_shape_untrack(input int qid);
 import "DPI-C" function longint gm_shape_departure(
   input longint cycle,
   input int qid,
-  input int length,
-  input int tolerance
+  input int length
 );
+import "DPI-C" function int gm_shape_departures(input int qid);
 import "DPI-C" function int gm_shape_bound_departures(input int qid);
+import "DPI-C" function longint gm_shape_span(input int qid);
+import "DPI-C" function longint gm_shape_window_bytes(input int qid);
+import "DPI-C" function real gm_shape_rate_bps(input longint rate_code);
 import "DPI-C" function real gm_shape_measured_bps(input int qid);
 import "DPI-C" function longint gm_shape_worst(
   input int qid,

@@ -31,9 +31,6 @@ longint first_beat_cycle[NUM_PORTS][NUM_CLASSES];
 longint first_beats[NUM_PORTS][NUM_CLASSES];
 longint last_tlast_cycle[NUM_PORTS];
 
-// Shaped queues followed by the model, and the bound on their departures
-int shape_tolerance = 8;
-
 initial gm_pfc_init(int'(PFC_EN), int'(!$test$plusargs("no_pfc_check")));
 
 task automatic pfc_send(int port, logic [NUM_CLASSES-1:0] enable, int quanta);
@@ -101,7 +98,7 @@ task automatic monitor_flow_control();
       void'(gm_pfc_start(cycle, port, queue_class[qid], seq));
       first_beat_cycle[port][queue_class[qid]] = cycle;
       first_beats[port][queue_class[qid]]++;
-      void'(gm_shape_departure(cycle, qid, length, shape_tolerance));
+      void'(gm_shape_departure(cycle, qid, length));
       record_departure(port, queue_class[qid], length);
     end
   end
