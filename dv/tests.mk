@@ -240,3 +240,15 @@ top_cmds_random_ARGS += +packets=3000
 top_wred_ARGS += +packets=3000
 top_stats_ARGS += +packets=3000
 top_stats_KNOWN := a shared release of a multicast packet matches no packet whose copies are all done, so the model waits for it until the watchdog
+
+# Class and port shapers at the top level and the set-shaper command, with the
+# idle test also on the build whose cycle counter wraps every 65,536 cycles
+SHAPE_TOP_TESTS := shape_port shape_classes shape_idle shape_idle_time16 shape_fair shape_commands
+TESTS += $(SHAPE_TOP_TESTS:%=top_%)
+$(foreach test,$(SHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
+top_shape_idle_ARGS += +watchdog=1500000
+top_shape_idle_time16_FILES := dv/tb/tb_time16.f
+top_shape_idle_time16_ARGS := +TEST=shape_idle +watchdog=1500000

@@ -72,21 +72,60 @@ function automatic real reopened_rate(int index, longint from_cycle, int gap, ou
   return 8.0 * bytes * CLOCK_HZ / (last - first);
 endfunction
 
+// Long-run rate of a stream on a congested port, where a departure can come
+// long after its bucket opened, as the slope of its charged bytes over the
+// cycles of its departures by least squares. The level at each departure is
+// bounded, so it adds noise around the slope and no drift. Bits per second.
+function automatic real fitted_rate(int index, longint from_cycle);
+  real count = 0.0;
+  real mean_cycle = 0.0;
+  real mean_bytes = 0.0;
+  real covariance = 0.0;
+  real variance = 0.0;
+  longint bytes = 0;
+  longint origin = -1;
+  for (int pass = 0; pass < 2; pass++) begin
+    bytes = 0;
+    for (int k = 0; k < stream_count[index]; k++) begin
+      real x;
+      real y;
+      if (stream_cycles[index][k] < from_cycle) continue;
+      if (origin < 0) origin = stream_cycles[index][k];
+      x = real'(stream_cycles[index][k] - origin);
+      y = real'(bytes);
+      if (pass == 0) begin
+        count += 1.0;
+        mean_cycle += x;
+        mean_bytes += y;
+      end else begin
+        covariance += (x - mean_cycle) * (y - mean_bytes);
+        variance += (x - mean_cycle) * (x - mean_cycle);
+      end
+      bytes += stream_charges[index][k];
+    end
+    if (pass == 0 && count > 0.0) begin
+      mean_cycle /= count;
+      mean_bytes /= count;
+    end
+  end
+  if (count < 3.0 || variance <= 0.0) return 0.0;
+  return 8.0 * CLOCK_HZ * covariance / variance;
+endfunction
+
 // A lone shaped queue on each of seven ports at 1 Mb/s to 100 Gb/s, each
 // kept backlogged, against the model's ideal departure times
 task automatic test_shape_rates();
   real rates[7] = '{1.0e6, 10.0e6, 100.0e6, 1.0e9, 10.0e9, 25.0e9, 100.0e9};
+  int depth[7] = '{4, 4, 4, 8, 16, 32, 32};
   longint codes[7];
   int highest[7];
   int window = 850000;
+  int variation = 4;
   bit mixed;
-  longint start;
-  int jitter = 4;
 
   void'($value$plusargs("window=%d", window));
-  void'($value$plusargs("jitter=%d", jitter));
+  void'($value$plusargs("variation=%d", variation));
   mixed = $test$plusargs("mixed");
-  shape_tolerance = 8 + jitter;
   enable_ports(16'h007F);
   for (int index = 0; index < 7; index++) begin
     real bytes_per_cycle = rates[index] / 8.0 / CLOCK_HZ;
@@ -105,17 +144,16 @@ task automatic test_shape_rates();
   cmd_collect(0);
   for (int index = 0; index < 7; index++)
     gm_shape_track(130 + index, codes[index], 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
-                   longint'(64 + CHARGE_OVERHEAD) << 24);
+                   longint'(64 + CHARGE_OVERHEAD) << 24, variation);
 
-  start = cycle;
   fork
-    keep_backlogged(130, 0, 0, 64, highest[0], 4);
-    keep_backlogged(131, 1, 0, 64, highest[1], 4);
-    keep_backlogged(132, 2, 0, 64, highest[2], 4);
-    keep_backlogged(133, 3, 0, 64, highest[3], 4);
-    keep_backlogged(134, 4, 0, 64, highest[4], 8);
-    keep_backlogged(135, 5, 0, 64, highest[5], 8);
-    keep_backlogged(136, 6, 0, 64, highest[6], 8);
+    keep_backlogged(130, 0, 0, 64, highest[0], depth[0]);
+    keep_backlogged(131, 1, 0, 64, highest[1], depth[1]);
+    keep_backlogged(132, 2, 0, 64, highest[2], depth[2]);
+    keep_backlogged(133, 3, 0, 64, highest[3], depth[3]);
+    keep_backlogged(134, 4, 0, 64, highest[4], depth[4]);
+    keep_backlogged(135, 5, 0, 64, highest[5], depth[5]);
+    keep_backlogged(136, 6, 0, 64, highest[6], depth[6]);
     begin
       phase = "lone shaped queues";
       wait_cycles(window);
@@ -124,18 +162,324 @@ task automatic test_shape_rates();
   join
 
   for (int index = 0; index < 7; index++) begin
-    real measured_bps = gm_shape_measured_bps(130 + index);
+    int qid = 130 + index;
+    real measured_bps = gm_shape_measured_bps(qid);
     real error = measured_bps / rates[index] - 1.0;
-    measured($sformatf("queue shaped to %.0f Mb/s, %0s packets, %0d cycles: %.4f Mb/s over %0d held-back departures, error %.4f %% (target 0.05 %%), departures %0d to %0d cycles from the ideal (target 8 plus %0d of egress variation)",
-                       rates[index] / 1.0e6, mixed ? "mixed" : "64-byte", window, measured_bps / 1.0e6,
-                       gm_shape_bound_departures(130 + index), 100.0 * error, gm_shape_worst(130 + index, 0),
-                       gm_shape_worst(130 + index, 1), jitter));
-    if (gm_shape_bound_departures(130 + index) < 2)
-      tb_error($sformatf("queue %0d had %0d held-back departures, too few to measure", 130 + index,
-                         gm_shape_bound_departures(130 + index)));
+    gm_shape_untrack(qid);
+    measured($sformatf("queue shaped to %.0f Mb/s, %0s packets, %0d cycles: %.4f Mb/s over %0d held-back departures, error %.4f %% (target 0.05 %%), departures %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
+                       rates[index] / 1.0e6, mixed ? $sformatf("64- to %0d-byte", highest[index]) : "64-byte", window,
+                       measured_bps / 1.0e6, gm_shape_bound_departures(qid), 100.0 * error, gm_shape_worst(qid, 0),
+                       gm_shape_worst(qid, 1), variation));
+    if (gm_shape_bound_departures(qid) < 2)
+      tb_error($sformatf("queue %0d had %0d held-back departures, too few to measure", qid,
+                         gm_shape_bound_departures(qid)));
     else if (error > 0.0005 || error < -0.0005)
-      tb_error($sformatf("queue %0d at %.4f Mb/s against %.4f Mb/s", 130 + index, measured_bps / 1.0e6, rates[index] / 1.0e6));
+      tb_error($sformatf("queue %0d at %.4f Mb/s against %.4f Mb/s", qid, measured_bps / 1.0e6, rates[index] / 1.0e6));
   end
+
+  // The low rates would hold the drain for a wait of the bucket per packet
+  for (int index = 0; index < 7; index++) set_shaper(SHAPER_QUEUE, 130 + index, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+endtask
+
+// Keeps every listed queue at a depth of at least the given cells, offering
+// one packet per cycle at most and looking at up to 32 queues per cycle
+task automatic feed_queues(int queues[$], int length_min, int length_max, int cells);
+  int next = 0;
+  while (!stop_traffic) begin
+    if (send_queue.size() < 2)
+      for (int tries = 0; tries < 32; tries++) begin
+        int qid = queues[next];
+        next = (next + 1) % queues.size();
+        if (gm_queue_cells(qid) < cells) begin
+          offer(make_packet(qid, qid % NUM_PORTS, 0, random_range(RNG_TEST, length_min, length_max), FAULT_NONE));
+          break;
+        end
+      end
+    @(posedge clk);
+  end
+endtask
+
+// Rates of metered queues between their first and last departures in the
+// window, against the rate their code stands for
+task automatic check_metered(int queues[$], longint code, output real lowest, output real highest,
+                             output int outside);
+  real target = gm_shape_rate_bps(code);
+  lowest = 1.0e12;
+  highest = 0.0;
+  outside = 0;
+  foreach (queues[index]) begin
+    int qid = queues[index];
+    real error = gm_shape_measured_bps(qid) / target - 1.0;
+    gm_shape_untrack(qid);
+    if (gm_shape_bound_departures(qid) < 2 || error > 0.0005 || error < -0.0005) begin
+      if (outside < 5)
+        tb_error($sformatf("queue %0d shaped to %.4f Mb/s sent %.4f Mb/s over %0d departures", qid, target / 1.0e6,
+                           gm_shape_measured_bps(qid) / 1.0e6, gm_shape_bound_departures(qid)));
+      outside++;
+    end
+    if (gm_shape_measured_bps(qid) < lowest) lowest = gm_shape_measured_bps(qid);
+    if (gm_shape_measured_bps(qid) > highest) highest = gm_shape_measured_bps(qid);
+  end
+endtask
+
+// A 1 Mb/s queue whose packets arrive only after the one before has left,
+// while its bucket is closed, and a 1 Mb/s bucket after an idle time of five
+// wraps of a 16-bit cycle counter, both against their ideal times
+task automatic test_shape_sparse();
+  localparam int SPARSE = 170;
+  localparam int IDLE = 171;
+  localparam int IDLE_BURST = 169;
+  longint code = gm_shape_rate_code(1.0e6);
+  int idle = 330000;
+  int variation = 4;
+  longint burst_start;
+  longint fourth;
+
+  void'($value$plusargs("idle=%d", idle));
+  enable_ports(16'h0030);
+  create_queue(SPARSE, 4, 1);
+  create_queue(IDLE, 5, 1);
+  set_shaper(SHAPER_QUEUE, SPARSE, 0, 0, code, 64 + CHARGE_OVERHEAD);
+  set_shaper(SHAPER_QUEUE, IDLE, 0, 0, code, IDLE_BURST);
+  cmd_collect(0);
+  gm_shape_track(SPARSE, code, 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD, longint'(64 + CHARGE_OVERHEAD) << 24, variation);
+  gm_shape_track(IDLE, code, IDLE_BURST, CHARGE_OVERHEAD, longint'(IDLE_BURST) << 24, variation);
+
+  fork
+    begin
+      // Two packets empty the bucket, then each packet comes while the
+      // queue is empty and its bucket closed
+      phase = "sparse arrivals";
+      repeat (2) offer(make_packet(SPARSE, 4, 1, 64, FAULT_NONE));
+      while (gm_shape_departures(SPARSE) < 2) @(posedge clk);
+      for (int packet = 2; packet < 4; packet++) begin
+        wait_cycles(random_range(RNG_TEST, 1000, 150000));
+        offer(make_packet(SPARSE, 4, 1, 64, FAULT_NONE));
+        while (gm_shape_departures(SPARSE) <= packet) @(posedge clk);
+      end
+    end
+    begin
+      // 169, 85 and 1 bytes let three go at once, and the fourth waits for
+      // 83 bytes of refill, which tells a level off by 0.003 bytes
+      offer(make_packet(IDLE, 5, 1, 64, FAULT_NONE));
+      while (gm_shape_departures(IDLE) < 1) @(posedge clk);
+      wait_cycles(idle);
+      gm_shape_track(IDLE, code, IDLE_BURST, CHARGE_OVERHEAD, longint'(IDLE_BURST) << 24, variation);
+      repeat (4) offer(make_packet(IDLE, 5, 1, 64, FAULT_NONE));
+      while (gm_shape_departures(IDLE) < 1) @(posedge clk);
+      burst_start = cycle;
+      while (gm_shape_departures(IDLE) < 4) @(posedge clk);
+      fourth = cycle - burst_start;
+    end
+  join
+
+  measured($sformatf("1 Mb/s queue with 2 packets sent while it was empty and its bucket closed: departures %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
+                     gm_shape_worst(SPARSE, 0), gm_shape_worst(SPARSE, 1), variation));
+  measured($sformatf("1 Mb/s bucket of %0d bytes after %0d idle cycles (%0d wraps of a %0d-bit counter): the fourth packet %0d cycles after the first (ideal 282228), departures %0d to %0d cycles from the ideal",
+                     IDLE_BURST, idle, longint'(idle) >> TIME_W, TIME_W, fourth, gm_shape_worst(IDLE, 0), gm_shape_worst(IDLE, 1)));
+  if (gm_shape_departures(SPARSE) != 4) tb_error($sformatf("queue %0d sent %0d packets", SPARSE, gm_shape_departures(SPARSE)));
+  gm_shape_untrack(SPARSE);
+  gm_shape_untrack(IDLE);
+endtask
+
+// A hot queue crossing zero tokens: rounds of 40 packets sent back to back
+// from a full bucket of 1,000 bytes, at 10, 50 and 100 Gb/s. No departure
+// may go beyond the bucket, and the last of a round comes when the refill
+// has paid for the rest.
+task automatic test_shape_hot();
+  localparam int COUNT = 40;
+  localparam int BURST = 1000;
+  real rates[3] = '{10.0e9, 50.0e9, 100.0e9};
+  int rounds = 30;
+  int variation = 4;
+
+  void'($value$plusargs("rounds=%d", rounds));
+  enable_ports(16'h0700);
+  for (int index = 0; index < 3; index++) begin
+    create_queue(180 + index, 8 + index, 2);
+    set_shaper(SHAPER_QUEUE, 180 + index, 0, 0, gm_shape_rate_code(rates[index]), BURST);
+  end
+  cmd_collect(0);
+
+  for (int index = 0; index < 3; index++) begin
+    int qid = 180 + index;
+    longint code = gm_shape_rate_code(rates[index]);
+    longint refill = gm_shape_wait(-(longint'(BURST + MTU_BYTES) << 24), code);
+    longint earliest = 1 << 30;
+    longint latest = -(1 << 30);
+    int over = 0;
+
+    phase = $sformatf("hot queue at %.0f Gb/s", rates[index] / 1.0e9);
+    for (int round = 0; round < rounds; round++) begin
+      longint ideal;
+      longint offset;
+      wait_cycles(refill + random_range(RNG_TEST, 0, 200));
+      gm_shape_meter(qid, code, BURST, CHARGE_OVERHEAD, variation);
+      for (int packet = 0; packet < COUNT; packet++)
+        offer(make_packet(qid, 8 + index, 2, round % 2 ? random_range(RNG_TEST, 64, 256) : 64, FAULT_NONE));
+      while (gm_shape_departures(qid) < COUNT) @(posedge clk);
+      ideal = gm_shape_wait((longint'(BURST) - gm_shape_window_bytes(qid)) << 24, code);
+      offset = gm_shape_span(qid) - ideal;
+      if (offset < earliest) earliest = offset;
+      if (offset > latest) latest = offset;
+      over += gm_shape_over_service(qid);
+      if (offset < -variation || offset > 8 + variation)
+        tb_error($sformatf("queue %0d round %0d: last packet %0d cycles after the first, ideal %0d", qid, round,
+                           gm_shape_span(qid), ideal));
+    end
+    gm_shape_untrack(qid);
+    measured($sformatf("hot queue at %.0f Gb/s, %0d rounds of %0d packets from a full bucket of %0d bytes: %0d departures beyond the bucket, last packet of a round %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
+                       rates[index] / 1.0e9, rounds, COUNT, BURST, over, earliest, latest, variation));
+  end
+endtask
+
+// 512 queues shaped to 0.19 Gb/s in one class of a port shaped to 100 Gb/s,
+// with 64-byte packets. The cold bucket of every decision must not hold the
+// class up, so the port carries what the queues' rates add up to.
+task automatic test_shape_many();
+  localparam int PORT = 7;
+  int count = 512;
+  int warmup = 20000;
+  int window = 300000;
+  int variation = 64;
+  longint code = gm_shape_rate_code(0.19e9);
+  int queues[$];
+  longint start_packets;
+  real lowest;
+  real highest;
+  int outside;
+
+  void'($value$plusargs("window=%d", window));
+  enable_ports(1 << PORT);
+  set_shaper(SHAPER_PORT, 0, PORT, 0, gm_shape_rate_code(100.0e9), 790);
+  for (int qid = 0; qid < count; qid++) begin
+    create_queue(qid, PORT, 0);
+    set_shaper(SHAPER_QUEUE, qid, 0, 0, code, 64 + CHARGE_OVERHEAD);
+    queues.push_back(qid);
+  end
+  cmd_collect(0);
+
+  fork
+    feed_queues(queues, 64, 64, 3);
+    begin
+      phase = "512 shaped queues on one port";
+      wait_cycles(warmup);
+      foreach (queues[index]) gm_shape_meter(queues[index], code, 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD, variation);
+      start_packets = port_packets[PORT];
+      wait_cycles(window);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  check_metered(queues, code, lowest, highest, outside);
+  measured($sformatf("%0d queues shaped to %.4f Gb/s with 64-byte packets on port %0d shaped to 100 Gb/s: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates, queues from %.4f to %.4f Mb/s, %0d outside 0.05 %%",
+                     count, gm_shape_rate_bps(code) / 1.0e9, PORT, (port_packets[PORT] - start_packets) * CLOCK_HZ / window / 1.0e6,
+                     window, count * gm_shape_rate_bps(code) / (8.0 * (64 + CHARGE_OVERHEAD)) / 1.0e6, lowest / 1.0e6,
+                     highest / 1.0e6, outside));
+endtask
+
+// 1,024 queues shaped to 0.19 Gb/s over 16 ports and four classes each,
+// under class committed and excess rates and port shapers a little above
+// their queues' sums, at about 290 M packets per second. Every queue must
+// keep its rate.
+task automatic test_shape_load();
+  int count = 1024;
+  int warmup = 20000;
+  int window = 200000;
+  int variation = 200;
+  longint code = gm_shape_rate_code(0.19e9);
+  int queues[$];
+  longint start_packets;
+  longint start_bytes[NUM_PORTS];
+  real lowest;
+  real highest;
+  int outside;
+  real port_lowest = 1.0e12;
+  real port_highest = 0.0;
+
+  void'($value$plusargs("window=%d", window));
+  enable_ports(16'hFFFF);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    set_shaper(SHAPER_PORT, 0, port, 0, gm_shape_rate_code(12.5e9), 2000);
+    set_shaper(SHAPER_CIR, 0, port, 0, gm_shape_rate_code(1.0e9), 2000);
+    set_shaper(SHAPER_EIR, 0, port, 1, gm_shape_rate_code(3.5e9), 2000);
+    set_shaper(SHAPER_CIR, 0, port, 2, gm_shape_rate_code(0.5e9), 2000);
+    set_shaper(SHAPER_EIR, 0, port, 2, gm_shape_rate_code(3.5e9), 2000);
+  end
+  for (int qid = 0; qid < count; qid++) begin
+    create_queue(qid, qid % NUM_PORTS, (qid / NUM_PORTS) % 4);
+    set_shaper(SHAPER_QUEUE, qid, 0, 0, code, 64 + CHARGE_OVERHEAD);
+    queues.push_back(qid);
+  end
+  cmd_collect(0);
+
+  fork
+    feed_queues(queues, 64, 64, 3);
+    begin
+      phase = "1,024 shaped queues at full load";
+      wait_cycles(warmup);
+      foreach (queues[index]) gm_shape_meter(queues[index], code, 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD, variation);
+      start_packets = egress_packets;
+      for (int port = 0; port < NUM_PORTS; port++) start_bytes[port] = port_packets[port];
+      wait_cycles(window);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  check_metered(queues, code, lowest, highest, outside);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    real rate = 8.0 * (64 + CHARGE_OVERHEAD) * (port_packets[port] - start_bytes[port]) * CLOCK_HZ / window;
+    if (rate < port_lowest) port_lowest = rate;
+    if (rate > port_highest) port_highest = rate;
+  end
+  measured($sformatf("%0d queues shaped to %.4f Gb/s under shaped classes and ports: %.2f Mpps over %0d cycles, queues from %.4f to %.4f Mb/s, %0d outside 0.05 %% (target 0.05 %%), ports %.3f to %.3f Gb/s charged against their 12.5 Gb/s",
+                     count, gm_shape_rate_bps(code) / 1.0e9, (egress_packets - start_packets) * CLOCK_HZ / window / 1.0e6,
+                     window, lowest / 1.0e6, highest / 1.0e6, outside, port_lowest / 1.0e9, port_highest / 1.0e9));
+endtask
+
+// A shaped queue moved between two nodes while it waits in the wheel, which
+// must not move its departures off their ideal times
+task automatic test_shape_move();
+  localparam int QID = 190;
+  int ports[2] = '{12, 13};
+  int classes[2] = '{1, 4};
+  int moves = 20;
+  int variation = 4;
+  longint code = gm_shape_rate_code(100.0e6);
+
+  require_cmds();
+  void'($value$plusargs("moves=%d", moves));
+  enable_ports(16'h3000);
+  create_queue(QID, ports[0], classes[0]);
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, code, 64 + CHARGE_OVERHEAD);
+  cmd_collect(0);
+  gm_shape_track(QID, code, 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD, longint'(64 + CHARGE_OVERHEAD) << 24, variation);
+
+  fork
+    keep_backlogged(QID, 6, 1, 64, 64, 4);
+    begin
+      // Each move lands within 1,500 cycles of a departure, well inside the
+      // wait of 2,856 cycles in the wheel
+      phase = "moves of a queue in the wheel";
+      while (gm_shape_departures(QID) < 3) @(posedge clk);
+      for (int move = 0; move < moves; move++) begin
+        int seen = gm_shape_departures(QID);
+        while (gm_shape_departures(QID) == seen) @(posedge clk);
+        wait_cycles(random_range(RNG_TEST, 0, 1500));
+        move_queue(QID, ports[(move + 1) % 2], classes[(move + 1) % 2]);
+        cmd_collect(0);
+      end
+      wait_cycles(6000);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  measured($sformatf("%0d moves of a queue shaped to 100 Mb/s while in the wheel: %0d departures, %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
+                     moves, gm_shape_departures(QID), gm_shape_worst(QID, 0), gm_shape_worst(QID, 1), variation));
+  gm_shape_untrack(QID);
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
 endtask
 
 // Port shapers at 25 and 50 Gb/s on congested ports with two classes each,
@@ -189,10 +533,13 @@ task automatic test_shape_port();
 endtask
 
 // A weighted class within its committed rate goes ahead of a strict class,
-// and an excess rate caps a class, on congested ports
+// and an excess rate caps a strict class beside a weighted one, on congested
+// ports. Each queue holds more than the eight packets its class can have
+// pending, so that it stays backlogged in the scheduler.
 task automatic test_shape_classes();
   localparam int CIR_PORT = 14;
   localparam int EIR_PORT = 15;
+  localparam int DEPTH = 200;
   int window = 300000;
   int bursts;
   int longest;
@@ -203,6 +550,7 @@ task automatic test_shape_classes();
 
   void'($value$plusargs("window=%d", window));
   reg_write(reg_node_cfg(CIR_PORT, 7), NODE_CFG_STRICT | MTU_BYTES);
+  reg_write(reg_node_cfg(EIR_PORT, 4), NODE_CFG_STRICT | MTU_BYTES);
   enable_ports(1 << CIR_PORT | 1 << EIR_PORT);
   create_queue(150, CIR_PORT, 7);
   create_queue(151, CIR_PORT, 2);
@@ -217,10 +565,10 @@ task automatic test_shape_classes();
   cmd_collect(0);
 
   fork
-    keep_backlogged(150, 0, 7, 1518, 1518, 64);
-    keep_backlogged(151, 1, 2, 1518, 1518, 64);
-    keep_backlogged(152, 2, 4, 1518, 1518, 64);
-    keep_backlogged(153, 3, 3, 1518, 1518, 64);
+    keep_backlogged(150, 0, 7, 1518, 1518, DEPTH);
+    keep_backlogged(151, 1, 2, 1518, 1518, DEPTH);
+    keep_backlogged(152, 2, 4, 1518, 1518, DEPTH);
+    keep_backlogged(153, 3, 3, 1518, 1518, DEPTH);
     begin
       phase = "class shapers";
       wait_cycles(window);
@@ -228,16 +576,18 @@ task automatic test_shape_classes();
     end
   join
 
-  cir_rate = reopened_rate(2, 2000, 48, bursts, longest);
+  void'(reopened_rate(2, 2000, 48, bursts, longest));
+  cir_rate = fitted_rate(2, 2000);
   cir_error = cir_rate / 10.0e9 - 1.0;
-  measured($sformatf("weighted class 2 with a committed rate of 10 Gb/s beside strict class 7 on a port of about 50 Gb/s: %.4f Gb/s, error %.4f %% (target 0.05 %%), class 7 %.2f Gb/s, at most %0d packets per opening (bound 12 plus one)",
-                     cir_rate / 1.0e9, 100.0 * cir_error, gbps(class_bytes[CIR_PORT][7], cycle), longest));
+  measured($sformatf("weighted class 2 with a committed rate of 10 Gb/s beside strict class 7 on a port of about 50 Gb/s, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), class 7 %.2f Gb/s, at most %0d packets per opening (bound 12 plus one)",
+                     window, cir_rate / 1.0e9, 100.0 * cir_error, gbps(class_bytes[CIR_PORT][7], cycle), longest));
   if (bursts < 10 || cir_error > 0.0005 || cir_error < -0.0005) tb_error("the committed rate of class 2 was not held");
   if (longest > 13) tb_error($sformatf("class 2 sent %0d packets per opening", longest));
-  eir_rate = reopened_rate(3, 2000, 48, bursts, longest);
+  void'(reopened_rate(3, 2000, 48, bursts, longest));
+  eir_rate = fitted_rate(3, 2000);
   eir_error = eir_rate / 5.0e9 - 1.0;
-  measured($sformatf("class 4 with an excess rate of 5 Gb/s beside unshaped class 3: %.4f Gb/s, error %.4f %% (target 0.05 %%), at most %0d packets per opening (bound 12 plus one)",
-                     eir_rate / 1.0e9, 100.0 * eir_error, longest));
+  measured($sformatf("strict class 4 with an excess rate of 5 Gb/s beside unshaped weighted class 3, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), class 3 %.2f Gb/s, at most %0d packets per opening (bound 12 plus one)",
+                     window, eir_rate / 1.0e9, 100.0 * eir_error, gbps(class_bytes[EIR_PORT][3], cycle), longest));
   if (bursts < 10 || eir_error > 0.0005 || eir_error < -0.0005) tb_error("the excess rate of class 4 was not held");
   if (longest > 13) tb_error($sformatf("class 4 sent %0d packets per opening", longest));
 endtask
@@ -282,7 +632,7 @@ task automatic test_shape_idle();
   if (expected_low > BURST) expected_low = BURST;
   if (expected_high > BURST) expected_high = BURST;
   measured($sformatf("1 Mb/s port bucket after %0d idle cycles: level %0d bytes, expected %0d to %0d (%0d wraps of the cycle counter)",
-                     idle, level, expected_low, expected_high, idle >> TIME_W));
+                     idle, level, expected_low, expected_high, longint'(idle) >> TIME_W));
   if (level < expected_low || level > expected_high) tb_error($sformatf("PORT_LEVEL %0d after the idle time", level));
 
   wait_cycles(2 * idle);
@@ -290,30 +640,29 @@ task automatic test_shape_idle();
   measured($sformatf("after %0d more idle cycles: level %0d bytes, expected the burst %0d", 2 * idle, level, BURST));
   if (level != BURST) tb_error($sformatf("PORT_LEVEL %0d, expected the burst", level));
 
-  // From the full bucket three packets go at once and take it below zero,
-  // and the port may take a few more in the 24 cycles its charges need.
-  // The first departure after a gap then waits for the refill, counted from
-  // the first charge, since the bucket is below its burst from then on.
+  // From the full bucket three packets take it to 116, 32 and -52 bytes, and
+  // the fourth waits for the refill, counted from the first charge since the
+  // bucket stays below its burst from then on. The packets come 60 cycles
+  // apart, so that each finds the charges before it in the level. The first
+  // charge meets a full bucket and may lose 24 cycles of refill, and the
+  // bucket may open 24 cycles late.
   phase = "refill after the idle time";
   record_stream(0, PORT, 1);
-  repeat (8) offer(make_packet(160, 0, 1, 64, FAULT_NONE));
+  for (int packet = 0; packet < 4; packet++) begin
+    offer(make_packet(160, 0, 1, 64, FAULT_NONE));
+    wait_cycles(60);
+  end
+  while (stream_count[0] < 4) @(posedge clk);
   burst_count = 0;
-  while (stream_count[0] < 8 && burst_count == 0) begin
-    @(posedge clk);
-    for (int index = 1; index < stream_count[0]; index++)
-      if (burst_count == 0 && stream_cycles[0][index] - stream_cycles[0][index-1] >= 48) burst_count = index;
-  end
-  if (burst_count == 0) begin
-    tb_error($sformatf("all 8 packets left at once from a bucket of %0d bytes", BURST));
-  end else begin
-    gap = stream_cycles[0][burst_count] - stream_cycles[0][0];
-    wait_cycles_ideal = gm_shape_wait(longint'(BURST - 84 * burst_count) * (1 << 24), RATE);
-    measured($sformatf("%0d packets left at once (3 from the burst), the next %0d cycles after the first, ideal %0d (target never early, at most 24 late)",
-                       burst_count, gap, wait_cycles_ideal));
-    if (burst_count < 3 || gap < wait_cycles_ideal - 8 || gap > wait_cycles_ideal + 24 + 8)
-      tb_error($sformatf("%0d packets at once, the next %0d cycles after the first, ideal %0d", burst_count, gap,
-                         wait_cycles_ideal));
-  end
+  for (int index = 0; index < 4; index++)
+    if (stream_cycles[0][index] - stream_cycles[0][0] < 1000) burst_count++;
+  gap = stream_cycles[0][3] - stream_cycles[0][0];
+  wait_cycles_ideal = gm_shape_wait(longint'(BURST - 3 * 84) * (1 << 24), RATE);
+  measured($sformatf("%0d packets 60 cycles apart left at once (3 from the burst), the fourth %0d cycles after the first, ideal %0d (target never early, at most 48 late, plus 8 either way for the egress)",
+                     burst_count, gap, wait_cycles_ideal));
+  if (burst_count != 3 || gap < wait_cycles_ideal - 8 || gap > wait_cycles_ideal + 48 + 8)
+    tb_error($sformatf("%0d packets at once, the fourth %0d cycles after the first, ideal %0d", burst_count, gap,
+                       wait_cycles_ideal));
 endtask
 
 // Three queues of one class on a congested port, one of them shaped to a
@@ -408,6 +757,11 @@ task automatic run_flow_shaping_test(string name);
     "pfc_lossy": test_pfc_lossy();
     "pfc_reset": test_pfc_reset();
     "shape_rates": test_shape_rates();
+    "shape_sparse": test_shape_sparse();
+    "shape_hot": test_shape_hot();
+    "shape_many": test_shape_many();
+    "shape_load": test_shape_load();
+    "shape_move": test_shape_move();
     "shape_port": test_shape_port();
     "shape_classes": test_shape_classes();
     "shape_idle": test_shape_idle();
