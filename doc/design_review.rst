@@ -52,7 +52,9 @@ part it needs is named.
      - high
      - Unshaped queues skip the bucket. A cold queue leaves the head in
        flight while its refill is computed and the class goes on (see R17).
-     - Planned with the shaper.
+     - Top-level test ``shape_many`` (512 queues shaped to 0.19 Gb/s in one
+       class of a port shaped to 100 Gb/s, 64-byte packets, every queue's
+       rate within 0.05 %).
    * - R5
      - Refill, cap, charge and sign test of a hot bucket do not fit in the
        one-cycle head loop with the deficit update.
@@ -60,14 +62,20 @@ part it needs is named.
      - Only the 17-bit deficit sits in the head loop. The hot bucket takes
        two stages after it, and a pick whose earlier charge went negative is
        voided.
-     - Planned with the shaper (synthesis timing of the head loop).
+     - Top-level test ``shape_hot`` (rounds of 40 back-to-back packets from
+       a full bucket at 10, 50 and 100 Gb/s, every departure checked against
+       the bucket, and the last of a round against its ideal time). The head
+       loop's timing is for ``make synth``.
    * - R6
      - A shaped queue that empties with a negative bucket is activated and
        served at once by its next packet, so sparse traffic beats its rate.
      - high
      - Such a queue waits in the timing wheel, and activations are absorbed
        while it is there.
-     - Planned with the shaper.
+     - Top-level tests ``shape_sparse`` and ``shape_sparse_time16`` (a
+       1 Mb/s queue whose packets come while it is empty and its bucket
+       closed, and a 1 Mb/s bucket after five wraps of a 16-bit counter,
+       against the ideal times).
    * - R7
      - The bucket scrubber overwrites charges made to a hot bucket and a fast
        queue over-sends by 0.13 %.
@@ -75,8 +83,9 @@ part it needs is named.
      - Scrubs enter the charge pipeline as zero-length charges under the same
        bypass.
      - Class and port buckets: unit test ``shaper_narrow``, whose scrubs
-       meet charges every few cycles. Queue buckets: planned with the queue
-       shaper.
+       meet charges every few cycles. Queue buckets: top-level tests
+       ``shape_rates`` (100 Gb/s over 850,000 cycles) and
+       ``shape_rates_time16``, whose refreshes come every 16,384 cycles.
    * - R8
      - Class and port nodes sharing the timing wheel with queues need more
        than one insert and drain per cycle.
@@ -87,8 +96,10 @@ part it needs is named.
      - Class and port buckets: unit tests ``shaper`` and ``shaper_narrow``.
        Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert in every
        cycle with the port stalled at most one cycle in two, an expiry in
-       every cycle). The full-load test with shaped queues is planned with
-       the queue shaper.
+       every cycle). Queues at full load: top-level test ``shape_load``
+       (1,024 queues shaped to 0.19 Gb/s over every port, under shaped
+       classes and ports, about 290 M packets per second, every queue's rate
+       within 0.05 %).
    * - R9
      - A packet committed just before a pause waits behind a slow port's
        beat buffer and starts long after the 12-cycle bound.
@@ -173,8 +184,9 @@ part it needs is named.
      - A cold queue leaves the head while its refill is computed, so the
        class does not wait (R4), and returns to the front of its class list,
        not the tail, with its deficit kept.
-     - Planned with the shaper (fairness of one shaped and one unshaped
-       queue in a class).
+     - Top-level test ``shape_fair`` (a queue shaped to 100 Gb/s and an
+       unshaped queue, both with 64-byte packets, and a third queue, under
+       the fairness check).
    * - R18
      - The egress and the free engine finish the last two copies of a
        multicast packet in one cycle. Each sees the other's old count and

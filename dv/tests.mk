@@ -242,7 +242,9 @@ top_stats_ARGS += +packets=3000
 top_stats_KNOWN := a shared release of a multicast packet matches no packet whose copies are all done, so the model waits for it until the watchdog
 
 # Class and port shapers at the top level and the set-shaper command, with the
-# idle test also on the build whose cycle counter wraps every 65,536 cycles
+# idle test also on the build whose cycle counter wraps every 65,536 cycles.
+# The narrow build runs in the simulator, which compiles it in seconds where
+# Verilator would build a second top-level model.
 SHAPE_TOP_TESTS := shape_port shape_classes shape_idle shape_idle_time16 shape_fair shape_commands
 TESTS += $(SHAPE_TOP_TESTS:%=top_%)
 $(foreach test,$(SHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
@@ -252,3 +254,31 @@ $(foreach test,$(SHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
 top_shape_idle_ARGS += +watchdog=1500000
 top_shape_idle_time16_FILES := dv/tb/tb_time16.f
 top_shape_idle_time16_ARGS := +TEST=shape_idle +watchdog=1500000
+top_shape_idle_time16_SIMS := sim
+
+# Queue shapers and the timing wheel at the top level. shape_rates runs the
+# seven rates at once over the full 850,000 cycles, with 64-byte and with
+# mixed packets. On the 16-bit counter the buckets are refreshed every
+# 16,384 cycles, so shape_rates_time16 meets charges with refreshes, over a
+# shorter window and from 1 Gb/s up.
+QSHAPE_TOP_TESTS := shape_rates shape_rates_mixed shape_rates_time16 shape_sparse shape_sparse_time16 \
+  shape_hot shape_many shape_load shape_move
+TESTS += $(QSHAPE_TOP_TESTS:%=top_%)
+$(foreach test,$(QSHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test))\
+  $(eval top_$(test)_KNOWN := the queue shapers are not built, so a shaped queue is sent unshaped))
+top_shape_rates_ARGS += +watchdog=1500000
+top_shape_rates_mixed_ARGS := +TEST=shape_rates +mixed +watchdog=1500000
+top_shape_rates_time16_FILES := dv/tb/tb_time16.f
+top_shape_rates_time16_ARGS := +TEST=shape_rates +window=200000 +first=3
+top_shape_rates_time16_SIMS := sim
+top_shape_sparse_ARGS += +watchdog=1500000
+top_shape_sparse_time16_FILES := dv/tb/tb_time16.f
+top_shape_sparse_time16_ARGS := +TEST=shape_sparse +watchdog=1500000
+top_shape_sparse_time16_SIMS := sim
+top_shape_rates_TIMEOUT := 1800
+top_shape_rates_mixed_TIMEOUT := 1800
+top_shape_sparse_TIMEOUT := 1200
+top_shape_sparse_time16_TIMEOUT := 1200

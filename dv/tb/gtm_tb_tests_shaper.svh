@@ -121,13 +121,16 @@ task automatic test_shape_rates();
   int highest[7];
   int window = 850000;
   int variation = 4;
+  int first = 0;
   bit mixed;
 
+  // +first=N leaves out the N lowest rates, for a window too short for them
   void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("first=%d", first));
   void'($value$plusargs("variation=%d", variation));
   mixed = $test$plusargs("mixed");
   enable_ports(16'h007F);
-  for (int index = 0; index < 7; index++) begin
+  for (int index = first; index < 7; index++) begin
     real bytes_per_cycle = rates[index] / 8.0 / CLOCK_HZ;
     codes[index] = gm_shape_rate_code(rates[index]);
     // Mixed lengths are kept short enough at the low rates for a few
@@ -142,18 +145,18 @@ task automatic test_shape_rates();
     set_shaper(SHAPER_QUEUE, 130 + index, 0, 0, codes[index], 64 + CHARGE_OVERHEAD);
   end
   cmd_collect(0);
-  for (int index = 0; index < 7; index++)
+  for (int index = first; index < 7; index++)
     gm_shape_track(130 + index, codes[index], 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
                    longint'(64 + CHARGE_OVERHEAD) << 24, variation);
 
   fork
-    keep_backlogged(130, 0, 0, 64, highest[0], depth[0]);
-    keep_backlogged(131, 1, 0, 64, highest[1], depth[1]);
-    keep_backlogged(132, 2, 0, 64, highest[2], depth[2]);
-    keep_backlogged(133, 3, 0, 64, highest[3], depth[3]);
-    keep_backlogged(134, 4, 0, 64, highest[4], depth[4]);
-    keep_backlogged(135, 5, 0, 64, highest[5], depth[5]);
-    keep_backlogged(136, 6, 0, 64, highest[6], depth[6]);
+    if (first <= 0) keep_backlogged(130, 0, 0, 64, highest[0], depth[0]);
+    if (first <= 1) keep_backlogged(131, 1, 0, 64, highest[1], depth[1]);
+    if (first <= 2) keep_backlogged(132, 2, 0, 64, highest[2], depth[2]);
+    if (first <= 3) keep_backlogged(133, 3, 0, 64, highest[3], depth[3]);
+    if (first <= 4) keep_backlogged(134, 4, 0, 64, highest[4], depth[4]);
+    if (first <= 5) keep_backlogged(135, 5, 0, 64, highest[5], depth[5]);
+    if (first <= 6) keep_backlogged(136, 6, 0, 64, highest[6], depth[6]);
     begin
       phase = "lone shaped queues";
       wait_cycles(window);
@@ -161,7 +164,7 @@ task automatic test_shape_rates();
     end
   join
 
-  for (int index = 0; index < 7; index++) begin
+  for (int index = first; index < 7; index++) begin
     int qid = 130 + index;
     real measured_bps = gm_shape_measured_bps(qid);
     real error = measured_bps / rates[index] - 1.0;
@@ -178,7 +181,7 @@ task automatic test_shape_rates();
   end
 
   // The low rates would hold the drain for a wait of the bucket per packet
-  for (int index = 0; index < 7; index++) set_shaper(SHAPER_QUEUE, 130 + index, 0, 0, 0, 0, 1'b0);
+  for (int index = first; index < 7; index++) set_shaper(SHAPER_QUEUE, 130 + index, 0, 0, 0, 0, 1'b0);
   cmd_collect(0);
 endtask
 
@@ -665,8 +668,10 @@ task automatic test_shape_idle();
                        wait_cycles_ideal));
 endtask
 
-// Three queues of one class on a congested port, one of them shaped to a
-// rate it never reaches, under the fairness check
+// Three queues of one class on a congested port under the fairness check.
+// The first is shaped to a rate it never reaches and the second is not, and
+// both send 64-byte packets, so the shaped queue's bucket is hot within a
+// visit and cold at the next.
 task automatic test_shape_fair();
   localparam int PORT = 2;
   int queues[3] = '{60, 61, 62};
@@ -687,7 +692,7 @@ task automatic test_shape_fair();
         int index = turn;
         turn = (turn + 1) % 3;
         if (gm_queue_cells(queues[index]) < 96 && send_queue.size() < 2)
-          offer(make_packet(queues[index], 1, 3, index == 0 ? 64 : random_range(RNG_TEST, 64, 1500), FAULT_NONE));
+          offer(make_packet(queues[index], 1, 3, index < 2 ? 64 : random_range(RNG_TEST, 64, 1500), FAULT_NONE));
         else
           @(posedge clk);
       end
@@ -701,7 +706,7 @@ task automatic test_shape_fair();
       stop_traffic = 1'b1;
     end
   join
-  measured($sformatf("%0d cycles on port %0d at 25 %% ready: queue shaped to 100 Gb/s with 64-byte packets beside two unshaped queues, served %.2f, %.2f and %.2f quanta",
+  measured($sformatf("%0d cycles on port %0d at 25 %% ready: a queue shaped to 100 Gb/s and an unshaped queue with 64-byte packets, and an unshaped queue of 64 to 1,500 bytes, served %.2f, %.2f and %.2f quanta",
                      window, PORT, real'(queue_bytes[60]) / quanta[0], real'(queue_bytes[61]) / quanta[1],
                      real'(queue_bytes[62]) / quanta[2]));
 endtask
