@@ -243,7 +243,8 @@ top_stats_ARGS += +packets=3000
 # Class and port shapers at the top level and the set-shaper command, with the
 # idle test also on the build whose cycle counter wraps every 65,536 cycles.
 # The narrow build runs in the simulator, which compiles it in seconds where
-# Verilator would build a second top-level model.
+# Verilator would build a second top-level model, and so do the runs of near
+# a million cycles, which the simulator ran about four times faster.
 SHAPE_TOP_TESTS := shape_port shape_classes shape_idle shape_idle_time16 shape_fair shape_commands
 TESTS += $(SHAPE_TOP_TESTS:%=top_%)
 $(foreach test,$(SHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
@@ -251,6 +252,7 @@ $(foreach test,$(SHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_shape_idle_ARGS += +watchdog=1500000
+top_shape_idle_SIMS := sim
 top_shape_idle_time16_FILES := dv/tb/tb_time16.f
 top_shape_idle_time16_ARGS := +TEST=shape_idle +watchdog=1500000
 top_shape_idle_time16_SIMS := sim
@@ -270,6 +272,9 @@ $(foreach test,$(QSHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_KNOWN := the queue shapers are not built, so a shaped queue is sent unshaped))
 top_shape_rates_ARGS += +watchdog=1500000
 top_shape_rates_mixed_ARGS := +TEST=shape_rates +mixed +watchdog=1500000
+top_shape_rates_SIMS := sim
+top_shape_rates_mixed_SIMS := sim
+top_shape_sparse_SIMS := sim
 top_shape_rates_time16_FILES := dv/tb/tb_time16.f
 top_shape_rates_time16_ARGS := +TEST=shape_rates +window=200000 +first=3
 top_shape_rates_time16_SIMS := sim
@@ -277,7 +282,5 @@ top_shape_sparse_ARGS += +watchdog=1500000
 top_shape_sparse_time16_FILES := dv/tb/tb_time16.f
 top_shape_sparse_time16_ARGS := +TEST=shape_sparse +watchdog=1500000
 top_shape_sparse_time16_SIMS := sim
-top_shape_rates_TIMEOUT := 1800
-top_shape_rates_mixed_TIMEOUT := 1800
-top_shape_sparse_TIMEOUT := 1200
-top_shape_sparse_time16_TIMEOUT := 1200
+top_shape_rates_TIMEOUT := 1200
+top_shape_rates_mixed_TIMEOUT := 1200
