@@ -208,6 +208,35 @@ module gtm_cell_free_fifo #(
 
   a_ram_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_count_r <= FULL_COUNT);
+
+  // Shadow of the listed indices: an index is popped only while listed and
+  // pushed back only while not, so none is handed out twice
+  logic listed_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        listed_r[index] <= LAZY_FILL;
+      end
+    end else begin
+      if (fill_write) begin
+        listed_r[fill_index_r[ADDR_W-1:0]] <= 1'b1;
+      end
+      if (i_pop) begin
+        listed_r[o_head[ADDR_W-1:0]] <= 1'b0;
+      end
+      if (i_push) begin
+        listed_r[i_push_data[ADDR_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_pop_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> listed_r[o_head[ADDR_W-1:0]]);
+
+  a_push_unlisted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push |-> !listed_r[i_push_data[ADDR_W-1:0]]);
 `endif
 
 endmodule

@@ -238,6 +238,33 @@ module gtm_cell_refs
       end
     end
   end
+
+  // Shadow of retired chains: a packet retires once, and its chain goes to
+  // the free engine once, after the retire
+  logic retired_r[NUM_CELLS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < NUM_CELLS; index++) begin
+        retired_r[index] <= 1'b0;
+      end
+    end else begin
+      if (retire_pop) begin
+        retired_r[cell_addr(retire_head.first_cell)] <= 1'b0;
+      end
+      if (retire) begin
+        retired_r[cell_addr(s1_done_data_r.first_cell)] <= 1'b1;
+      end
+    end
+  end
+
+  a_retire_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire |-> !retired_r[cell_addr(s1_done_data_r.first_cell)]);
+
+  a_chain_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chain_valid |-> retired_r[cell_addr(o_chain.first_cell)]);
 `endif
 
 endmodule

@@ -240,6 +240,41 @@ module gtm_stats_rmw
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_read_valid && o_read_ready |-> ##3 o_read_done);
+
+  // Shadow of every counter pair, in the order the operations enter S0. A
+  // read must return the events taken before it since the last clear, so
+  // the forwarding neither loses an event nor counts one twice.
+  counter_t shadow_low_r [NUM_QUEUES];
+  counter_t shadow_high_r[NUM_QUEUES];
+  counter_t expect_r     [3];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < NUM_QUEUES; index++) begin
+        shadow_low_r[index]  <= '0;
+        shadow_high_r[index] <= '0;
+      end
+    end else begin
+      expect_r[1] <= expect_r[0];
+      expect_r[2] <= expect_r[1];
+      if (s0_valid && !s0_op.read) begin
+        shadow_low_r[s0_op.addr]  <= shadow_low_r[s0_op.addr] + counter_t'(s0_op.add_low);
+        shadow_high_r[s0_op.addr] <= shadow_high_r[s0_op.addr] + counter_t'(s0_op.add_high);
+      end
+      if (s0_valid && s0_op.read) begin
+        expect_r[0] <= s0_op.high ? shadow_high_r[s0_op.addr] : shadow_low_r[s0_op.addr];
+        if (s0_op.clear && s0_op.high) begin
+          shadow_high_r[s0_op.addr] <= '0;
+        end
+        if (s0_op.clear && !s0_op.high) begin
+          shadow_low_r[s0_op.addr] <= '0;
+        end
+      end
+    end
+  end
+
+  a_read_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_read_done |-> o_read_value == expect_r[2]);
 `endif
 
 endmodule
