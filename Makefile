@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 600
 include tools/tools.mk
 include dv/tests.mk
 
-.PHONY: all ci lint elab test mutants synth check-tools clean FORCE
+.PHONY: all ci lint elab test mutants formal synth check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -113,6 +113,19 @@ mutants: $(MUTANT_CHECKS:%=$(RESULTS)/%)
 	@dv/mutants/run.sh --status
 	@dv/summary.sh $^
 
+# Proofs at small sizes, each a name of dv/formal and a task of its file
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_PROOFS := free_fifo:walk free_fifo:lazy free_fifo:empty cell_refs stats_rmw
+FORMAL_TIMEOUT ?= 1800
+FORMAL_CHECKS := $(subst :,.,$(FORMAL_PROOFS:%=formal.%))
+
+$(RESULTS)/formal.%: FORCE
+	@dv/check.sh $@ -s $(FORMAL_TIMEOUT) -- dv/formal/run.sh $(FORMAL_DIR) $(subst ., ,$*)
+	@grep -h '^MEASURED' $@.log | sed 's/^/    /'
+
+formal: $(FORMAL_CHECKS:%=$(RESULTS)/%)
+	@dv/summary.sh $^
+
 # Synthesis of the full build at the slow corner, outside CI
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
@@ -132,7 +145,7 @@ synth:
 	@set -o pipefail; python3 syn/report.py $(SYNTH_DIR)/summary.txt | tee $(SYNTH_DIR)/report.txt
 
 # Everything that CI runs, with one closing count
-CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(MUTANT_CHECKS)
+CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(MUTANT_CHECKS) $(FORMAL_CHECKS)
 
 ci: check-tools
 	@$(MAKE) --no-print-directory $(CI_CHECKS:%=$(RESULTS)/%)
@@ -141,7 +154,7 @@ ci: check-tools
 
 check-tools:
 	@missing=0; \
-	for command in verilator slang $(CC) c++ perl timeout $(TOOL_COMMANDS); do \
+	for command in verilator slang sby yosys $(CC) c++ perl timeout $(TOOL_COMMANDS); do \
 	  command -v $$command >/dev/null || { echo "required tool not found: $$command"; missing=1; }; \
 	done; exit $$missing
 
