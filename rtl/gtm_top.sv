@@ -320,7 +320,11 @@ module gtm_top
 
   // Releases besides the egress: malformed packets first, then the shared
   // shares of retired multicast packets, then flushed packets
-  assign rel_aux_valid = rel_ingress_valid || rel_refs_valid || flush_rel_valid;
+  logic flush_rel_slot;
+  logic flush_pair_ready;
+
+  assign rel_aux_valid = rel_ingress_valid || rel_refs_valid
+      || (flush_rel_valid && (!flush_copy_valid || flush_done_ready));
   always_comb begin
     if (rel_ingress_valid) begin
       rel_aux = rel_ingress;
@@ -332,7 +336,15 @@ module gtm_top
   end
   assign rel_ingress_ready = rel_aux_ready;
   assign rel_refs_ready = rel_aux_ready && !rel_ingress_valid;
-  assign flush_rel_ready = rel_aux_ready && !rel_ingress_valid && !rel_refs_valid;
+  assign flush_rel_slot = rel_aux_ready && !rel_ingress_valid && !rel_refs_valid;
+
+  // A flushed multicast copy hands its queue release to admission and its
+  // done to the reference counts in one cycle. Neither takes the egress's
+  // cycles, so the counts see copies done in the order their queue releases
+  // are reported, and a shared release never overtakes the queue release of
+  // the copy that retired its packet.
+  assign flush_pair_ready = flush_rel_slot && flush_done_ready;
+  assign flush_rel_ready = flush_copy_valid ? flush_pair_ready : flush_rel_slot;
 
   // Chains of malformed packets go ahead of those of a flush, and a flushed
   // multicast copy completes in the reference counts instead
@@ -340,9 +352,9 @@ module gtm_top
   assign chain = ingress_chain_valid ? ingress_chain : flush_chain;
   assign ingress_chain_ready = chain_ready;
   assign flush_chain_ready = chain_ready && !ingress_chain_valid;
-  assign flush_done_valid = flush_copy_valid;
+  assign flush_done_valid = flush_copy_valid && flush_rel_slot;
   assign flush_done = flush_copy;
-  assign flush_copy_ready = flush_done_ready;
+  assign flush_copy_ready = flush_pair_ready;
 
   logic rel_egr_valid;
   rel_t rel_egr;
@@ -634,6 +646,14 @@ module gtm_top
   a_pause_start_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pend_free_valid |-> !pause_d2_r[pend_free_node[NODE_W-1:CLASS_W]][pend_free_node[CLASS_W-1:0]]);
+
+  a_flush_pair_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_copy_valid |-> flush_rel_valid);
+
+  a_flush_pair_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_done_valid && flush_done_ready |-> rel_aux_valid && rel_aux_ready
+      && !rel_ingress_valid && !rel_refs_valid);
 `endif
 
 endmodule
