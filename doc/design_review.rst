@@ -186,7 +186,11 @@ part it needs is named.
        retired exactly once) and ``queue_manager`` (a flushed multicast copy
        goes to that pipeline, never to the free engine). Top-level test
        ``mcast_flush`` sweeps a real flush of one copy's queue over 48 delays
-       around the egress of the other copy.
+       around the egress of the other copy. Multicast test
+       ``mcast_flush_busy`` flushes the last copies of multicast packets
+       (917 on seed 1) while the egress reports a release in almost every
+       cycle, and checks that each shared release comes after the queue
+       release of its packet's flushed copy.
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.

@@ -125,7 +125,7 @@ cell_refs_SEED := 1
 cell_refs_SIMS := verilator sim
 
 # Multicast at the top level, with the testbench's own scoreboard of copies
-MCAST_TESTS := registers random exhaust
+MCAST_TESTS := registers random exhaust flush_busy
 TESTS += $(MCAST_TESTS:%=mcast_%)
 $(foreach test,$(MCAST_TESTS),$(eval mcast_$(test)_TOP := tb_mcast)\
   $(eval mcast_$(test)_FILES := dv/tb/tb_mcast.f)\

@@ -111,6 +111,8 @@ module tb_mcast
     bit    malformed;
     int    admitted;
     int    received;
+    int    flushed;
+    int    last_qid;
     bit    shared_released;
   } packet_t;
 
@@ -151,6 +153,9 @@ module tb_mcast
   longint mid_replication_drops;
   int queue_adm_copies[int];
   int queue_rel_copies[int];
+  longint copies_flushed;
+  bit flush_queue[int];
+  bit flush_traffic_stop;
   bit lossless_prio[NUM_CLASSES];
 
   // Ingress and egress control
@@ -349,6 +354,8 @@ module tb_mcast
     packet.malformed = malformed;
     packet.admitted = 0;
     packet.received = 0;
+    packet.flushed = 0;
+    packet.last_qid = -1;
     packet.shared_released = 1'b0;
     packets[seq] = packet;
     if (malformed) malformed_sent++;
@@ -459,7 +466,10 @@ module tb_mcast
         queue_rel_copies[qid]++;
       end
       if (occ_rel.rel_queue && occ_rel.rel_shared) rel_both++;
-      else if (occ_rel.rel_queue) rel_queue_only++;
+      else if (occ_rel.rel_queue) begin
+        rel_queue_only++;
+        if (flush_queue.exists(qid)) note_flushed(qid);
+      end
       else if (occ_rel.rel_shared) begin
         rel_shared_only++;
         match_shared_release(occ_rel);
@@ -467,19 +477,39 @@ module tb_mcast
     end
   end
 
+  // Queues of a disabled port send nothing, so each of their queue releases
+  // discards the oldest copy by a flush
+  function automatic void note_flushed(int qid);
+    int seq;
+    if (queue_expect[qid].size() == 0) begin
+      error($sformatf("queue release of flushed queue %0d, which holds no copy", qid));
+      return;
+    end
+    seq = queue_expect[qid].pop_front();
+    packets[seq].flushed++;
+    packets[seq].last_qid = qid;
+    copies_flushed++;
+    foreach (expect_at_port[port]) expect_at_port[port].delete(seq);
+  endfunction
+
   // A shared release belongs to a multicast packet whose admitted copies have
-  // all left, the oldest such packet with the same pair and cells
+  // all left or been flushed, the oldest such packet with the same pair and
+  // cells. A packet whose copies end with a flush is released with the
+  // flushed copy's queue.
   function automatic void match_shared_release(occ_rel_t release_event);
     foreach (packets[seq]) begin
       if (packets[seq].mcast && !packets[seq].malformed && !packets[seq].shared_released
-          && packets[seq].admitted > 0 && packets[seq].received == packets[seq].admitted
+          && packets[seq].admitted > 0
+          && packets[seq].received + packets[seq].flushed == packets[seq].admitted
+          && (packets[seq].flushed == 0 || packets[seq].last_qid == int'(release_event.qid))
           && packets[seq].iport == int'(release_event.iport) && packets[seq].prio == int'(release_event.prio)
           && (packets[seq].length + CELL_BYTES - 1) / CELL_BYTES == int'(release_event.cells)) begin
         packets[seq].shared_released = 1'b1;
         return;
       end
     end
-    error($sformatf("shared release %p before every copy of its packet left", release_event));
+    error($sformatf("shared release (queue %0d, port %0d, priority %0d, %0d cells) before every copy of its packet was done",
+                    release_event.qid, release_event.iport, release_event.prio, release_event.cells));
   endfunction
 
   // Wait until everything sent has been decided, has left or was dropped
@@ -539,8 +569,9 @@ module tb_mcast
     if (rel_queue_only != copies_admitted - unicast_admitted - malformed_mcast_held)
       error($sformatf("%0d copy releases, %0d expected", rel_queue_only,
                       copies_admitted - unicast_admitted - malformed_mcast_held));
-    if (copies_received != copies_admitted - copies_of_malformed())
-      error($sformatf("%0d copies received, %0d expected", copies_received, copies_admitted - copies_of_malformed()));
+    if (copies_received != copies_admitted - copies_of_malformed() - copies_flushed)
+      error($sformatf("%0d copies received, %0d expected", copies_received,
+                      copies_admitted - copies_of_malformed() - copies_flushed));
     reg_expect(REG_DROP_COUNT, int'(verdict_drops + empty_group_drops + malformed_admitted), "DROP_COUNT");
     reg_expect(REG_LEN_ERROR_COUNT, int'(malformed_sent), "LEN_ERROR_COUNT");
   endtask
@@ -658,6 +689,53 @@ module tb_mcast
     wait_idle();
   endtask
 
+  // Flushes that end multicast packets while the egress reports a release in
+  // almost every cycle. Port 0 is disabled, so the copies of group {0, 1} for
+  // port 0 wait in its queues until a flush discards them, after their port 1
+  // copies have left. Each flushed copy is the last of its packet, and its
+  // queue release must come before the packet's shared release.
+  task automatic test_flush(int count);
+    int data;
+    int group = NUM_TEST_GROUPS;
+
+    reg_write(REG_PORT_CFG, 'h1400);
+    write_group(group, 16'h0003);
+    for (int index = 0; index < count; index++) begin
+      send(1'b1, group, $urandom_range(0, NUM_PORTS - 1), $urandom_range(0, NUM_CLASSES - 1),
+           $urandom_range(64, 3 * CELL_BYTES));
+      while (send_queue.size() > 8) @(posedge clk);
+    end
+    while (send_queue.size() != 0 || expect_reqs.size() != 0 || expect_at_port[1].size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (expect_at_port[0].size() == 0) error("no copy waits on the disabled port");
+
+    // One-beat unicast packets to ports 2 to 15 keep the egress busy
+    fork
+      while (!flush_traffic_stop) begin
+        send(1'b0, $urandom_range(2, NUM_PORTS - 1) * NUM_CLASSES + $urandom_range(0, NUM_CLASSES - 1),
+             $urandom_range(0, NUM_PORTS - 1), $urandom_range(0, NUM_CLASSES - 1), 64);
+        while (send_queue.size() > 4) @(posedge clk);
+      end
+    join_none
+    repeat (500) @(posedge clk);
+    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
+      int polls = 0;
+      flush_queue[mcast_queue_of[0][prio]] = 1'b1;
+      reg_write(REG_CMD_ARG0, mcast_queue_of[0][prio]);
+      reg_write(REG_CMD, 4);
+      do begin
+        reg_read(REG_CMD_CPL, data);
+        polls++;
+      end while (data[31] == 1'b0 && polls < 1000);
+      if (data[31] == 1'b0 || data[3:0] != 0)
+        error($sformatf("flush of queue %0d: completion 0x%08h", mcast_queue_of[0][prio], data));
+      repeat (50) @(posedge clk);
+    end
+    flush_traffic_stop = 1'b1;
+    wait_idle();
+    if (expect_at_port[0].size() != 0) error($sformatf("%0d copies left on port 0 after the flushes", expect_at_port[0].size()));
+  endtask
+
   // Buffer exhaustion while packets are being replicated: egress held, large
   // multicast packets to wide groups until cells and descriptors run out,
   // with lossy and lossless copies mixed
@@ -738,6 +816,14 @@ module tb_mcast
     case (test_name)
       "registers": begin
         test_registers();
+      end
+      "flush_busy": begin
+        setup(1'b0);
+        test_flush(packet_count);
+        $display("MEASURED mcast_flush_busy: %0d copies flushed, %0d received, %0d shared releases",
+                 copies_flushed, copies_received, rel_shared_only);
+        if (copies_flushed == 0) error("no copy was flushed");
+        check_idle();
       end
       "exhaust": begin
         setup(1'b1);
