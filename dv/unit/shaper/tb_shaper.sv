@@ -568,11 +568,17 @@ module tb_shaper
       check_level(NUM_NODES + quiet_node);
       quiet_node = -1;
       if (round % 8 == 7) begin
-        // Settle, then change one bucket during traffic
+        // Change one bucket during traffic. Its node is held quiet around
+        // the setting, because the specification does not say whether a
+        // charge still in the pipeline meets the old bucket or the new one.
         int b;
         b = active_nodes[$urandom_range(0, active_nodes.size() - 1)];
+        quiet_node = b;
         if ($urandom_range(0, 1) == 0) b += NUM_NODES;
+        idle(8);
         set_bucket(b, $urandom_range(0, 3) != 0, random_rate(), $urandom_range(1, 20000));
+        idle(8);
+        quiet_node = -1;
       end
       if (round % 5 == 4) begin
         traffic_on = 1'b0;
