@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 600
 include tools/tools.mk
 include dv/tests.mk
 
-.PHONY: all ci lint elab test mutants formal synth check-tools clean FORCE
+.PHONY: all ci lint elab test mutants coverage formal synth check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -113,6 +113,47 @@ mutants: $(MUTANT_CHECKS:%=$(RESULTS)/%)
 	@dv/mutants/run.sh --status
 	@dv/summary.sh $^
 
+# Line and branch coverage of the RTL. Each testbench is built once more with
+# coverage at -O0, because the chosen tests are short beside the build, and
+# each test writes its own data file for the merge.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_GOAL := 90
+# Reason for a figure below the goal, which then counts as a known failure
+COVERAGE_KNOWN :=
+COVERAGE_TESTS ?= $(COVERAGE_TOP_TESTS) $(COVERAGE_UNIT_TESTS)
+COVERAGE_TOP_TESTS ?= top_cmds_random top_mcast top_malformed top_pfc_stop
+COVERAGE_UNIT_TESTS ?= csr admission_wred stats cell_buffer ram_macros egress cell_refs
+COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
+COVERAGE_CXX_OPT := -O0
+
+$(COVERAGE_DIR)/%/status: FORCE
+	@mkdir -p $(@D)/dpi
+	@echo "building $* under Verilator with coverage"
+	@( for source in $($(BENCH_TEST_$*)_C); do \
+	    object=$(@D)/dpi/$$(basename $$source .c).o; \
+	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
+	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
+	  done; \
+	  verilator $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) \
+	    -MAKEFLAGS "OPT_FAST=$(COVERAGE_CXX_OPT) OPT_SLOW=$(COVERAGE_CXX_OPT) OPT_GLOBAL=$(COVERAGE_CXX_OPT)" \
+	    --top-module $($(BENCH_TEST_$*)_TOP) -f $($(BENCH_TEST_$*)_FILES) \
+	    $(foreach source,$($(BENCH_TEST_$*)_C),$(abspath $(@D)/dpi/$(notdir $(source:.c=.o)))) \
+	    --Mdir $(@D) -o sim -j $(JOBS) \
+	) >$(@D)/build.log 2>&1; echo $$? >$@
+
+$(RESULTS)/coverage.%: $$(COVERAGE_DIR)/$$(BENCH_$$*)/status
+	@mkdir -p $(COVERAGE_DIR)/data && rm -f $(COVERAGE_DIR)/data/$*.dat
+	@dv/check.sh $@ -t '%Error|%Fatal' -b $< $(call test_flags,$*) -- \
+	  $(COVERAGE_DIR)/$(BENCH_$*)/sim +verilator+seed+$(call test_seed,$*) \
+	  +verilator+rand+reset+2 +seed=$(call test_seed,$*) \
+	  +verilator+coverage+file+$(COVERAGE_DIR)/data/$*.dat $($*_ARGS)
+
+$(RESULTS)/coverage: $(COVERAGE_TESTS:%=$(RESULTS)/coverage.%) FORCE
+	@dv/coverage/merge.sh $@ $(COVERAGE_DIR) $(COVERAGE_GOAL) '$(COVERAGE_KNOWN)' $(COVERAGE_TESTS)
+
+coverage: $(RESULTS)/coverage
+	@dv/summary.sh $(COVERAGE_TESTS:%=$(RESULTS)/coverage.%) $<
+
 # Proofs at small sizes, each a name of dv/formal and a task of its file
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS := free_fifo:walk free_fifo:lazy free_fifo:empty cell_refs stats_rmw
@@ -145,7 +186,8 @@ synth:
 	@set -o pipefail; python3 syn/report.py $(SYNTH_DIR)/summary.txt | tee $(SYNTH_DIR)/report.txt
 
 # Everything that CI runs, with one closing count
-CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(MUTANT_CHECKS) $(FORMAL_CHECKS)
+CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(MUTANT_CHECKS) \
+  $(COVERAGE_TESTS:%=coverage.%) coverage $(FORMAL_CHECKS)
 
 ci: check-tools
 	@$(MAKE) --no-print-directory $(CI_CHECKS:%=$(RESULTS)/%)
@@ -154,7 +196,8 @@ ci: check-tools
 
 check-tools:
 	@missing=0; \
-	for command in verilator slang sby yosys $(CC) c++ perl timeout $(TOOL_COMMANDS); do \
+	for command in verilator verilator_coverage slang sby yosys python3 $(CC) c++ perl timeout \
+	    $(TOOL_COMMANDS); do \
 	  command -v $$command >/dev/null || { echo "required tool not found: $$command"; missing=1; }; \
 	done; exit $$missing
 
