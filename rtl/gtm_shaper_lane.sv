@@ -856,6 +856,12 @@ module gtm_shaper_lane
 
   a_time_wide_enough :
   assert property (@(posedge i_clk) TIME_W >= 16 && TIME_W <= 32);
+
+  // Every level that enters a refill, from the RAM or forwarded, lies within
+  // its bucket's burst
+  a_level_within_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s7_r.valid |-> s7_level_r <= level_t'({1'b0, burst_pipe_r[7]}));
 `endif
 
 endmodule
