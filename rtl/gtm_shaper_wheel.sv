@@ -73,7 +73,10 @@ module gtm_shaper_wheel
 
   // Slot heads
   logic   [     NUM_LISTS-1:0] head0_valid_r;
-  qid_t                        head0_r              [   NUM_LISTS];
+  qid_t                        head0_even_r         [   NUM_SLOTS];
+  qid_t                        head0_odd_r          [   NUM_SLOTS];
+  qid_t                        zero_head;
+  qid_t                        expire_list_head;
   logic   [     NUM_SLOTS-1:0] head1_valid_r;
   qid_t                        head1_r              [   NUM_SLOTS];
 
@@ -219,18 +222,25 @@ module gtm_shaper_wheel
   assign one_slot = one_from_insert ? insert_place.slot : migrate_place.slot;
   assign expire_list = i_time[LIST_W-1:0];
 
+  // Level-zero heads in two halves by the ninth bit of the list, each small
+  // enough to stay in flip-flops
+  assign zero_head = zero_list[SLOT_W] ? head0_odd_r[zero_list[SLOT_W-1:0]]
+      : head0_even_r[zero_list[SLOT_W-1:0]];
+  assign expire_list_head = expire_list[SLOT_W] ? head0_odd_r[expire_list[SLOT_W-1:0]]
+      : head0_even_r[expire_list[SLOT_W-1:0]];
+
   // A due node is linked ahead of the list that expires in this cycle
   always_comb begin
     if (zero_due) begin
-      write0_link = '{last: !head0_valid_r[expire_list], next: head0_r[expire_list]};
+      write0_link = '{last: !head0_valid_r[expire_list], next: expire_list_head};
     end else begin
-      write0_link = '{last: !head0_valid_r[zero_list], next: head0_r[zero_list]};
+      write0_link = '{last: !head0_valid_r[zero_list], next: zero_head};
     end
     write1_link = '{last: !head1_valid_r[one_slot], next: head1_r[one_slot], when: one_when};
   end
 
   assign expire_push = head0_valid_r[expire_list] || zero_due;
-  assign expire_head = zero_due ? zero_qid : head0_r[expire_list];
+  assign expire_head = zero_due ? zero_qid : expire_list_head;
 
   // Level-one slot of the next window, captured as this window starts. No
   // node is placed into it in this cycle, because one due in the next window
@@ -260,7 +270,11 @@ module gtm_shaper_wheel
 
   always_ff @(posedge i_clk) begin
     if (write0 && !zero_due) begin
-      head0_r[zero_list] <= zero_qid;
+      if (zero_list[SLOT_W]) begin
+        head0_odd_r[zero_list[SLOT_W-1:0]] <= zero_qid;
+      end else begin
+        head0_even_r[zero_list[SLOT_W-1:0]] <= zero_qid;
+      end
     end
     if (write1) begin
       head1_r[one_slot] <= one_qid;
