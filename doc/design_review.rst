@@ -94,12 +94,12 @@ part it needs is named.
        level. Class and port buckets are flip-flops with their own
        eligibility registers.
      - Class and port buckets: unit tests ``shaper`` and ``shaper_narrow``.
-       Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert in every
-       cycle with the port stalled at most one cycle in two, an expiry in
-       every cycle). Queues at full load: top-level test ``shape_load``
-       (1,024 queues shaped to 0.19 Gb/s over every port, under shaped
-       classes and ports, about 290 M packets per second, every queue's rate
-       within 0.05 %).
+       Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert through
+       level one and an expiry in most cycles with no insert stall, bursts
+       of one insert per cycle). Queues at full load: top-level test
+       ``shape_load`` (1,024 queues shaped to 0.19 Gb/s over every port,
+       under shaped classes and ports, about 290 M packets per second, every
+       queue's rate within 0.05 %).
    * - R9
      - A packet committed just before a pause waits behind a slow port's
        beat buffer and starts long after the 12-cycle bound.
