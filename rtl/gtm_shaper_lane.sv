@@ -5,7 +5,8 @@
 // caps it at the burst, takes the pending bytes and, if the level is negative,
 // turns the debt into an open cycle through the reciprocal of the rate. We
 // close a bucket as soon as its level is known negative and open it when the
-// cycle counter reaches that open cycle.
+// cycle counter reaches that open cycle. Settings and levels sit in RAMs, and
+// a setting only marks its bucket fresh, so that its first pass starts full.
 module gtm_shaper_lane
   import gtm_pkg::*;
 #(
@@ -66,31 +67,55 @@ module gtm_shaper_lane
   typedef struct packed {
     logic  valid;
     logic  read;
+    logic  fresh;
     idx_t  idx;
     time_t when;
   } op_t;
 
+  // Settings and the time of the bucket's last pass, one RAM word
+  typedef struct packed {
+    logic [RATE_W-1:0]         rate;
+    logic [BURST_W-1:0]        burst;
+    logic [SHAPER_RECIP_W-1:0] recip;
+    time_t                     last;
+  } setting_t;
+
+  typedef struct packed {
+    level_t level;
+    frac_t  frac;
+  } level_entry_t;
+
   typedef enum logic [1:0] {
     READ_IDLE,
+    READ_SETTING,
     READ_ISSUE,
     READ_LEVEL
   } read_state_e;
 
   // Bucket state
   logic       [ NUM_BUCKETS-1:0] shaped_r;
-  logic       [      RATE_W-1:0] rate_r      [NUM_BUCKETS];
-  logic       [     BURST_W-1:0] burst_r     [NUM_BUCKETS];
-  logic       [SHAPER_RECIP_W-1:0] recip_r   [NUM_BUCKETS];
-  level_t                        level_r     [NUM_BUCKETS];
-  frac_t                         frac_r      [NUM_BUCKETS];
-  time_t                         last_r      [NUM_BUCKETS];
+  logic       [ NUM_BUCKETS-1:0] configured_r;
+  logic       [ NUM_BUCKETS-1:0] fresh_r;
   pend_t                         pend_r      [NUM_BUCKETS];
   logic       [ NUM_BUCKETS-1:0] dirty_r;
   logic       [ NUM_BUCKETS-1:0] closed_r;
   logic       [ NUM_BUCKETS-1:0] timed_r;
   logic       [ NUM_BUCKETS-1:0] far_r;
+  logic       [ NUM_BUCKETS-1:0] due_r;
   time_t                         open_time_r [NUM_BUCKETS];
   logic       [ NUM_BUCKETS-1:0] reached;
+
+  // Setting and level RAMs
+  logic                          setting_re;
+  idx_t                          setting_raddr;
+  setting_t                      setting_rdata;
+  logic                          setting_we;
+  idx_t                          setting_waddr;
+  setting_t                      setting_wdata;
+  level_entry_t                  level_rdata;
+  level_entry_t                  level_wdata;
+  logic                          level_forward_r;
+  level_entry_t                  level_forward_data_r;
 
   // Issue
   logic       [ NUM_BUCKETS-1:0] request;
@@ -171,11 +196,14 @@ module gtm_shaper_lane
   logic       [      WAIT_W-1:0] w7_wait_r;
   logic       [         7:1]     w_kill;
   time_t                         open_time;
+  time_t                         w7_since_r;
+  logic                          open_due;
   logic                          open_far;
   logic                          wb_open;
 
   // Settings
   logic                          set_inflight;
+  logic                          set_waiting;
   logic                          set_apply;
 
   // Scrubber
@@ -186,14 +214,18 @@ module gtm_shaper_lane
   read_state_e                   read_state_r;
   logic                          read_start;
   logic                          read_level;
+  logic                          read_setting;
+  logic                          read_shaped_r;
+  logic                          read_configured_r;
   logic                          read_answer;
   logic       [  REG_DATA_W-1:0] read_data;
 
-  // Open cycle reached, looked at from registered state only
+  // Open cycle reached, looked at from registered state only. An open cycle
+  // lies ahead when written, unless it is marked due, so an equal compare
+  // finds it.
   for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_reached
-    time_t ahead;
-    assign ahead = i_time - open_time_r[bucket];
-    assign reached[bucket] = closed_r[bucket] && timed_r[bucket] && !ahead[TIME_W-1];
+    assign reached[bucket] = closed_r[bucket] && timed_r[bucket]
+        && (due_r[bucket] || i_time == open_time_r[bucket]);
   end
 
   // Issue. A bucket is issued again only four cycles after its last issue, so
@@ -206,6 +238,12 @@ module gtm_shaper_lane
     request = dirty_r & shaped_r & ~recent;
     if (i_set_valid) begin
       request[i_set_idx] = 1'b0;
+    end
+    // A register read of a rate or burst takes the setting RAM's read port
+    // for a cycle, and a setting held up by a first stage takes its write
+    // port in the next
+    if (read_setting || set_waiting && s1_r.valid) begin
+      request = '0;
     end
   end
 
@@ -240,7 +278,8 @@ module gtm_shaper_lane
     end
   end
 
-  assign set_apply = i_set_valid && !set_inflight;
+  assign set_waiting = i_set_valid && !set_inflight;
+  assign set_apply = set_waiting && !s1_r.valid;
   assign o_set_ready = set_apply;
 
   // Scrubber, one bucket every 2^(TIME_W-2) / NUM_BUCKETS cycles
@@ -267,28 +306,61 @@ module gtm_shaper_lane
       s1_r <= '{
           valid: grant_valid,
           read: read_state_r == READ_ISSUE && grant_idx == i_read_idx,
+          fresh: |(grant & fresh_r),
           idx: grant_idx,
           when: '0
       };
     end
   end
 
+  // Settings, read at the issue and by register reads. The first stage
+  // writes the word back with the time of its pass, and a setting writes it
+  // in a cycle with no first stage.
+  assign setting_re = grant_valid || read_setting;
+  assign setting_raddr = read_setting ? i_read_idx : grant_idx;
+  assign setting_we = set_apply || s1_r.valid;
+
+  always_comb begin
+    if (set_apply) begin
+      setting_waddr = i_set_idx;
+      setting_wdata = '{rate: i_set_rate, burst: i_set_burst, recip: i_set_recip, last: i_time};
+    end else begin
+      setting_waddr = s1_r.idx;
+      setting_wdata = setting_rdata;
+      setting_wdata.last = i_time;
+    end
+  end
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_BUCKETS),
+      .WIDTH($bits(setting_t))
+  ) u_setting_ram (
+      .i_clk  (i_clk),
+      .i_re   (setting_re),
+      .i_raddr(setting_raddr),
+      .o_rdata(setting_rdata),
+      .i_we   (setting_we),
+      .i_waddr(setting_waddr),
+      .i_wdata(setting_wdata)
+  );
+
   always_ff @(posedge i_clk) begin
     s2_r <= s1_r;
     s2_r.when <= i_time;
-    s2_rate_r <= rate_r[s1_r.idx];
-    s2_burst_r <= burst_r[s1_r.idx];
-    s2_recip_r <= recip_r[s1_r.idx];
+    s2_rate_r <= setting_rdata.rate;
+    s2_burst_r <= setting_rdata.burst;
+    s2_recip_r <= setting_rdata.recip;
     s2_pend_r <= pend_r[s1_r.idx];
-    s2_last_r <= last_r[s1_r.idx];
+    s2_last_r <= setting_rdata.last;
     if (!i_rst_n) begin
       s2_r.valid <= 1'b0;
     end
   end
 
-  // Elapsed cycles since the last pass, modulo the counter width
+  // Elapsed cycles since the last pass, modulo the counter width. A fresh
+  // bucket has no last pass and starts full, so it takes no refill.
   time_t s2_elapsed;
-  assign s2_elapsed = s2_r.when - s2_last_r;
+  assign s2_elapsed = s2_r.fresh ? '0 : s2_r.when - s2_last_r;
 
   always_ff @(posedge i_clk) begin
     s3_r <= s2_r;
@@ -330,8 +402,34 @@ module gtm_shaper_lane
     end
   end
 
-  // Product with its carry, saturated above any level. The level is read
-  // here, with the write-back of this cycle forwarded.
+  // Level, read a stage ahead. A write-back in the read cycle is missed by the
+  // RAM and kept here instead.
+  assign level_wdata = '{level: new_level, frac: new_frac};
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_BUCKETS),
+      .WIDTH($bits(level_entry_t))
+  ) u_level_ram (
+      .i_clk  (i_clk),
+      .i_re   (s5_r.valid),
+      .i_raddr(s5_r.idx),
+      .o_rdata(level_rdata),
+      .i_we   (wb_level),
+      .i_waddr(s10_r.idx),
+      .i_wdata(level_wdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_forward_r <= 1'b0;
+    end else begin
+      level_forward_r <= wb_level && s10_r.idx == s5_r.idx;
+    end
+    level_forward_data_r <= level_wdata;
+  end
+
+  // Product with its carry, saturated above any level. The level of a fresh
+  // bucket is its burst, and the write-back of this cycle is forwarded.
   logic [30:0] s6_high_sum;
   logic        s6_saturate;
   assign s6_high_sum = s6_high_r + 31'(s6_low_r[32]);
@@ -346,12 +444,18 @@ module gtm_shaper_lane
       s7_prod_int_r  <= level_t'({s6_high_sum[PROD_SAT_LOG2-33:0], s6_low_r[31:FRAC_W]});
       s7_prod_frac_r <= s6_low_r[FRAC_W-1:0];
     end
-    if (wb_level && s10_r.idx == s6_r.idx) begin
+    if (s6_r.fresh) begin
+      s7_level_r <= level_t'({1'b0, burst_pipe_r[6]});
+      s7_frac_r  <= '0;
+    end else if (wb_level && s10_r.idx == s6_r.idx) begin
       s7_level_r <= new_level;
       s7_frac_r  <= new_frac;
+    end else if (level_forward_r) begin
+      s7_level_r <= level_forward_data_r.level;
+      s7_frac_r  <= level_forward_data_r.frac;
     end else begin
-      s7_level_r <= level_r[s6_r.idx];
-      s7_frac_r  <= frac_r[s6_r.idx];
+      s7_level_r <= level_rdata.level;
+      s7_frac_r  <= level_rdata.frac;
     end
     if (!i_rst_n) begin
       s7_r.valid <= 1'b0;
@@ -496,24 +600,34 @@ module gtm_shaper_lane
       : w_r[7].when + time_t'(w7_wait_r);
   assign wb_open = w_r[7].valid && !w_kill[7];
 
+  // Due already in the cycle after the write-back: the wait is no longer than
+  // the cycles since the pass's time
+  always_ff @(posedge i_clk) begin
+    w7_since_r <= i_time + time_t'(2) - w_r[6].when;
+  end
+
+  assign open_due = !open_far && w7_wait_r <= WAIT_W'(w7_since_r);
+
   // Bucket state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shaped_r <= '0;
-      dirty_r  <= '0;
-      closed_r <= '0;
-      timed_r  <= '0;
-      far_r    <= '0;
+      shaped_r     <= '0;
+      configured_r <= '0;
+      fresh_r      <= '0;
+      dirty_r      <= '0;
+      closed_r     <= '0;
+      timed_r      <= '0;
+      far_r        <= '0;
+      due_r        <= '0;
       for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
-        pend_r[bucket]  <= '0;
-        rate_r[bucket]  <= '0;
-        burst_r[bucket] <= '0;
+        pend_r[bucket] <= '0;
       end
     end else begin
       // Marks: charges, scrubs, level reads and far open cycles
       for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
         if (grant_valid && grant[bucket]) begin
           dirty_r[bucket] <= 1'b0;
+          fresh_r[bucket] <= 1'b0;
         end
         if (reached[bucket]) begin
           timed_r[bucket] <= 1'b0;
@@ -545,6 +659,7 @@ module gtm_shaper_lane
       if (wb_open) begin
         timed_r[w_r[7].idx] <= 1'b1;
         far_r[w_r[7].idx]   <= open_far;
+        due_r[w_r[7].idx]   <= open_due;
       end
       if (wb_level) begin
         closed_r[s10_r.idx] <= new_closed;
@@ -552,35 +667,21 @@ module gtm_shaper_lane
       end
 
       if (set_apply) begin
-        shaped_r[i_set_idx] <= i_set_shaped;
-        dirty_r[i_set_idx]  <= 1'b0;
-        closed_r[i_set_idx] <= 1'b0;
-        timed_r[i_set_idx]  <= 1'b0;
-        pend_r[i_set_idx]   <= '0;
-        rate_r[i_set_idx]   <= i_set_rate;
-        burst_r[i_set_idx]  <= i_set_burst;
+        shaped_r[i_set_idx]     <= i_set_shaped;
+        configured_r[i_set_idx] <= 1'b1;
+        fresh_r[i_set_idx]      <= 1'b1;
+        dirty_r[i_set_idx]      <= 1'b0;
+        closed_r[i_set_idx]     <= 1'b0;
+        timed_r[i_set_idx]      <= 1'b0;
+        pend_r[i_set_idx]       <= '0;
       end
     end
   end
 
-  // Datapath state, written by passes and settings only. Rate and burst are
-  // kept with the reset state above, because software reads them.
+  // Open cycles, written by passes only
   always_ff @(posedge i_clk) begin
-    if (s1_r.valid) begin
-      last_r[s1_r.idx] <= i_time;
-    end
-    if (wb_level) begin
-      level_r[s10_r.idx] <= new_level;
-      frac_r[s10_r.idx]  <= new_frac;
-    end
     if (wb_open) begin
       open_time_r[w_r[7].idx] <= open_time;
-    end
-    if (set_apply) begin
-      recip_r[i_set_idx] <= i_set_recip;
-      level_r[i_set_idx] <= level_t'({1'b0, i_set_burst});
-      frac_r[i_set_idx]  <= '0;
-      last_r[i_set_idx]  <= i_time;
     end
   end
 
@@ -609,23 +710,39 @@ module gtm_shaper_lane
     end
   end
 
-  // Register reads. Rate and burst answer at once. A level read marks the
+  // Register reads. Rate and burst answer from the setting RAM in the next
+  // cycle, and a bucket never set reads as zero. A level read marks the
   // bucket, tags its next pass and answers when that pass has its level.
   assign read_level = i_read_field == SHAPER_FIELD_LEVEL && shaped_r[i_read_idx];
   assign read_start = i_read_valid && read_state_r == READ_IDLE;
+  assign read_setting = read_start
+      && (i_read_field == SHAPER_FIELD_RATE || i_read_field == SHAPER_FIELD_BURST);
+
+  always_ff @(posedge i_clk) begin
+    if (read_setting) begin
+      read_shaped_r     <= shaped_r[i_read_idx];
+      read_configured_r <= configured_r[i_read_idx];
+    end
+  end
 
   always_comb begin
     read_answer = 1'b0;
     read_data   = '0;
     case (read_state_r)
       READ_IDLE: begin
-        if (i_read_valid && !read_level) begin
+        // Levels of unshaped buckets and unknown fields read as zero
+        if (i_read_valid && !read_level && !read_setting) begin
           read_answer = 1'b1;
-          case (i_read_field)
-            SHAPER_FIELD_RATE: read_data = {shaped_r[i_read_idx], 1'b0, rate_r[i_read_idx]};
-            SHAPER_FIELD_BURST: read_data = REG_DATA_W'(burst_r[i_read_idx]);
-            default: read_data = '0;
-          endcase
+        end
+      end
+      READ_SETTING: begin
+        read_answer = 1'b1;
+        if (read_configured_r) begin
+          if (i_read_field == SHAPER_FIELD_RATE) begin
+            read_data = {read_shaped_r, 1'b0, setting_rdata.rate};
+          end else begin
+            read_data = REG_DATA_W'(setting_rdata.burst);
+          end
         end
       end
       READ_ISSUE: begin
@@ -649,7 +766,14 @@ module gtm_shaper_lane
       read_state_r <= READ_IDLE;
     end else begin
       case (read_state_r)
-        READ_IDLE: if (read_start && read_level) read_state_r <= READ_ISSUE;
+        READ_IDLE: begin
+          if (read_setting) begin
+            read_state_r <= READ_SETTING;
+          end else if (read_start && read_level) begin
+            read_state_r <= READ_ISSUE;
+          end
+        end
+        READ_SETTING: read_state_r <= READ_IDLE;
         READ_ISSUE: begin
           if (read_answer) begin
             read_state_r <= READ_IDLE;
@@ -684,6 +808,30 @@ module gtm_shaper_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_set_valid && i_set_shaped |-> i_set_rate >= RATE_W'(SHAPER_RATE_MIN) && i_set_burst != '0);
 
+  a_setting_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_setting |-> !grant_valid);
+
+  a_setting_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_apply && s1_r.valid));
+
+  a_set_waits_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_waiting |=> !s1_r.valid || !i_set_valid);
+
+  a_fresh_pass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s6_r.valid && s6_r.fresh |-> !level_forward_r && !(wb_level && s10_r.idx == s6_r.idx));
+
+  // The equal compare finds every open cycle that the counter has passed
+  for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_reached_check
+    time_t ahead;
+
+    assign ahead = i_time - open_time_r[bucket];
+
+    a_reached_when_passed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        closed_r[bucket] && timed_r[bucket] |-> reached[bucket] == !ahead[TIME_W-1]);
+  end
+
   a_pass_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s6_r.valid |-> !(s7_r.valid && s7_r.idx == s6_r.idx) && !(s8_r.valid && s8_r.idx == s6_r.idx)
@@ -709,11 +857,11 @@ module gtm_shaper_lane
   a_time_wide_enough :
   assert property (@(posedge i_clk) TIME_W >= 16 && TIME_W <= 32);
 
-  for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_level_checks
-    a_level_within_burst :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        shaped_r[bucket] |-> level_r[bucket] <= level_t'({1'b0, burst_r[bucket]}));
-  end
+  // Every level that enters a refill, from the RAM or forwarded, lies within
+  // its bucket's burst
+  a_level_within_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s7_r.valid |-> s7_level_r <= level_t'({1'b0, burst_pipe_r[7]}));
 `endif
 
 endmodule
