@@ -1900,13 +1900,25 @@ queue already has completes with ``OK`` and changes nothing.
 These commands never stall the enqueue or dequeue of other queues. A flush
 takes at most one decision slot in four from the scheduler while it
 discards, and one cell read slot in 16 from the egress while the free
-engine hands back its cells. The visits take one decision slot in 16 while
-moved queues wait. It discards at least one packet every 4
-cycles and hands back at least one cell every 16 cycles, so a ``FLUSH`` or
-``DELETE`` completes within 16 cycles per discarded cell plus 200 cycles.
-For a full buffer (16,384 cells) that is 262,344 cycles (617 µs at
-425 MHz). With the egress idle the free engine hands back one cell per
-cycle, and the discards set the pace.
+engine hands back its cells. Its releases share admission's release port
+with the egress, which takes every cycle in which a packet ends. A flush
+release that has waited 10 cycles holds the egress for one cycle, so the
+flush takes at most one egress cycle in 12 and admission takes at least one
+of its releases every 12 cycles. The visits take one decision slot in 16
+while moved queues wait.
+
+A flush discards at least one packet every 4 cycles, releases at least one
+every 12 cycles and hands back at least one cell every 16 cycles, so a
+``FLUSH`` or ``DELETE`` completes within 16 cycles per discarded cell plus
+200 cycles. For a full buffer (16,384 cells) that is 262,344 cycles
+(617 µs at 425 MHz), also while the egress ends a packet in every cycle. The
+bound holds for unicast traffic of up to 200 Gb/s at the ingress. Chains of
+retired multicast copies share the free engine, and the chains and releases
+of malformed packets go first, so either can make a flush take longer. A
+flush counts each discarded packet in a cycle in which admission counts no
+drop or mark, and traffic of up to 200 Gb/s leaves such cycles. With the
+egress idle the free engine hands back one cell per cycle, and the discards
+set the pace.
 
 A ``SET_SHAPER`` sets one bucket. ``TARGET`` in ``CMD_ARG1`` names it, and
 ``CMD_ARG0`` names its owner:

@@ -56,6 +56,11 @@ module gtm_queue_manager
     input  logic   i_flush_drop_ready,
     output logic   o_flush_done,
 
+    // Release slot of a flush under full egress traffic: the egress is held in
+    // one cycle, and the release goes first among the other releases in the next
+    output logic o_flush_egr_hold,
+    output logic o_flush_rel_first,
+
     output logic o_init_done
 );
 
@@ -68,6 +73,8 @@ module gtm_queue_manager
   localparam int FLUSH_COUNT_W = $clog2(FLUSH_DEPTH + 1);
   localparam int FLUSH_SLOT_PERIOD = 4;
   localparam int FLUSH_GAP_W = $clog2(FLUSH_SLOT_PERIOD);
+  localparam int REL_WAIT_LIMIT = 9;
+  localparam int REL_WAIT_W = $clog2(REL_WAIT_LIMIT + 1);
 
   typedef logic [DESC_CNT_W-1:0] desc_cnt_t;
   typedef logic [QUEUE_ADDR_W-1:0] queue_addr_t;
@@ -215,6 +222,9 @@ module gtm_queue_manager
   logic                          flush_copy_done;
   logic                          flush_mcast;
   logic                          flush_idle;
+  logic [REL_WAIT_W-1:0]         rel_wait_r;
+  logic                          rel_hold_r;
+  logic                          rel_first_r;
 
   // Refill write stage
   logic                          refill_valid_r;
@@ -682,6 +692,32 @@ module gtm_queue_manager
     end
   end
 
+  // Release slot. Admission takes a flush release only in a cycle without an
+  // egress release, which 64-byte packets at line rate can fill for good. A
+  // release that has waited REL_WAIT_LIMIT cycles holds the egress for one
+  // cycle and goes first in the cycle after, so one release leaves in every
+  // 12 cycles at worst. That keeps the releases ahead of the free engine,
+  // which hands back one cell in 16 under the same traffic.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_wait_r  <= '0;
+      rel_hold_r  <= 1'b0;
+      rel_first_r <= 1'b0;
+    end else begin
+      if (!o_flush_rel_valid || i_flush_rel_ready) begin
+        rel_wait_r <= '0;
+      end else if (rel_wait_r != REL_WAIT_W'(REL_WAIT_LIMIT)) begin
+        rel_wait_r <= rel_wait_r + 1'b1;
+      end
+      rel_hold_r <= o_flush_rel_valid && !i_flush_rel_ready
+          && rel_wait_r == REL_WAIT_W'(REL_WAIT_LIMIT) && !rel_hold_r && !rel_first_r;
+      rel_first_r <= rel_hold_r && o_flush_rel_valid && !i_flush_rel_ready;
+    end
+  end
+
+  assign o_flush_egr_hold  = rel_hold_r;
+  assign o_flush_rel_first = rel_first_r;
+
   // Done once the walk has ended and every discard has left
   assign flush_idle = !flush_walk_r && !flush_hold_r && !flush_peek_r && !out_flush_r
       && flush_empty;
@@ -759,6 +795,12 @@ module gtm_queue_manager
       o_act_valid && !i_act_ready |=> o_act_valid && $stable(
       o_act
   ));
+
+  a_rel_first_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_first_r |-> o_flush_rel_valid);
+
+  a_rel_first_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_first_r |-> i_flush_rel_ready);
 
   a_act_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_push |-> !act_full);

@@ -234,6 +234,8 @@ module gtm_top
   logic flush_rel_valid;
   rel_t flush_rel;
   logic flush_rel_ready;
+  logic flush_egr_hold;
+  logic flush_rel_first;
   logic enq_valid;
   enq_t enq;
   logic enq_ready;
@@ -319,10 +321,13 @@ module gtm_top
   end
 
   // Releases besides the egress: malformed packets first, then the shared
-  // shares of retired multicast packets, then flushed packets
+  // shares of retired multicast packets, then flushed packets. A flushed
+  // packet goes first in the slot that its hold of the egress has freed.
   assign rel_aux_valid = rel_ingress_valid || rel_refs_valid || flush_rel_valid;
   always_comb begin
-    if (rel_ingress_valid) begin
+    if (flush_rel_first) begin
+      rel_aux = flush_rel;
+    end else if (rel_ingress_valid) begin
       rel_aux = rel_ingress;
     end else if (rel_refs_valid) begin
       rel_aux = rel_refs;
@@ -330,9 +335,10 @@ module gtm_top
       rel_aux = flush_rel;
     end
   end
-  assign rel_ingress_ready = rel_aux_ready;
-  assign rel_refs_ready = rel_aux_ready && !rel_ingress_valid;
-  assign flush_rel_ready = rel_aux_ready && !rel_ingress_valid && !rel_refs_valid;
+  assign rel_ingress_ready = rel_aux_ready && !flush_rel_first;
+  assign rel_refs_ready = rel_aux_ready && !rel_ingress_valid && !flush_rel_first;
+  assign flush_rel_ready = rel_aux_ready
+      && (flush_rel_first || (!rel_ingress_valid && !rel_refs_valid));
 
   // Chains of malformed packets go ahead of those of a flush, and a flushed
   // multicast copy completes in the reference counts instead
@@ -512,6 +518,8 @@ module gtm_top
       .o_flush_drop_qid(flush_drop_qid),
       .i_flush_drop_ready(flush_drop_ready),
       .o_flush_done(flush_finished),
+      .o_flush_egr_hold(flush_egr_hold),
+      .o_flush_rel_first(flush_rel_first),
       .o_init_done(qm_init_done)
   );
 
@@ -572,7 +580,7 @@ module gtm_top
       .o_pend_free_valid(pend_free_valid),
       .o_pend_free_node(pend_free_node),
       .i_pause(pause),
-      .i_hold(egr_hold),
+      .i_hold(egr_hold || flush_egr_hold),
       .o_rd_bank_nxt_valid(rd_bank_nxt_valid),
       .o_rd_bank_nxt(rd_bank_nxt),
       .o_rd_valid(rd_valid),

@@ -49,6 +49,8 @@ module tb_queue_manager;
   logic  flush_drop_valid;
   qid_t  flush_drop_qid;
   logic  flush_drop_ready;
+  logic  flush_egr_hold;
+  logic  flush_rel_first;
 
   gtm_queue_manager #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -87,6 +89,8 @@ module tb_queue_manager;
       .o_flush_drop_qid(flush_drop_qid),
       .i_flush_drop_ready(flush_drop_ready),
       .o_flush_done    (flush_done),
+      .o_flush_egr_hold(flush_egr_hold),
+      .o_flush_rel_first(flush_rel_first),
       .o_init_done     (init_done)
   );
 
@@ -140,6 +144,10 @@ module tb_queue_manager;
   longint flush_cycles_max;
   longint flush_discards_max;
   int flush_discards_now;
+  // Egress with a release in every cycle that it is not held
+  bit egress_full;
+  int rel_wait;
+  int rel_wait_max;
   // Knobs of the running phase
   int enq_percent;
   int peek_percent;
@@ -381,6 +389,12 @@ module tb_queue_manager;
         void'(copy_expected.pop_front());
       end
     end
+    if (flush_rel_valid && !flush_rel_ready) begin
+      rel_wait++;
+      if (rel_wait > rel_wait_max) rel_wait_max = rel_wait;
+    end else begin
+      rel_wait = 0;
+    end
     if (flush_rel_valid && flush_rel_ready) begin
       if (rel_expected.size() == 0) fail($sformatf("unexpected release %p", flush_rel));
       else begin
@@ -462,7 +476,12 @@ module tb_queue_manager;
 
     act_ready  <= $urandom_range(0, 99) < act_ready_percent;
     flush_chain_ready <= $urandom_range(0, 99) < flush_ready_percent;
-    flush_rel_ready <= $urandom_range(0, 99) < flush_ready_percent;
+    // The slot after a hold of the egress is always free, as at the top level
+    if (egress_full) begin
+      flush_rel_ready <= flush_egr_hold;
+    end else begin
+      flush_rel_ready <= flush_egr_hold || $urandom_range(0, 99) < flush_ready_percent;
+    end
     flush_copy_ready <= $urandom_range(0, 99) < flush_ready_percent;
     flush_drop_ready <= $urandom_range(0, 99) < flush_ready_percent;
   endtask
@@ -709,6 +728,35 @@ module tb_queue_manager;
     drain("long flush");
   endtask
 
+  // The same flush while the egress sends a last beat in every cycle that it
+  // is not held, so a release goes only in the slot that the flush takes
+  task automatic flush_egress_full();
+    longint start;
+    int discards;
+    random_enq = 1'b0;
+    random_peek = 1'b0;
+    act_ready_percent = 100;
+    flush_ready_percent = 100;
+    for (int i = 0; i < 3000; i++) begin
+      enq_pending.push_back('{cycle: cycle + 1, item: make_packet(qid_t'(11))});
+    end
+    while (enq_pending.size() != 0) @(posedge clk);
+    egress_full = 1'b1;
+    rel_wait_max = 0;
+    enq_pending.push_back('{cycle: cycle + 1, item: make_flush(qid_t'(11))});
+    start = cycle;
+    while (enq_pending.size() != 0 || flush_pending) @(posedge clk);
+    discards = flush_discards_now;
+    egress_full = 1'b0;
+    $display("MEASURED flush of %0d packets under full egress in %0d cycles, longest release wait %0d cycles",
+             discards, cycle - start, rel_wait_max);
+    if (discards != 3000) fail($sformatf("the flush discarded %0d of 3000 packets", discards));
+    if (rel_wait_max > 11) fail($sformatf("a release waited %0d cycles under full egress", rel_wait_max));
+    if (cycle - start > 12 * discards + 200)
+      fail($sformatf("the flush under full egress took %0d cycles", cycle - start));
+    drain("flush under full egress");
+  endtask
+
   // Back-to-back traffic: an enqueue and a pop offered in every cycle
   task automatic rate_phase();
     longint start_enq;
@@ -762,6 +810,9 @@ module tb_queue_manager;
     script_peek_cycle = -1;
     flush_percent = 0;
     flush_ready_percent = 100;
+    egress_full = 1'b0;
+    rel_wait = 0;
+    rel_wait_max = 0;
     flush_pending = 1'b0;
     random_enq = 1'b0;
     random_peek = 1'b0;
@@ -815,6 +866,7 @@ module tb_queue_manager;
     flush_percent = 2;
     random_phase("flush, all queues", NUM_QUEUES, 60_000, 100, 90, 90, 80, 0);
     flush_long();
+    flush_egress_full();
     flush_percent = 0;
 
     reset_in_traffic(5_000);
