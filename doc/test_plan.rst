@@ -57,3 +57,9 @@ Multicast and flush
        the egress and one by a flush command, at the top level
      - The chain is freed exactly once and its accounting released
      - R18
+   * - A flush of a queue that holds most of the buffer in 64-byte packets
+       behind a stalled port, while the other ports send 64-byte packets
+       and the egress ends a packet in every cycle
+     - The flush completes within 16 cycles per discarded cell plus 200,
+       with one release per discarded packet
+     - none
