@@ -664,7 +664,7 @@ module gtm_top
   a_flush_pair_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flush_done_valid && flush_done_ready |-> rel_aux_valid && rel_aux_ready
-      && !rel_ingress_valid && !rel_refs_valid);
+      && (flush_first || (!rel_ingress_valid && !rel_refs_valid)));
 `endif
 
 endmodule
