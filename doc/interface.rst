@@ -1924,8 +1924,9 @@ engine hands back its cells. Its releases share admission's release port
 with the egress, which takes every cycle in which a packet ends. A flush
 release that has waited 10 cycles holds the egress for one cycle, so the
 flush takes at most one egress cycle in 12 and admission takes at least one
-of its releases every 12 cycles. The visits take one decision slot in 16
-while moved queues wait.
+of its releases every 12 cycles. A flushed multicast copy can also wait for
+the reference counts. The visits take one decision slot in 16 while moved
+queues wait.
 
 A flush discards at least one packet every 4 cycles, releases at least one
 every 12 cycles and hands back at least one cell every 16 cycles, so a
