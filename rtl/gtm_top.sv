@@ -234,6 +234,8 @@ module gtm_top
   logic flush_rel_valid;
   rel_t flush_rel;
   logic flush_rel_ready;
+  logic flush_egr_hold;
+  logic flush_rel_first;
   logic enq_valid;
   enq_t enq;
   logic enq_ready;
@@ -319,14 +321,20 @@ module gtm_top
   end
 
   // Releases besides the egress: malformed packets first, then the shared
-  // shares of retired multicast packets, then flushed packets
+  // shares of retired multicast packets, then flushed packets. A flushed
+  // packet goes first in the slot that its hold of the egress has freed,
+  // unless it is a multicast copy whose reference counts are busy.
+  logic flush_first;
   logic flush_rel_slot;
   logic flush_pair_ready;
 
+  assign flush_first = flush_rel_first && (!flush_copy_valid || flush_done_ready);
   assign rel_aux_valid = rel_ingress_valid || rel_refs_valid
       || (flush_rel_valid && (!flush_copy_valid || flush_done_ready));
   always_comb begin
-    if (rel_ingress_valid) begin
+    if (flush_first) begin
+      rel_aux = flush_rel;
+    end else if (rel_ingress_valid) begin
       rel_aux = rel_ingress;
     end else if (rel_refs_valid) begin
       rel_aux = rel_refs;
@@ -334,9 +342,10 @@ module gtm_top
       rel_aux = flush_rel;
     end
   end
-  assign rel_ingress_ready = rel_aux_ready;
-  assign rel_refs_ready = rel_aux_ready && !rel_ingress_valid;
-  assign flush_rel_slot = rel_aux_ready && !rel_ingress_valid && !rel_refs_valid;
+  assign rel_ingress_ready = rel_aux_ready && !flush_first;
+  assign rel_refs_ready = rel_aux_ready && !rel_ingress_valid && !flush_first;
+  assign flush_rel_slot = rel_aux_ready
+      && (flush_first || (!rel_ingress_valid && !rel_refs_valid));
 
   // A flushed multicast copy hands its queue release to admission and its
   // done to the reference counts in one cycle. Neither takes the egress's
@@ -524,6 +533,8 @@ module gtm_top
       .o_flush_drop_qid(flush_drop_qid),
       .i_flush_drop_ready(flush_drop_ready),
       .o_flush_done(flush_finished),
+      .o_flush_egr_hold(flush_egr_hold),
+      .o_flush_rel_first(flush_rel_first),
       .o_init_done(qm_init_done)
   );
 
@@ -584,7 +595,7 @@ module gtm_top
       .o_pend_free_valid(pend_free_valid),
       .o_pend_free_node(pend_free_node),
       .i_pause(pause),
-      .i_hold(egr_hold),
+      .i_hold(egr_hold || flush_egr_hold),
       .o_rd_bank_nxt_valid(rd_bank_nxt_valid),
       .o_rd_bank_nxt(rd_bank_nxt),
       .o_rd_valid(rd_valid),
@@ -653,7 +664,7 @@ module gtm_top
   a_flush_pair_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flush_done_valid && flush_done_ready |-> rel_aux_valid && rel_aux_ready
-      && !rel_ingress_valid && !rel_refs_valid);
+      && (flush_first || (!rel_ingress_valid && !rel_refs_valid)));
 `endif
 
 endmodule
