@@ -127,9 +127,12 @@ part it needs is named.
        lossless reserve (``LLR``).
      - Admission unit test ``admission`` (lossy copies to 16 queues take
        the descriptors down to the reserve, then lossless traffic within its
-       pool and headroom is admitted in full). Top-level test
+       pool and headroom is admitted in full). Top-level tests
        ``mcast_exhaust`` (lossy multicast runs out of cells and descriptors
-       while lossless copies and packets are never dropped).
+       while lossless copies and packets are never dropped) and
+       ``mcast_reserve`` (lossy multicast to 16 ports leaves exactly the
+       reserve, and lossless packets that fill their pool and the headroom
+       of every ingress port use it to the last descriptor without a drop).
    * - R12
      - A queue is moved off a port that never gets picked, and the lazy
        migration never happens.
@@ -138,9 +141,12 @@ part it needs is named.
        every 16 cycles.
      - ``sched`` (two of three backlogged queues of a class whose port is
        never picked are moved, and every packet leaves by its new node) and
-       top-level test ``move`` (a backlogged queue moved off a port whose
+       top-level tests ``move`` (a backlogged queue moved off a port whose
        ready stays low sends on its new port, and moves meet arriving
-       packets at delays of 0 to 23 cycles).
+       packets at delays of 0 to 23 cycles) and ``move_edges`` (a queue
+       moved off a paused class while its port carries another class, one
+       moved there and back at once, and one moved off a class held shaped
+       out by its excess rate).
    * - R13
      - The pause bound was counted from the commit instead of the first
        beat.
@@ -199,8 +205,10 @@ part it needs is named.
        completions of the last two copies offered in one cycle, the packet
        retired exactly once) and ``queue_manager`` (a flushed multicast copy
        goes to that pipeline, never to the free engine). Top-level test
-       ``mcast_flush`` sweeps a real flush of one copy's queue over 48 delays
-       around the egress of the other copy.
+       ``mcast_flush`` moves a real flush of one copy's queue across the
+       egress of the other copy one cycle per step, and fails unless each
+       copy is seen done last and some step has both done in one cycle
+       (seed 1: two such steps, one for each packet length).
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.

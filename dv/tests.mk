@@ -228,8 +228,8 @@ top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
 top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
 
 # Top level: multicast, WRED and ECN, the counters and the queue commands
-FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush mcast_xoff wred stats cmds move \
-  cmds_random
+FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush mcast_xoff mcast_reserve wred stats \
+  cmds cmds_edges move move_edges cmds_random flush_full
 TESTS += $(FEATURE_TESTS:%=top_%)
 $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -239,6 +239,12 @@ top_mcast_ARGS += +packets=3000
 top_cmds_random_ARGS += +packets=3000
 top_wred_ARGS += +packets=3000
 top_stats_ARGS += +packets=3000
+TESTS += top_cmds_random_seed2
+top_cmds_random_seed2_TOP := tb
+top_cmds_random_seed2_FILES := dv/tb/tb.f
+top_cmds_random_seed2_C := $(GM_C)
+top_cmds_random_seed2_ARGS := +TEST=cmds_random +packets=3000
+top_cmds_random_seed2_SEED := 2
 
 # Class and port shapers at the top level and the set-shaper command, with the
 # idle test also on the build whose cycle counter wraps every 65,536 cycles.

@@ -300,6 +300,10 @@ task automatic run_feature_test();
     "move": test_move();
     "cmds_random": test_cmds_random();
     "mcast_flush": test_mcast_flush();
+    "mcast_reserve": test_mcast_reserve();
+    "flush_full": test_flush_full();
+    "move_edges": test_move_edges();
+    "cmds_edges": test_cmds_edges();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -1,5 +1,42 @@
 // Queue command tests
 
+// Release events by queue, and the queue named by the last shared release
+longint queue_releases[MAX_QUEUES];
+longint queue_release_cycle[MAX_QUEUES];
+longint shared_releases;
+int shared_release_qid;
+
+always @(posedge clk)
+  if (rst_n && occ_rel_valid === 1'b1) begin
+    if (occ_rel.rel_queue) begin
+      queue_releases[occ_rel.qid]++;
+      queue_release_cycle[occ_rel.qid] = cycle;
+    end
+    if (occ_rel.rel_shared && !occ_rel.rel_queue) begin
+      shared_releases++;
+      shared_release_qid = int'(occ_rel.qid);
+    end
+  end
+
+// First beats on the egress by port: the queue of the latest packet and of
+// the one before it
+int start_qid[NUM_PORTS];
+int start_previous_qid[NUM_PORTS];
+longint starts[NUM_PORTS];
+bit port_mid_packet[NUM_PORTS];
+
+always @(posedge clk)
+  if (!rst_n) begin
+    for (int port = 0; port < NUM_PORTS; port++) port_mid_packet[port] = 1'b0;
+  end else if (m_tvalid === 1'b1 && !$isunknown(m_tdest) && !$isunknown(m_tlast)) begin
+    if (!port_mid_packet[m_tdest]) begin
+      start_previous_qid[m_tdest] = start_qid[m_tdest];
+      start_qid[m_tdest] = int'(m_tdata[47:32]);
+      starts[m_tdest]++;
+    end
+    port_mid_packet[m_tdest] = !m_tlast;
+  end
+
 task automatic require_cmds();
   if (!cmds_built) fail("flush, delete and move are not built in this design");
 endtask
@@ -266,11 +303,35 @@ task automatic test_cmds_random();
   join
 endtask
 
+// With the traffic drained, every cell must be back on the free lists and
+// every count of the model at zero
+task automatic check_idle_now(string where);
+  int status;
+  int waited = 0;
+  wait_drained();
+  do begin
+    reg_read(REG_STATUS, status);
+    waited++;
+  end while (status[30:16] != NUM_CELLS && waited < 2000);
+  if (status[30:16] != NUM_CELLS) tb_error($sformatf("%s: %0d free cells of %0d", where, status[30:16], NUM_CELLS));
+  void'(gm_check_idle(cycle, status[30:16]));
+endtask
+
 // The last two copies of a multicast packet finish near one cycle, one at the
-// egress of port 8 and one by a flush of the multicast queue of port 9, over
-// a sweep of the flush's delay
+// egress of port 8 and one by a flush of the multicast queue of port 9. The
+// flush moves by one cycle per step, and the release events of the two copies
+// show on which side of the egress copy it fell.
 task automatic test_mcast_flush();
+  localparam int STEPS = 32;
   int flush_qid;
+  int egress_qid;
+  int gaps[2][STEPS];
+  int flush_last = 0;
+  int egress_last = 0;
+  int adjacent = 0;
+  int together = 0;
+  int lengths[2] = '{64, 256};
+  string line;
 
   require_cmds();
   require_mcast();
@@ -279,23 +340,352 @@ task automatic test_mcast_flush();
   create_queue(30, 9, 1);
   cmd_collect(0);
   set_group(5, 'h0300);
-  flush_qid = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * 9 + 0;
+  flush_qid = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * 9;
+  egress_qid = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * 8;
 
   // Port 9 holds its eight pending packets from another queue, so the copies
   // to it stay in the queue until the flush
   set_ready(9, READY_NEVER);
   send_burst(30, 0, 1, 12, 2000);
-  for (int delay = 0; delay < 48; delay++) begin
-    phase = $sformatf("packet %0d of the flush sweep", delay);
-    offer(make_mcast_packet(5, 0, 0, 64 + 64 * (delay % 3)));
-    wait_ingress_idle();
-    wait_cycles(delay % 24);
-    phase = $sformatf("flush %0d of the sweep", delay);
-    flush_queue(flush_qid);
-    cmd_collect(0);
-  end
+  wait_cycles(200);
+  for (int size = 0; size < 2; size++)
+    for (int delay = 0; delay < STEPS; delay++) begin
+      longint flush_count = queue_releases[flush_qid];
+      longint egress_count = queue_releases[egress_qid];
+      longint shared_count = shared_releases;
+      int waited = 0;
+
+      phase = $sformatf("packet of %0d bytes, flush delay %0d", lengths[size], delay);
+      offer(make_mcast_packet(5, 0, 0, lengths[size]));
+      wait_ingress_idle();
+      wait_cycles(delay);
+      flush_queue(flush_qid);
+      cmd_collect(0);
+      while ((queue_releases[flush_qid] == flush_count || queue_releases[egress_qid] == egress_count ||
+              shared_releases == shared_count) && waited++ < 2000)
+        @(posedge clk);
+      if (waited >= 2000) begin
+        tb_error($sformatf("%s: the releases of both copies and the shared release never came", phase));
+        continue;
+      end
+      gaps[size][delay] = int'(queue_release_cycle[flush_qid] - queue_release_cycle[egress_qid]);
+      if (gaps[size][delay] == 1 || gaps[size][delay] == -1) adjacent++;
+      if (shared_release_qid == flush_qid) flush_last++;
+      else if (shared_release_qid == egress_qid) egress_last++;
+    end
   wait_drained();
-  measured($sformatf("48 packets to ports 8 and 9 with the copy to port 9 flushed: %0d copies left, %0d flushed",
-                     gm_mcast_copies(2), gm_mcast_copies(3)));
+
+  // Each step moves the flush by one cycle, so the gap grows by one, except
+  // that a step at which both copies were done in one cycle cannot show a
+  // gap of zero and repeats the gap of 1 or -1 of its neighbour
+  for (int size = 0; size < 2; size++) begin
+    line = "";
+    for (int delay = 0; delay < STEPS; delay++) begin
+      line = {line, $sformatf(" %0d", gaps[size][delay])};
+      if (delay > 0 && gaps[size][delay] == gaps[size][delay-1] && (gaps[size][delay] == 1 || gaps[size][delay] == -1))
+        together++;
+    end
+    measured($sformatf("%0d-byte packets, flush delayed 0 to %0d cycles: flushed copy released minus egress copy released, in cycles:%s",
+                     lengths[size], STEPS - 1, line));
+  end
+  measured($sformatf("%0d of %0d flushes released next to the egress copy, %0d steps with both copies done in one cycle, shared release after the flushed copy %0d times and after the egress copy %0d times; %0d copies left, %0d flushed",
+                     adjacent, 2 * STEPS, together, flush_last, egress_last, gm_mcast_copies(2), gm_mcast_copies(3)));
+  if (flush_last == 0 || egress_last == 0)
+    tb_error("the flush never crossed the egress of the other copy, so the two never finished together");
+  if (adjacent == 0) tb_error("no flush was released next to the egress copy");
+  if (together == 0) tb_error("no step had both copies done in one cycle");
   if (gm_mcast_copies(3) == 0) tb_error("no multicast copy was flushed");
+endtask
+
+// A flush of a queue that holds nearly the whole buffer, while 64-byte
+// packets at 200 Gb/s to the fifteen other ports keep the egress busy. The
+// queue's priority is lossless in a pool of all but 512 cells, so no queue
+// threshold stops it filling.
+task automatic test_flush_full();
+  localparam int FLUSH_QID = 60;
+  localparam int FLUSH_PRIO = 1;
+  localparam int LOSSY_CELLS = 512;
+  longint cycles;
+  longint start_beats;
+  longint start_cycle;
+  int flushed;
+  int cells;
+  int held;
+  int bound;
+  real beat_rate;
+
+  require_cmds();
+  reg_write(reg_prio(FLUSH_PRIO, PRIO_MAP), 1 | 'h100);
+  reg_write(reg_pool_size(1), NUM_CELLS - LOSSY_CELLS);
+  reg_write(reg_pool_size(0), LOSSY_CELLS);
+  set_ready(0, READY_NEVER);
+  enable_ports('1);
+  create_queue(FLUSH_QID, 0, 1);
+  for (int index = 0; index < 60; index++) begin
+    create_queue(100 + index, 1 + index % (NUM_PORTS - 1), 0);
+    active_queues.push_back(100 + index);
+  end
+  cmd_collect(0);
+
+  phase = "filling the buffer";
+  while (gm_queue_cells(FLUSH_QID) + 2 * MTU_CELLS <= NUM_CELLS - LOSSY_CELLS) begin
+    offer(make_packet(FLUSH_QID, 0, FLUSH_PRIO, MTU_BYTES, FAULT_NONE));
+    while (send_queue.size() != 0) @(posedge clk);
+  end
+  wait_ingress_idle();
+  wait_cycles(200);
+
+  ingress_bits_per_cycle = 200.0e9 / CLOCK_HZ;
+  fork
+    begin
+      while (!stop_traffic) offer(make_packet(random_queue(), random_range(RNG_TEST, 0, NUM_PORTS - 1), 0, 64, FAULT_NONE));
+    end
+    begin
+      phase = "flush under 64-byte traffic";
+      wait_cycles(2000);
+      flushed = gm_flushed();
+      cells = gm_queue_cells(FLUSH_QID);
+      held = NUM_CELLS - gm_expected_free_cells();
+      start_beats = egress_beats;
+      start_cycle = cycle;
+      cmd_time(OP_FLUSH, FLUSH_QID, cycles);
+      beat_rate = real'(egress_beats - start_beats) / (cycle - start_cycle);
+      flushed = gm_flushed() - flushed;
+      stop_traffic = 1'b1;
+    end
+  join
+  stop_traffic = 1'b0;
+  ingress_bits_per_cycle = 0.0;
+
+  bound = 16 * flushed * MTU_CELLS + 200;
+  measured($sformatf("flush of %0d jumbo packets (%0d cells; the queue held %0d and the buffer %0d of %0d) with 64-byte packets at 200 Gb/s on 15 ports, %.3f egress beats per cycle: %0d cycles (bound 16 per cell plus 200 = %0d)",
+                     flushed, flushed * MTU_CELLS, cells, held, NUM_CELLS, beat_rate, cycles, bound));
+  if (cycles > bound) tb_error($sformatf("the flush took %0d cycles, above its bound of %0d", cycles, bound));
+  if (flushed < cells / MTU_CELLS - 8) tb_error($sformatf("the flush discarded only %0d packets", flushed));
+  if (beat_rate < 1.0 - 1.0 / 12 - 1.0 / 16) tb_error($sformatf("the egress carried %.3f beats per cycle during the flush", beat_rate));
+  set_ready(0, READY_ALWAYS);
+endtask
+
+// Queue moves at the edges of the scheduler: a move meeting an enqueue at
+// each cycle offset, moves at the first and second packet of a visit, moves
+// off a paused and off a shaped-out class, and a move and back
+task automatic test_move_edges();
+  int moves[3];
+  int other;
+  longint start;
+  int node_port[2] = '{4, 5};
+  int node_class[2] = '{2, 3};
+
+  require_cmds();
+  set_ready(4, READY_ALWAYS);
+  set_ready(5, READY_ALWAYS);
+  enable_ports(16'h03F0);
+  create_queue(40, 4, 2);
+  create_queue(41, 4, 2, 3000);
+  create_queue(42, 4, 2, 3000);
+  create_queue(43, 5, 3, 3000);
+  cmd_collect(0);
+
+  // The first beat of one packet to queue 40 falls from about 10 cycles
+  // before to 14 after the write that pushes the move, with the queue empty
+  // and then with a backlog behind slow ports
+  for (int backlog = 0; backlog < 2; backlog++) begin
+    if (backlog) begin
+      set_ready(4, READY_DUTY, 100);
+      set_ready(5, READY_DUTY, 100);
+    end
+    for (int offset = 0; offset < 25; offset++) begin
+      int to = (offset + backlog) % 2;
+      phase = $sformatf("move meeting an enqueue, offset %0d, backlog %0d", offset, backlog);
+      if (backlog) send_burst(40, 2, 2, 4, 400);
+      fork
+        begin
+          wait_cycles(offset);
+          offer(make_packet(40, 1, 2, random_range(RNG_TEST, 64, 300), FAULT_NONE));
+        end
+        move_queue(40, node_port[to], node_class[to]);
+      join
+      cmd_collect(0);
+      wait_drained();
+    end
+  end
+
+  // Moves of queue 41 at the first beat of a packet of its visit, at the
+  // first beat of the second packet of a visit, and at random times, while
+  // both nodes stay backlogged
+  phase = "moves within visits";
+  set_ready(4, READY_DUTY, 300);
+  set_ready(5, READY_DUTY, 300);
+  fork
+    keep_backlogged(41, 3, 2, 64, 1500, 48);
+    keep_backlogged(42, 4, 2, 64, 1500, 48);
+    keep_backlogged(43, 5, 3, 64, 1500, 48);
+    begin
+      for (int turn = 0; turn < 60; turn++) begin
+        int kind = turn % 3;
+        int port = queue_port[41];
+        int waited = 0;
+        if (kind == 2) begin
+          wait_cycles(random_range(RNG_TEST, 0, 200));
+        end else begin
+          longint seen = starts[port];
+          while (waited++ < 5000 && !(starts[port] != seen && start_qid[port] == 41 &&
+                                       (kind == 0 || start_previous_qid[port] == 41))) @(posedge clk);
+        end
+        if (waited < 5000) moves[kind]++;
+        other = queue_port[41] == 4 ? 1 : 0;
+        move_queue(41, node_port[other], node_class[other]);
+        cmd_collect(0);
+      end
+      stop_traffic = 1'b1;
+    end
+  join
+  stop_traffic = 1'b0;
+  backlog_members = 0;
+  backlog_turn = 0;
+  measured($sformatf("moves of a backlogged queue: %0d at a packet's first beat, %0d at the second packet of a visit, %0d at random times",
+                     moves[0], moves[1], moves[2]));
+  if (moves[0] < 10 || moves[1] < 5) tb_error("too few moves met the queue's own packets at the egress");
+  wait_drained();
+
+  // Class 3 of port 6 paused while class 1 keeps the port busy, with three
+  // backlogged queues in class 3. The middle one is moved to port 7, and
+  // the last one is moved there and back at once.
+  phase = "move off a paused class";
+  set_ready(6, READY_ALWAYS);
+  set_ready(7, READY_ALWAYS);
+  create_queue(45, 6, 1);
+  create_queue(46, 6, 3);
+  create_queue(47, 6, 3);
+  create_queue(48, 6, 3);
+  cmd_collect(0);
+  pfc_send(6, 8'h08, 65535);
+  wait_cycles(20);
+  send_burst(46, 6, 3, 6, 1000);
+  send_burst(47, 6, 3, 6, 1000);
+  send_burst(48, 6, 3, 6, 1000);
+  fork
+    keep_backlogged(45, 7, 1, 64, 256, 64);
+    begin
+      int waited = 0;
+      wait_cycles(500);
+      start = cycle;
+      move_queue(47, 7, 3);
+      cmd_collect(0);
+      while (port_packets[7] == 0 && waited++ < 20000) @(posedge clk);
+      measured($sformatf("move off a paused class with one queue ahead: the first packet left the new port %0d cycles after the push (joined within 16 x 1 x 2 + 20 = 52 cycles of the move by the specification)",
+                         cycle - start));
+      if (port_packets[7] == 0 || cycle - start > 52 + 300)
+        tb_error($sformatf("queue 47 sent nothing on its new port within %0d cycles", cycle - start));
+      move_queue(48, 7, 3);
+      move_queue(48, 6, 3);
+      cmd_collect(0);
+      send_burst(48, 6, 3, 4, 500);
+      wait_cycles(1000);
+      if (gm_queue_cells(47) != 0) tb_error($sformatf("queue 47 still holds %0d cells on its new port", gm_queue_cells(47)));
+      stop_traffic = 1'b1;
+    end
+  join
+  stop_traffic = 1'b0;
+  backlog_members = 0;
+  backlog_turn = 0;
+  pfc_send(6, 8'h08, 0);
+  wait_drained();
+
+  // Class 4 of port 8 is shaped out by an excess rate of 1 Mb/s
+  phase = "move off a shaped-out class";
+  gm_shape_built(1);
+  set_ready(8, READY_ALWAYS);
+  set_ready(9, READY_ALWAYS);
+  create_queue(49, 8, 4);
+  create_queue(50, 8, 4);
+  set_shaper(SHAPER_EIR, 0, 8, 4, 4934, 2000);
+  cmd_collect(0);
+  send_burst(49, 8, 4, 8, 1000);
+  send_burst(50, 8, 4, 16, 1000);
+  wait_cycles(2000);
+  if (gm_queue_cells(50) == 0) tb_error("queue 50 sent every packet from its shaped class");
+  start = cycle;
+  move_queue(50, 9, 4);
+  cmd_collect(0);
+  while (gm_queue_cells(50) != 0 && cycle - start < 20000) @(posedge clk);
+  measured($sformatf("move off a shaped-out class: the queue was empty on its new port %0d cycles after the push",
+                     cycle - start));
+  if (gm_queue_cells(50) != 0) tb_error("queue 50 never left its shaped-out class");
+  set_shaper(SHAPER_EIR, 0, 8, 4, 0, 0, 1'b0);
+  cmd_collect(0);
+endtask
+
+// Deletes and flushes of backlogged queues at their class head while packets
+// arrive, commands pushed back to back, and flushes around the last packet of
+// a queue, each phase ending with every cell back
+task automatic test_cmds_edges();
+  int kept = 0;
+
+  require_cmds();
+  enable_ports(16'h1C00);
+  create_queue(70, 10, 2);
+  create_queue(71, 10, 2);
+  create_queue(72, 12, 0);
+  cmd_collect(0);
+
+  // Queue 70 sends jumbo packets at the head of its class beside queue 71
+  // while packets to both keep coming, and is deleted
+  phase = "delete at the class head under traffic";
+  set_ready(10, READY_DUTY, 300);
+  send_burst(70, 0, 2, 20, MTU_BYTES);
+  send_burst(71, 0, 2, 20, -1);
+  fork
+    for (int index = 0; index < 120; index++)
+      offer(make_packet(index % 2 ? 71 : 70, 1, 2, index % 4 == 0 ? MTU_BYTES : random_length(), FAULT_NONE));
+    begin
+      wait_cycles(400);
+      delete_queue(70);
+      cmd_collect(0);
+    end
+  join
+  send_burst(70, 1, 2, 10, 500);
+  check_idle_now("after the delete at the class head");
+
+  // Back to back, without reading completions: a create on a stalled port,
+  // a jumbo backlog, two flushes while packets arrive, a delete and a create
+  phase = "commands back to back";
+  set_ready(11, READY_NEVER);
+  create_queue(70, 11, 5);
+  cmd_collect(0);
+  send_burst(70, 2, 5, 30, MTU_BYTES);
+  fork
+    for (int index = 0; index < 40; index++) offer(make_packet(70, 2, 5, index % 2 ? MTU_BYTES : 200, FAULT_NONE));
+    begin
+      wait_cycles(100);
+      flush_queue(70);
+      wait_cycles(50);
+      flush_queue(70);
+      delete_queue(70);
+      create_queue(70, 10, 6);
+      cmd_collect(0);
+    end
+  join
+  send_burst(70, 2, 6, 10, 300);
+  set_ready(11, READY_ALWAYS);
+  check_idle_now("after the commands back to back");
+
+  // A flush pushed 0 to 23 cycles after the only packet of queue 72 was
+  // offered: the packet either leaves or is discarded
+  phase = "flush around the last packet";
+  set_ready(12, READY_ALWAYS);
+  for (int delay = 0; delay < 24; delay++) begin
+    int received = gm_received();
+    offer(make_packet(72, 3, 0, delay % 2 ? 64 : 3000, FAULT_NONE));
+    wait_cycles(delay);
+    flush_queue(72);
+    cmd_collect(0);
+    wait_drained();
+    kept += gm_received() - received;
+  end
+  delete_queue(72);
+  cmd_collect(0);
+  check_idle_now("after the flushes around the last packet");
+  measured($sformatf("%0d packets discarded by flush and delete, %0d dropped for a disabled queue, %0d of 24 lone packets left before their flush",
+                     gm_flushed(), gm_dropped(ADM_DROP_DISABLED), kept));
 endtask

@@ -16,6 +16,17 @@ always @(posedge clk)
 
 always @(posedge clk) if (rst_n && occ_adm_valid === 1'b1 && occ_adm.req.mcast) decisions_mcast++;
 
+// Lossless admissions, and those into headroom
+longint lossless_admits;
+longint lossless_headroom_admits;
+
+always @(posedge clk)
+  if (rst_n && occ_adm_valid === 1'b1 && occ_adm.req.prio == prio_t'(LOSSLESS_PRIO)
+      && adm_admitted(occ_adm.verdict.code)) begin
+    lossless_admits++;
+    if (occ_adm.verdict.headroom) lossless_headroom_admits++;
+  end
+
 function automatic int count_members(int members);
   int count = 0;
   for (int port = 0; port < NUM_PORTS; port++) count += members >> port & 1;
@@ -249,4 +260,65 @@ task automatic test_mcast_xoff();
   mcast_drain_report();
   wait_cycles(100);
   if (pfc_xoff[IPORT][LOSSLESS_PRIO] !== 1'b0) tb_error("XOFF still high after the drain");
+endtask
+
+// Lossy 64-byte multicast to all 16 stalled ports takes the descriptors down
+// to the lossless reserve. One-cell lossless packets then fill their pool and
+// the headroom of every ingress port, which uses the reserve to the last
+// descriptor, and none of them may drop. A lossy packet after that finds no
+// descriptor at all.
+task automatic test_mcast_reserve();
+  localparam int POOL = 256;
+  localparam int HEADROOM = 32;
+  localparam int XOFF_POINT = POOL / 4;
+  int reserve = POOL + NUM_PORTS * HEADROOM;
+  int lossy_admitted;
+  int desc_drops;
+
+  require_mcast();
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_MAP), 2 | 'h100);
+  reg_write(reg_pool_size(2), POOL);
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_XOFF), XOFF_POINT);
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_XON), XOFF_POINT / 2);
+  reg_write(reg_prio(LOSSLESS_PRIO, PRIO_HEADROOM), HEADROOM);
+  set_ready_all(READY_NEVER);
+  enable_ports('1);
+  create_spread_queues(NUM_PORTS);
+  create_mcast_queues();
+  create_groups(2);
+
+  phase = "lossy multicast down to the reserve";
+  while (gm_dropped(ADM_DROP_DESC) < 2 * NUM_PORTS)
+    offer(make_mcast_packet(1, random_range(RNG_TEST, 0, NUM_PORTS - 1), 0, 64));
+  wait_ingress_idle();
+  wait_cycles(100);
+  lossy_admitted = gm_mcast_copies(0);
+  desc_drops = gm_dropped(ADM_DROP_DESC);
+  if (lossy_admitted != NUM_CELLS - reserve)
+    tb_error($sformatf("lossy copies took %0d descriptors, the reserve leaves %0d", lossy_admitted, NUM_CELLS - reserve));
+
+  // Four ports fill the pool up to their XOFF points, then every port fills
+  // its headroom
+  phase = "lossless traffic into the reserve";
+  for (int iport = 0; iport < 4; iport++)
+    for (int index = 0; index < XOFF_POINT; index++) offer(make_packet(iport, iport, LOSSLESS_PRIO, 64, FAULT_NONE));
+  for (int iport = 0; iport < NUM_PORTS; iport++)
+    for (int index = 0; index < HEADROOM; index++) offer(make_packet(iport, iport, LOSSLESS_PRIO, 100, FAULT_NONE));
+  wait_ingress_idle();
+  wait_cycles(100);
+  if (lossless_drops != 0) tb_error($sformatf("%0d lossless packets dropped", lossless_drops));
+  if (lossless_admits != reserve || lossless_headroom_admits != NUM_PORTS * HEADROOM)
+    tb_error($sformatf("%0d lossless packets admitted, %0d into headroom, expected %0d and %0d", lossless_admits,
+                       lossless_headroom_admits, reserve, NUM_PORTS * HEADROOM));
+
+  phase = "lossy multicast with every descriptor held";
+  offer(make_mcast_packet(1, 5, 0, 64));
+  wait_ingress_idle();
+  wait_cycles(100);
+  if (gm_dropped(ADM_DROP_DESC) != desc_drops + NUM_PORTS)
+    tb_error($sformatf("a lossy packet to 16 ports had %0d copies dropped for descriptors with none left",
+                       gm_dropped(ADM_DROP_DESC) - desc_drops));
+  measured($sformatf("lossy copies held %0d descriptors, the reserve %0d; %0d lossless packets admitted, %0d of them into headroom, %0d lossless drops (target 0)",
+                     lossy_admitted, reserve, lossless_admits, lossless_headroom_admits, lossless_drops));
+  mcast_drain_report();
 endtask

@@ -93,13 +93,15 @@ task automatic test_wred();
   if (stats_built) stats_check_idle(queues);
 endtask
 
-// Counters after random traffic with drops, marks and multicast, read with
-// and without clear while traffic runs
+// Counters after random traffic with drops, marks, flushes and multicast,
+// read with and without clear while traffic runs
 task automatic test_stats();
   int queues[$];
+  int unicast[$];
   int data;
   bit slverr;
   bit stop_reads;
+  int flushes = 0;
 
   require_stats();
   apb_transfer(1'b1, REG_STATS_SELECT, NUM_QUEUES, 4'hF, data, slverr);
@@ -120,6 +122,7 @@ task automatic test_stats();
     create_queue(300 + index, index % NUM_PORTS, index % NUM_CLASSES, MTU_BYTES, index % NUM_PROFILES);
     active_queues.push_back(300 + index);
     queues.push_back(300 + index);
+    unicast.push_back(300 + index);
   end
   cmd_collect(0);
   if (mcast_built) begin
@@ -153,10 +156,16 @@ task automatic test_stats();
         longint value;
         stats_read(qid, counter, clear, value);
         if (random_chance(RNG_TEST, 300)) stats_read(qid, counter, 1'b1, value);
+        if (cmds_built && random_chance(RNG_TEST, 50)) begin
+          flush_queue(unicast[random_range(RNG_TEST, 0, unicast.size() - 1)]);
+          flushes++;
+        end
         reads++;
         wait_cycles(random_range(RNG_TEST, 0, 40));
       end
-      measured($sformatf("%0d counter reads under traffic", reads));
+      cmd_collect(0);
+      measured($sformatf("%0d counter reads and %0d flushes under traffic, %0d packets discarded", reads, flushes,
+                         gm_flushed()));
     end
   join
 
