@@ -166,6 +166,18 @@ shaper_TIMEOUT := 1500
 shaper_narrow_TIMEOUT := 1500
 shaper_narrow_ARGS := +watchdog=1500000
 
+# Queue buckets against their own exact model, at the default counter width
+# and at a width that the quiet stretches wrap
+TESTS += queue_shaper queue_shaper_narrow
+queue_shaper_TOP := tb_queue_shaper
+queue_shaper_FILES := dv/unit/queue_shaper/tb_queue_shaper.f
+queue_shaper_SEED := 1
+queue_shaper_SIMS := verilator sim
+queue_shaper_narrow_TOP := tb_queue_shaper
+queue_shaper_narrow_FILES := dv/unit/queue_shaper/tb_queue_shaper_narrow.f
+queue_shaper_narrow_SEED := 2
+queue_shaper_narrow_ARGS := +cycles=600000
+
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes
 TESTS += $(TOP_TESTS:%=top_%)

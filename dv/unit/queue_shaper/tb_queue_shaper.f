@@ -1,0 +1,4 @@
+rtl/gtm_pkg.sv
+rtl/lib/gtm_ram_1r1w.sv
+rtl/gtm_queue_shaper.sv
+dv/unit/queue_shaper/tb_queue_shaper.sv

@@ -1,0 +1,842 @@
+// Maximum-rate buckets of the queues. Every charge, refresh and scrub of a
+// shaped queue is one operation down a single pipeline. A queue whose last
+// operation was at most 15 cycles ago (hot) gets its refill from shifts and
+// adds and reaches the level stages in the next cycle; any other operation
+// (cold) first goes through a multiply in 16-bit partial products. The level
+// stages cap, charge and find in which of the next eight cycles the bucket is
+// open, and a bucket closed beyond that gets its open cycle from the
+// reciprocal of its rate. The scheduler looks up its picked queue one cycle
+// ahead and sees the result of a hot charge by bypass in its update cycle.
+module gtm_queue_shaper
+  import gtm_pkg::*;
+#(
+    parameter int NUM_QUEUES = 4096,
+    parameter int TIME_W = 32
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [TIME_W-1:0] i_time,
+    // Only the port overheads are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t              i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Bucket settings
+    input  logic         i_set_valid,
+    input  queue_shape_t i_set,
+    output logic         o_set_ready,
+
+    // Look-up of the picked queue, in its pick cycle
+    input logic i_look_valid,
+    input qid_t i_look_qid,
+
+    // State of the looked-up queue, in its update cycle
+    output logic o_shaped,
+    output logic o_open,
+    output logic o_soon,
+    output logic o_hot,
+    output logic o_reply_due,
+
+    // Operation of the update: a charge of the packet taken, or a refresh
+    input logic  i_op_valid,
+    input logic  i_op_charge,
+    input logic  i_op_reply,
+    input len_t  i_op_len,
+    input port_t i_op_port,
+
+    // Refresh of a queue whose wait in the wheel was cut short
+    input  logic i_refresh_valid,
+    input  qid_t i_refresh_qid,
+    output logic o_refresh_ready,
+
+    // Picks held for the operations of our own
+    output logic o_hold,
+
+    // Replies: open within the soon window, or closed with the open cycle
+    output logic              o_open_valid,
+    output qid_t              o_open_qid,
+    output logic              o_closed_valid,
+    output qid_t              o_closed_qid,
+    output logic [TIME_W-1:0] o_closed_time,
+    output logic              o_closed_cut,
+
+    output logic o_init_done
+);
+
+  localparam int QADDR_W = $clog2(NUM_QUEUES);
+  localparam int FRAC_W = RATE_FRAC_W;
+  // Level in LSB: whole bytes from about -2^14 to the largest burst
+  localparam int LEVEL_W = 50;
+  localparam int SUM_W = LEVEL_W + 1;
+  // Refill products are saturated above any burst plus any debt
+  localparam int PROD_W = 50;
+  localparam int PROD_SAT_LOG2 = 49;
+  localparam int DEBT_W = 44;
+  localparam int WAIT_W = 34;
+  localparam int RECIP_SHIFT = 43;
+  // Operations of the last HIST cycles, and the cycles in which a result
+  // tells whether the bucket is open
+  localparam int HIST = 15;
+  localparam int AGE_W = $clog2(HIST + 1);
+  localparam int SOON = 8;
+  localparam int HOT_Y_AGE = 2;
+  localparam int COLD_Y_AGE = 6;
+  // A hot operation's closed reply comes this many cycles after its issue
+  localparam int HOT_REPLY_AGE = 10;
+  // Picks are held while a new setting passes the cold stages
+  localparam int SET_HOLD = COLD_Y_AGE;
+  localparam int SET_HOLD_W = $clog2(SET_HOLD + 1);
+  // A closed bucket waits at most a quarter of the horizon in the wheel
+  localparam int CUT_LOG2 = TIME_W - 3;
+  // The scrubber visits one queue per 2^SCRUB_SHIFT cycles, two rounds in
+  // 2^(TIME_W-3) cycles
+  localparam int SCRUB_SHIFT = TIME_W - 4 - QADDR_W > 0 ? TIME_W - 4 - QADDR_W : 0;
+  localparam int SCRUB_GAP_W = SCRUB_SHIFT > 0 ? SCRUB_SHIFT : 1;
+
+  typedef logic [QADDR_W-1:0] qaddr_t;
+  typedef logic [TIME_W-1:0] time_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [PROD_W-1:0] prod_t;
+  typedef logic [SHAPER_CHARGE_W-1:0] charge_t;
+  typedef logic [AGE_W-1:0] age_t;
+  typedef logic [SOON:0] soon_t;
+
+  typedef struct packed {
+    logic [RATE_W-1:0]         rate;
+    logic [BURST_W-1:0]        burst;
+    logic [SHAPER_RECIP_W-1:0] recip;
+  } params_t;
+
+  typedef struct packed {
+    level_t level;
+    time_t  when;
+  } bucket_t;
+
+  // Operation travelling down the pipeline
+  typedef struct packed {
+    logic   valid;
+    logic   hot;
+    logic   early;
+    logic   late;
+    qaddr_t qaddr;
+    time_t  when;
+  } op_t;
+
+  typedef struct packed {
+    logic   valid;
+    qaddr_t qaddr;
+    logic   hot;
+  } hist_t;
+
+  typedef enum logic [1:0] {
+    HOLD_SCRUB,
+    HOLD_REFRESH,
+    HOLD_SET,
+    HOLD_WAIT
+  } hold_e;
+
+  // Per-queue flags
+  logic     [NUM_QUEUES-1:0] shaped_r;
+  logic     [NUM_QUEUES-1:0] late_open_r;
+  logic     [NUM_QUEUES-1:0] touched_r;
+
+  // Holds and their operations
+  logic                      hold_r;
+  hold_e                     hold_kind_r;
+  qaddr_t                    hold_qaddr_r;
+  logic     [SET_HOLD_W-1:0] set_left_r;
+  logic                      hold_start;
+  hold_e                     hold_start_kind;
+  logic                      hold_op_r;
+  hold_e                     hold_op_kind_r;
+  queue_shape_t              set_r;
+  logic                      refresh_req_r;
+  qaddr_t                    refresh_qaddr_r;
+  logic                      scrub_req_r;
+  qaddr_t                    scrub_qaddr_r;
+  qaddr_t                    scrub_idx_r;
+  logic     [SCRUB_GAP_W-1:0] scrub_gap_r;
+  logic                      scrub_visit;
+
+  // Look-up
+  logic                      read_en;
+  qaddr_t                    read_addr;
+  qaddr_t                    read_qaddr_r;
+  logic                      look_valid_r;
+  logic                      look_shaped_r;
+  logic                      look_late_open_r;
+  logic                      look_hit_r;
+  age_t                      look_age_r;
+  logic                      look_hist_hot_r;
+  logic                      look_hit;
+  age_t                      look_age;
+  logic                      look_hist_hot;
+  hist_t                     hist_r      [1:HIST];
+  soon_t                     soon_hist_r [1:SOON];
+  logic                      gate_exact;
+  soon_t                     gate_vec;
+  logic     [3:0]            gate_idx;
+
+  // RAMs
+  params_t                   params_rdata;
+  bucket_t                   bucket_rdata;
+  logic                      params_we;
+  params_t                   params_wdata;
+  bucket_t                   bucket_wdata;
+
+  // Issue
+  bucket_t                   base;
+  params_t                   issue_params;
+  level_t                    issue_level;
+  time_t                     issue_elapsed;
+  charge_t                   issue_charge;
+  logic signed [SHAPER_CHARGE_W+1:0] charge_sum;
+  op_t                       issue;
+  logic                      issue_set;
+  logic                      issue_cold;
+  logic     [RATE_W+3:0]     hot_prod;
+
+  // Cold stages
+  op_t                       c_op_r      [1:4];
+  params_t                   c_params_r  [1:4];
+  level_t                    c_level_r   [1:4];
+  charge_t                   c_charge_r  [1:4];
+  logic     [31:0]           c1_elapsed_r;
+  logic     [31:0]           c2_pp_r     [4];
+  logic     [32:0]           c3_mid_r;
+  logic     [31:0]           c3_low_r;
+  logic     [29:0]           c3_high_r;
+  logic     [32:0]           c4_low_r;
+  logic     [30:0]           c4_high_r;
+  logic     [30:0]           c4_high_sum;
+  prod_t                     c4_prod;
+
+  // Level stages
+  op_t                       x_op_r;
+  params_t                   x_params_r;
+  level_t                    x_level_r;
+  prod_t                     x_prod_r;
+  charge_t                   x_charge_r;
+  op_t                       y_op_r;
+  logic     [BURST_W-1:0]    y_burst_r;
+  logic [SHAPER_RECIP_W-1:0] y_recip_r;
+  charge_t                   y_charge_r;
+  sum_t                      y_sum_r;
+  sum_t                      y_key_r     [SOON+1];
+  sum_t                      y_burst;
+  sum_t                      y_charge;
+  logic                      y_capped;
+  level_t                    y_level;
+  soon_t                     y_soon;
+
+  // Results
+  op_t                       result_op_r;
+  level_t                    result_level_r;
+  logic                      result_far_r;
+  logic     [DEBT_W-1:0]     result_debt_r;
+  logic [SHAPER_RECIP_W-1:0] result_recip_r;
+  op_t                       written_op_r;
+  level_t                    written_level_r;
+
+  // Open cycle of a closed bucket
+  op_t                       w_op_r      [2:7];
+  logic     [31:0]           w2_prod_r   [6];
+  logic     [31:0]           w3_a_r;
+  logic     [32:0]           w3_b_r;
+  logic     [32:0]           w3_c_r;
+  logic     [31:0]           w3_e_r;
+  logic     [32:0]           w4_low_r;
+  logic     [33:0]           w4_mid_r;
+  logic     [31:0]           w4_e_r;
+  logic     [16:0]           w5_mid_low_r;
+  logic     [34:0]           w5_mid_high_r;
+  logic                      w5_sticky_r;
+  logic     [50:0]           w5_high;
+  logic     [WAIT_W-1:0]     w6_wait_r;
+  logic                      w6_sticky_r;
+  logic     [WAIT_W-1:0]     w7_wait_r;
+  logic                      w7_cut;
+
+  logic                      init_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+    end else begin
+      init_done_r <= 1'b1;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // Holds. A setting holds the picks until its own operation has the new
+  // level in the result stage, so no charge misses it. A scrub or a refresh
+  // takes one held cycle for its read, and its operation issues in the next.
+  always_comb begin
+    hold_start = 1'b0;
+    hold_start_kind = HOLD_SCRUB;
+    if (set_left_r == '0 && !(hold_r && hold_kind_r == HOLD_SET)) begin
+      if (i_set_valid) begin
+        hold_start = 1'b1;
+        hold_start_kind = HOLD_SET;
+      end else if (refresh_req_r) begin
+        hold_start = 1'b1;
+        hold_start_kind = HOLD_REFRESH;
+      end else if (scrub_req_r) begin
+        hold_start = 1'b1;
+        hold_start_kind = HOLD_SCRUB;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r     <= 1'b0;
+      hold_kind_r <= HOLD_SCRUB;
+      set_left_r <= '0;
+      hold_op_r  <= 1'b0;
+    end else begin
+      hold_op_r <= hold_r && hold_kind_r != HOLD_WAIT;
+      hold_op_kind_r <= hold_kind_r;
+      if (set_left_r != '0) begin
+        hold_r      <= 1'b1;
+        hold_kind_r <= HOLD_WAIT;
+        set_left_r  <= set_left_r - 1'b1;
+      end else begin
+        hold_r      <= hold_start;
+        hold_kind_r <= hold_start_kind;
+        if (hold_start && hold_start_kind == HOLD_SET) begin
+          set_left_r <= SET_HOLD_W'(SET_HOLD - 1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_start) begin
+      case (hold_start_kind)
+        HOLD_SET: hold_qaddr_r <= qaddr_t'(i_set.qid);
+        HOLD_REFRESH: hold_qaddr_r <= refresh_qaddr_r;
+        default: hold_qaddr_r <= scrub_qaddr_r;
+      endcase
+    end
+  end
+
+  assign o_hold = hold_r;
+  assign o_set_ready = hold_r && hold_kind_r == HOLD_SET;
+
+  always_ff @(posedge i_clk) begin
+    if (o_set_ready) begin
+      set_r <= i_set;
+    end
+  end
+
+  // Refresh requests, one at a time
+  assign o_refresh_ready = !refresh_req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refresh_req_r <= 1'b0;
+    end else if (i_refresh_valid && o_refresh_ready) begin
+      refresh_req_r <= 1'b1;
+    end else if (hold_start && hold_start_kind == HOLD_REFRESH && set_left_r == '0) begin
+      refresh_req_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_refresh_valid && o_refresh_ready) begin
+      refresh_qaddr_r <= qaddr_t'(i_refresh_qid);
+    end
+  end
+
+  // Scrubber. A queue with no operation since the last visit gets a
+  // zero-length refresh, so no bucket goes two rounds without one.
+  assign scrub_visit = !scrub_req_r && scrub_gap_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_req_r <= 1'b0;
+      scrub_idx_r <= '0;
+      scrub_gap_r <= '0;
+    end else begin
+      if (scrub_visit) begin
+        scrub_req_r <= shaped_r[scrub_idx_r] && !touched_r[scrub_idx_r];
+        scrub_idx_r <= scrub_idx_r == qaddr_t'(NUM_QUEUES - 1) ? '0 : scrub_idx_r + 1'b1;
+        scrub_gap_r <= SCRUB_GAP_W'((2 ** SCRUB_SHIFT) - 1);
+      end else begin
+        if (scrub_gap_r != '0) begin
+          scrub_gap_r <= scrub_gap_r - 1'b1;
+        end
+        if (hold_start && hold_start_kind == HOLD_SCRUB && set_left_r == '0) begin
+          scrub_req_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_visit) begin
+      scrub_qaddr_r <= scrub_idx_r;
+    end
+  end
+
+  // Per-queue flags. The open flag of a setting holds until its operation
+  // has its level.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shaped_r    <= '0;
+      late_open_r <= '1;
+      touched_r   <= '0;
+    end else begin
+      if (scrub_visit) begin
+        touched_r[scrub_idx_r] <= 1'b0;
+      end
+      if (issue.valid) begin
+        touched_r[issue.qaddr] <= 1'b1;
+      end
+      if (y_op_r.valid) begin
+        late_open_r[y_op_r.qaddr] <= y_soon[SOON];
+      end
+      if (o_set_ready) begin
+        shaped_r[hold_qaddr_r]    <= i_set.shaped;
+        late_open_r[hold_qaddr_r] <= 1'b1;
+      end
+    end
+  end
+
+  // Look-up, in the pick cycle. The latest operation of the queue in the last
+  // HIST cycles decides whether a charge can be hot, and, while its result is
+  // fresh, whether the bucket is open.
+  assign read_en = i_look_valid || hold_r;
+  assign read_addr = hold_r ? hold_qaddr_r : qaddr_t'(i_look_qid);
+
+  always_comb begin
+    look_hit = 1'b0;
+    look_age = '0;
+    look_hist_hot = 1'b0;
+    for (int age = HIST - 1; age >= 1; age--) begin
+      if (hist_r[age].valid && hist_r[age].qaddr == qaddr_t'(i_look_qid)) begin
+        look_hit = 1'b1;
+        look_age = age_t'(age + 1);
+        look_hist_hot = hist_r[age].hot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_valid_r <= 1'b0;
+    end else begin
+      look_valid_r <= i_look_valid && !hold_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_en) begin
+      read_qaddr_r <= read_addr;
+    end
+    look_shaped_r    <= shaped_r[qaddr_t'(i_look_qid)];
+    look_late_open_r <= late_open_r[qaddr_t'(i_look_qid)];
+    look_hit_r       <= look_hit;
+    look_age_r       <= look_age;
+    look_hist_hot_r  <= look_hist_hot;
+  end
+
+  // Operations by age, and the open cycles of their results
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int age = 1; age <= HIST; age++) begin
+        hist_r[age] <= '0;
+      end
+    end else begin
+      hist_r[1] <= '{valid: issue.valid, qaddr: issue.qaddr, hot: issue.hot};
+      for (int age = 2; age <= HIST; age++) begin
+        hist_r[age] <= hist_r[age-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int age = 2; age <= SOON; age++) begin
+      soon_hist_r[age] <= soon_hist_r[age-1];
+    end
+    soon_hist_r[1] <= '0;
+    if (y_op_r.valid && y_op_r.hot) begin
+      soon_hist_r[HOT_Y_AGE+1] <= y_soon;
+    end
+    if (y_op_r.valid && !y_op_r.hot) begin
+      soon_hist_r[COLD_Y_AGE+1] <= y_soon;
+    end
+  end
+
+  // State for the update. A result that is due in this cycle comes from the
+  // level stage by bypass.
+  always_comb begin
+    gate_exact = 1'b0;
+    gate_vec = '0;
+    gate_idx = look_age_r > age_t'(SOON) ? 4'(SOON) : 4'(look_age_r);
+    if (look_hit_r && look_age_r <= age_t'(SOON)) begin
+      if (look_hist_hot_r) begin
+        gate_exact = 1'b1;
+        gate_vec = look_age_r == age_t'(HOT_Y_AGE) ? y_soon : soon_hist_r[look_age_r];
+      end else if (look_age_r >= age_t'(COLD_Y_AGE)) begin
+        gate_exact = 1'b1;
+        gate_vec = look_age_r == age_t'(COLD_Y_AGE) ? y_soon : soon_hist_r[look_age_r];
+      end
+    end
+  end
+
+  assign o_shaped = look_shaped_r;
+  assign o_open = !look_shaped_r || (gate_exact ? gate_vec[gate_idx] : look_late_open_r);
+  assign o_soon = gate_exact && gate_vec[SOON];
+  // A cold stage about to enter the level stages takes the slot a hot charge
+  // would need, so that charge goes the cold way.
+  assign o_hot = look_hit_r && (look_hist_hot_r ? look_age_r >= age_t'(HOT_Y_AGE)
+      : look_age_r >= age_t'(COLD_Y_AGE)) && !c_op_r[4].valid;
+  assign o_reply_due = look_hit_r && look_hist_hot_r && look_age_r < age_t'(HOT_REPLY_AGE);
+
+  // RAMs: settings, and level with the cycle it refers to
+  assign params_we = o_set_ready;
+  assign params_wdata = '{rate: i_set.rate, burst: i_set.burst, recip: i_set.recip};
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH($bits(params_t))
+  ) u_params_ram (
+      .i_clk  (i_clk),
+      .i_re   (read_en),
+      .i_raddr(read_addr),
+      .o_rdata(params_rdata),
+      .i_we   (params_we),
+      .i_waddr(hold_qaddr_r),
+      .i_wdata(params_wdata)
+  );
+
+  assign bucket_wdata = '{level: result_level_r, when: result_op_r.when};
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH($bits(bucket_t))
+  ) u_bucket_ram (
+      .i_clk  (i_clk),
+      .i_re   (read_en),
+      .i_raddr(read_addr),
+      .o_rdata(bucket_rdata),
+      .i_we   (result_op_r.valid),
+      .i_waddr(result_op_r.qaddr),
+      .i_wdata(bucket_wdata)
+  );
+
+  // Issue. The read missed the results of the last three cycles, which are
+  // forwarded, newest first.
+  always_comb begin
+    if (y_op_r.valid && y_op_r.qaddr == read_qaddr_r) begin
+      base = '{level: y_level, when: y_op_r.when};
+    end else if (result_op_r.valid && result_op_r.qaddr == read_qaddr_r) begin
+      base = '{level: result_level_r, when: result_op_r.when};
+    end else if (written_op_r.valid && written_op_r.qaddr == read_qaddr_r) begin
+      base = '{level: written_level_r, when: written_op_r.when};
+    end else begin
+      base = bucket_rdata;
+    end
+  end
+
+  assign charge_sum = $signed({2'b00, i_op_len})
+      + (SHAPER_CHARGE_W + 2)'($signed(i_cfg.port[i_op_port].overhead));
+  assign issue_set = hold_op_r && hold_op_kind_r == HOLD_SET;
+
+  always_comb begin
+    issue = '0;
+    issue.qaddr = read_qaddr_r;
+    issue.when = i_time;
+    if (i_op_valid) begin
+      issue.valid = 1'b1;
+      issue.hot = i_op_charge && o_hot;
+      issue.early = i_op_reply;
+      issue.late = 1'b1;
+    end else if (hold_op_r) begin
+      issue.valid = 1'b1;
+      issue.early = hold_op_kind_r == HOLD_REFRESH;
+      issue.late = hold_op_kind_r == HOLD_REFRESH;
+    end
+  end
+
+  assign issue_cold = issue.valid && !issue.hot;
+  assign issue_params = issue_set ? '{rate: set_r.rate, burst: set_r.burst, recip: set_r.recip}
+      : params_rdata;
+  assign issue_level = issue_set ? level_t'({set_r.burst, FRAC_W'(0)}) : base.level;
+  assign issue_elapsed = issue_set ? '0 : i_time - base.when;
+  assign issue_charge = i_op_valid && i_op_charge && charge_sum > 0 ? charge_t'(charge_sum) : '0;
+
+  // Hot refill: rate times at most 15 cycles, from four shifted copies
+  always_comb begin
+    hot_prod = '0;
+    for (int bit_index = 0; bit_index < 4; bit_index++) begin
+      if (issue_elapsed[bit_index]) begin
+        hot_prod = hot_prod + ((RATE_W + 4)'(issue_params.rate) << bit_index);
+      end
+    end
+  end
+
+  // Cold stages: rate times elapsed in four 16-bit partial products
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= 4; stage++) begin
+        c_op_r[stage] <= '0;
+      end
+    end else begin
+      c_op_r[1] <= issue_cold ? issue : '0;
+      for (int stage = 2; stage <= 4; stage++) begin
+        c_op_r[stage] <= c_op_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c_params_r[1] <= issue_params;
+    c_level_r[1]  <= issue_level;
+    c_charge_r[1] <= issue_charge;
+    c1_elapsed_r  <= 32'(issue_elapsed);
+    for (int stage = 2; stage <= 4; stage++) begin
+      c_params_r[stage] <= c_params_r[stage-1];
+      c_level_r[stage]  <= c_level_r[stage-1];
+      c_charge_r[stage] <= c_charge_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c2_pp_r[0] <= 32'(c_params_r[1].rate[15:0]) * 32'(c1_elapsed_r[15:0]);
+    c2_pp_r[1] <= 32'(c_params_r[1].rate[15:0]) * 32'(c1_elapsed_r[31:16]);
+    c2_pp_r[2] <= 32'(c_params_r[1].rate[29:16]) * 32'(c1_elapsed_r[15:0]);
+    c2_pp_r[3] <= 32'(c_params_r[1].rate[29:16]) * 32'(c1_elapsed_r[31:16]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    c3_mid_r  <= 33'(c2_pp_r[1]) + 33'(c2_pp_r[2]);
+    c3_low_r  <= c2_pp_r[0];
+    c3_high_r <= c2_pp_r[3][29:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    c4_low_r  <= 33'(c3_low_r) + {1'b0, c3_mid_r[15:0], 16'h0000};
+    c4_high_r <= 31'(c3_high_r) + 31'(c3_mid_r[32:16]);
+  end
+
+  assign c4_high_sum = c4_high_r + 31'(c4_low_r[32]);
+  assign c4_prod = c4_high_sum >= 31'(2 ** (PROD_SAT_LOG2 - 32)) ? prod_t'(2 ** PROD_SAT_LOG2)
+      : prod_t'({c4_high_sum[PROD_SAT_LOG2-33:0], c4_low_r[31:0]});
+
+  // Level stages: a hot issue and the last cold stage never meet
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x_op_r <= '0;
+    end else begin
+      x_op_r <= c_op_r[4].valid ? c_op_r[4] : (issue.hot ? issue : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_op_r[4].valid) begin
+      x_params_r <= c_params_r[4];
+      x_level_r  <= c_level_r[4];
+      x_prod_r   <= c4_prod;
+      x_charge_r <= c_charge_r[4];
+    end else begin
+      x_params_r <= issue_params;
+      x_level_r  <= issue_level;
+      x_prod_r   <= prod_t'(hot_prod);
+      x_charge_r <= issue_charge;
+    end
+  end
+
+  // Refill, and the level the charge must leave for the bucket to be open
+  // after each of the next SOON cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      y_op_r <= '0;
+    end else begin
+      y_op_r <= x_op_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    y_sum_r    <= sum_t'(x_level_r) + sum_t'({1'b0, x_prod_r});
+    y_burst_r  <= x_params_r.burst;
+    y_recip_r  <= x_params_r.recip;
+    y_charge_r <= x_charge_r;
+    for (int cycles = 0; cycles <= SOON; cycles++) begin
+      y_key_r[cycles] <= sum_t'({x_charge_r, FRAC_W'(0)})
+          - sum_t'(x_params_r.rate) * sum_t'(cycles);
+    end
+  end
+
+  // Cap and charge
+  assign y_burst = sum_t'({y_burst_r, FRAC_W'(0)});
+  assign y_charge = sum_t'({y_charge_r, FRAC_W'(0)});
+  assign y_capped = y_sum_r >= y_burst;
+  assign y_level = y_capped ? level_t'(y_burst - y_charge) : level_t'(y_sum_r - y_charge);
+
+  always_comb begin
+    for (int cycles = 0; cycles <= SOON; cycles++) begin
+      y_soon[cycles] = y_capped ? y_burst >= y_key_r[cycles] : y_sum_r >= y_key_r[cycles];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_op_r  <= '0;
+      written_op_r <= '0;
+    end else begin
+      result_op_r  <= y_op_r;
+      written_op_r <= result_op_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_level_r  <= y_level;
+    result_far_r    <= !y_soon[SOON];
+    result_debt_r   <= DEBT_W'(-y_level);
+    result_recip_r  <= y_recip_r;
+    written_level_r <= result_level_r;
+  end
+
+  // Open reply
+  assign o_open_valid = result_op_r.valid && result_op_r.early && !result_far_r;
+  assign o_open_qid = qid_t'(result_op_r.qaddr);
+
+  // Open cycle: debt times the reciprocal in six 16-bit partial products,
+  // shifted down by 43 and rounded up, so a bucket is never opened early
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 2; stage <= 7; stage++) begin
+        w_op_r[stage] <= '0;
+      end
+    end else begin
+      w_op_r[2] <= result_op_r;
+      w_op_r[2].valid <= result_op_r.valid && result_op_r.late && result_far_r;
+      for (int stage = 3; stage <= 7; stage++) begin
+        w_op_r[stage] <= w_op_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    w2_prod_r[0] <= 32'(result_debt_r[15:0]) * 32'(result_recip_r[15:0]);
+    w2_prod_r[1] <= 32'(result_debt_r[15:0]) * 32'(result_recip_r[31:16]);
+    w2_prod_r[2] <= 32'(result_debt_r[31:16]) * 32'(result_recip_r[15:0]);
+    w2_prod_r[3] <= 32'(result_debt_r[31:16]) * 32'(result_recip_r[31:16]);
+    w2_prod_r[4] <= 32'(result_debt_r[43:32]) * 32'(result_recip_r[15:0]);
+    w2_prod_r[5] <= 32'(result_debt_r[43:32]) * 32'(result_recip_r[31:16]);
+  end
+
+  // Weights 0, 16, 32 and 48
+  always_ff @(posedge i_clk) begin
+    w3_a_r <= w2_prod_r[0];
+    w3_b_r <= 33'(w2_prod_r[1]) + 33'(w2_prod_r[2]);
+    w3_c_r <= 33'(w2_prod_r[3]) + 33'(w2_prod_r[4]);
+    w3_e_r <= w2_prod_r[5];
+  end
+
+  always_ff @(posedge i_clk) begin
+    w4_low_r <= 33'(w3_a_r) + {1'b0, w3_b_r[15:0], 16'h0000};
+    w4_mid_r <= 34'(w3_c_r) + 34'(w3_b_r[32:16]);
+    w4_e_r   <= w3_e_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    w5_mid_low_r  <= 17'(w4_mid_r[15:0]) + 17'(w4_low_r[32]);
+    w5_mid_high_r <= 35'(w4_mid_r[33:16]) + 35'(w4_e_r);
+    w5_sticky_r   <= w4_low_r[31:0] != '0;
+  end
+
+  assign w5_high = {w5_mid_high_r + 35'(w5_mid_low_r[16]), w5_mid_low_r[15:0]};
+
+  always_ff @(posedge i_clk) begin
+    w6_wait_r   <= WAIT_W'(w5_high[50:RECIP_SHIFT-32]);
+    w6_sticky_r <= w5_sticky_r || w5_high[RECIP_SHIFT-33:0] != '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    w7_wait_r <= w6_wait_r + WAIT_W'(w6_sticky_r);
+  end
+
+  // Closed reply. A wait beyond the cut is shortened to it, and the queue is
+  // refreshed when the wheel gives it back.
+  assign w7_cut = w7_wait_r >= WAIT_W'(2 ** CUT_LOG2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_closed_valid <= 1'b0;
+    end else begin
+      o_closed_valid <= w_op_r[7].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_closed_qid  <= qid_t'(w_op_r[7].qaddr);
+    o_closed_time <= w_op_r[7].when + (w7_cut ? time_t'(2 ** CUT_LOG2) : time_t'(w7_wait_r));
+    o_closed_cut  <= w7_cut;
+  end
+
+`ifndef SYNTHESIS
+  // Checks
+  a_set_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_set_valid && !o_set_ready |=> i_set_valid && $stable(i_set));
+
+  a_set_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_set_valid && i_set.shaped |-> i_set.rate >= RATE_W'(SHAPER_RATE_MIN) && i_set.burst != '0
+      && int'(i_set.qid) < NUM_QUEUES);
+
+  a_refresh_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_refresh_valid && !o_refresh_ready |=> i_refresh_valid && $stable(i_refresh_qid));
+
+  a_no_look_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !i_look_valid);
+
+  a_op_of_shaped_look :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_op_valid |-> look_valid_r && look_shaped_r && !hold_op_r);
+
+  a_op_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_op_valid && i_op_charge |-> i_op_len != '0 && i_op_len <= len_t'(MTU_BYTES));
+
+  // A hot charge refers to the latest operation, whose result is in reach
+  a_hot_elapsed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue.valid && issue.hot |-> issue_elapsed == time_t'(look_age_r));
+
+  a_hot_bypass_is_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_valid_r && look_hit_r && look_hist_hot_r && look_age_r == age_t'(HOT_Y_AGE)
+      |-> y_op_r.valid && y_op_r.hot && y_op_r.qaddr == read_qaddr_r);
+
+  a_level_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_op_r[4].valid && issue.hot));
+
+  a_level_capped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      y_op_r.valid |-> y_level <= level_t'({y_burst_r, FRAC_W'(0)}));
+
+  a_debt_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      y_op_r.valid |-> y_level > -(level_t'(1) <<< (SHAPER_CHARGE_W + FRAC_W)));
+
+  a_elapsed_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue.valid && !issue_set |-> !issue_elapsed[TIME_W-1]);
+
+  a_wait_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_op_r[5].valid |-> w5_high[50:RECIP_SHIFT-32+WAIT_W-1] == '0);
+
+  a_time_wide_enough :
+  assert property (@(posedge i_clk) TIME_W >= 16 && TIME_W <= 32);
+`endif
+
+endmodule
