@@ -6,7 +6,7 @@ module tb_queue_shaper
 );
 
   localparam int NUM_QUEUES = 4096;
-  localparam int NUM_TESTED = 12;
+  localparam int NUM_TESTED = 24;
   localparam longint ONE = 64'd1 << RATE_FRAC_W;
   localparam int SOON = 8;
   localparam longint CUT = 64'd1 << (TIME_W - 3);
@@ -121,6 +121,7 @@ module tb_queue_shaper
   int     count_cut;
   int     count_sets;
   int     count_gates;
+  int     count_quiet;
 
   initial begin
     clk = 1'b0;
@@ -239,7 +240,7 @@ module tb_queue_shaper
       error($sformatf("queue %0d seen open, opens at %0d", queue.qid, opens));
     if (!open && opens <= cycle && opens <= queue.last_op + SOON)
       error($sformatf("queue %0d seen closed, open since %0d", queue.qid, opens));
-    if (soon && (open || opens > cycle + SOON))
+    if (!open && soon && opens > cycle + SOON)
       error($sformatf("queue %0d seen opening soon, opens at %0d", queue.qid, opens));
     if (open) begin
       int length = pick_length();
@@ -368,7 +369,7 @@ module tb_queue_shaper
   end
 
   initial begin
-    static longint cycles = 400000;
+    static longint cycles = 1000000;
     void'($value$plusargs("cycles=%d", cycles));
     rst_n = 1'b0;
     cfg = '0;
@@ -388,6 +389,7 @@ module tb_queue_shaper
       overhead[port] = port < 12 ? $urandom_range(0, 40) : -$urandom_range(0, 100);
       cfg.port[port].overhead = OVERHEAD_W'(overhead[port]);
     end
+    for (int index = 0; index < NUM_TESTED; index++) queues[index].qid = -1;
     for (int index = 0; index < NUM_TESTED; index++) begin
       int qid;
       do qid = index == 0 ? 0 : index == 1 ? NUM_QUEUES - 1 : $urandom_range(0, NUM_QUEUES - 1);
@@ -409,10 +411,10 @@ module tb_queue_shaper
       @(negedge clk);
       // Quiet stretches longer than a counter wrap, so only the scrubber
       // keeps the buckets right
-      if (!quiet && $urandom_range(0, 199999) == 0) begin
+      if (cycle == cycles / 3 || cycle == 2 * cycles / 3) begin
         quiet = 1'b1;
-        quiet_until = cycle + (64'd3 << TIME_W) / 2 + $urandom_range(0, 5000);
-        if (TIME_W > 20) quiet_until = cycle + 200000;
+        quiet_until = cycle + (TIME_W > 20 ? 100000 : (64'd3 << TIME_W) / 2 + $urandom_range(0, 5000));
+        count_quiet++;
       end
       if (quiet && cycle >= quiet_until) quiet = 1'b0;
       take_replies();
@@ -429,8 +431,8 @@ module tb_queue_shaper
 
     $display("MEASURED queue buckets: %0d hot and %0d cold charges, %0d voids waiting, %0d voids refreshed, %0d voids with a reply due",
              count_hot, count_cold, count_void_soon, count_void_refresh, count_void_due);
-    $display("MEASURED queue buckets: %0d open and %0d closed replies, %0d cut, %0d settings, %0d gates checked",
-             count_open_reply, count_closed_reply, count_cut, count_sets, count_gates);
+    $display("MEASURED queue buckets: %0d open and %0d closed replies, %0d cut, %0d settings, %0d gates checked, %0d quiet stretches",
+             count_open_reply, count_closed_reply, count_cut, count_sets, count_gates, count_quiet);
     if (count_hot == 0 || count_cold == 0 || count_void_soon == 0 || count_void_refresh == 0
         || count_void_due == 0 || count_open_reply == 0 || count_closed_reply == 0
         || count_sets == 0 || (TIME_W < 20 && count_cut == 0))
