@@ -909,22 +909,30 @@ is below ``B``, nothing is lost.
 Queue buckets
 ~~~~~~~~~~~~~
 
-A shaped queue is sent only while its bucket is open. A queue whose bucket
-closes with its charge leaves its class list, keeps its deficit and waits.
-At the cycle its bucket opens, it rejoins the tail of its class list if it
-holds packets. A shaped-out queue that has emptied does not rejoin when its
-next packet arrives: it rejoins when its bucket opens, so a queue with sparse
-arrivals is held to its rate as well.
+A shaped queue is sent only while its bucket is open. When a charge closes
+the bucket, what happens depends on how soon it opens again. If it opens
+within 8 cycles of the charge, the queue stays in its class list: a pick
+that finds the bucket still closed sends nothing, and the queue rotates to
+the tail with its deficit kept. Otherwise the queue leaves its class list,
+keeps its deficit and waits out of it. After the cycle its bucket opens, it
+rejoins the tail of its class list if it holds packets. A shaped-out queue
+that has emptied does not rejoin when its next packet arrives: it rejoins
+when its bucket opens, so a queue with sparse arrivals is held to its rate
+as well.
 
 A queue whose bucket stays open after a charge stays at the head while it
-has deficit, as without a shaper. When its previous charge was more than
-eight cycles before (the bucket is cold), the queue leaves the head for a
-few cycles while its refill is computed, and the class goes on with the
-queues behind it. It then returns to the front of its class list with its
-deficit kept, not to the tail. So the order of queues within a class is
-free within the fairness bound of Queues and scheduling, which holds for a
-shaped queue beside unshaped queues in one class as long as the shaped
-queue is backlogged and its bucket open.
+has deficit, as without a shaper. When its previous charge was more than 15
+cycles before (the bucket is cold), the queue leaves its list for about 10
+cycles while its refill is computed, and the class goes on with the queues
+behind it. It then rejoins the tail of its class list with its deficit
+kept. So the order of queues within a class is free within the fairness
+bound of Queues and scheduling, which holds for a shaped queue beside
+unshaped queues in one class as long as the shaped queue is backlogged and
+its bucket open.
+
+Setting a queue bucket (``SET_SHAPER`` with ``TARGET`` 0) holds all
+decisions for 6 cycles, and every decision after its completion is charged
+to the new setting.
 
 The departure of a shaped packet is its dequeue decision. For a lone
 backlogged queue on its port (every other bucket unshaped or open, the

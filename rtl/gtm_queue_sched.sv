@@ -7,12 +7,16 @@
 // moved queue is migrated lazily: when it reaches the head of its old list it
 // leaves that list and is activated again on its new node, and a class that
 // holds moved queues gets a visit of our own every 16 cycles, so it migrates
-// even when the class stage cannot pick it.
+// even when the class stage cannot pick it. A shaped queue is served only
+// while its bucket is open. It leaves its list while a cold refill is
+// computed, when it empties and when its bucket stays closed, and waits in
+// flight or in the wheel until its bucket reply or expiry brings it back.
 module gtm_queue_sched
   import gtm_pkg::*;
 #(
     parameter int NUM_QUEUES = 4096,
-    parameter int ACT_FIFO_DEPTH = 4
+    parameter int ACT_FIFO_DEPTH = 4,
+    parameter int TIME_W = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -63,6 +67,41 @@ module gtm_queue_sched
     output logic o_deq_valid,
     output deq_t o_deq,
 
+    // Queue buckets: look-up at the pick, state and operation at the update
+    output logic  o_look_valid,
+    output qid_t  o_look_qid,
+    input  logic  i_shaped,
+    input  logic  i_open,
+    input  logic  i_soon,
+    input  logic  i_hot,
+    input  logic  i_reply_due,
+    output logic  o_op_valid,
+    output logic  o_op_charge,
+    output logic  o_op_reply,
+    output len_t  o_op_len,
+    output port_t o_op_port,
+    input  logic  i_shaper_hold,
+
+    // Bucket replies for queues in flight, and refreshes after a cut wait
+    input  logic              i_open_valid,
+    input  qid_t              i_open_qid,
+    input  logic              i_closed_valid,
+    input  qid_t              i_closed_qid,
+    input  logic [TIME_W-1:0] i_closed_time,
+    input  logic              i_closed_cut,
+    output logic              o_refresh_valid,
+    output qid_t              o_refresh_qid,
+    input  logic              i_refresh_ready,
+
+    // Timing wheel
+    output logic              o_insert_valid,
+    output qid_t              o_insert_qid,
+    output logic [TIME_W-1:0] o_insert_time,
+    input  logic              i_insert_ready,
+    input  logic              i_expire_valid,
+    input  qid_t              i_expire_qid,
+    output logic              o_expire_ready,
+
     output logic o_pick_enable,
     output logic o_init_done
 );
@@ -71,6 +110,13 @@ module gtm_queue_sched
   localparam int COUNT_W = $clog2(NUM_QUEUES + 1);
   localparam int VISIT_PERIOD = 16;
   localparam int VISIT_GAP_W = $clog2(VISIT_PERIOD);
+  // Queues coming back and queues going to the wheel wait here. Picks stop
+  // while either holds more than its limit, which leaves room for every
+  // bucket reply still in the pipeline.
+  localparam int REJOIN_DEPTH = 32;
+  localparam int REJOIN_LIMIT = 16;
+  localparam int INSERT_DEPTH = 16;
+  localparam int INSERT_LIMIT = 1;
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -101,19 +147,29 @@ module gtm_queue_sched
     deficit_t data;
   } deficit_write_t;
 
-  // Activation taken from the FIFO, waiting for its node
+  // Activation or return taken from its FIFO, waiting for its node
   typedef struct packed {
     logic valid;
+    logic rejoin;
     act_t act;
   } act_read_t;
 
   // Activation with the node and membership of its queue
   typedef struct packed {
     logic  valid;
+    logic  rejoin;
     logic  member;
+    logic  away;
+    logic  pending;
+    logic  live;
     node_t node;
     act_t  act;
   } act_stage_t;
+
+  typedef struct packed {
+    qid_t              qid;
+    logic [TIME_W-1:0] time_at;
+  } insert_t;
 
   // Initialization
   logic                                init_busy_r;
@@ -240,6 +296,37 @@ module gtm_queue_sched
   logic                                act_append;
   logic                                act_joins;
 
+  // Queues out of their lists: in flight or in the wheel, whether they hold
+  // packets, and whether their wheel wait was cut
+  logic             [  NUM_QUEUES-1:0] away_r;
+  logic             [  NUM_QUEUES-1:0] wheel_r;
+  logic             [  NUM_QUEUES-1:0] pending_r;
+  logic             [  NUM_QUEUES-1:0] cut_r;
+  logic                                upd_base_serve;
+  logic                                upd_void;
+  logic                                upd_void_leave;
+  logic                                upd_cold;
+  logic                                upd_away;
+  logic                                upd_sent_pos;
+  deficit_t                            upd_sent;
+  logic                                open_take;
+  logic                                closed_take;
+  logic                                expire_take;
+  logic                                expire_rejoin;
+  logic                                rejoin_push;
+  qid_t                                rejoin_push_qid;
+  logic                                rejoin_full;
+  logic                                rejoin_empty;
+  logic [$clog2(REJOIN_DEPTH+1)-1:0]   rejoin_count;
+  qid_t                                rejoin_head;
+  logic                                rejoin_load;
+  logic                                insert_full;
+  logic                                insert_empty;
+  logic [$clog2(INSERT_DEPTH+1)-1:0]   insert_count;
+  insert_t                             insert_head;
+  logic                                replies_backed_up;
+  logic                                act_rejoin_append;
+
   // Update stage seen with a same-cycle append to its own list
   logic                                upd_alone;
   qid_t                                upd_after;
@@ -282,7 +369,8 @@ module gtm_queue_sched
           || !(append_tog_r[qaddr_t'(i_qcfg.qid)] ^ leave_tog_r[qaddr_t'(i_qcfg.qid)]));
   assign qcfg_addr = qaddr_t'(qcfg_r.qid);
   assign qcfg_apply = qcfg_looked_r && !deficit_wr_r.valid;
-  assign o_pick_enable = !init_busy_r && !qcfg_valid_r && !i_pick_hold && !visit_hold_r;
+  assign o_pick_enable = !init_busy_r && !qcfg_valid_r && !i_pick_hold && !visit_hold_r
+      && !i_shaper_hold && !replies_backed_up;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,6 +435,8 @@ module gtm_queue_sched
 
   assign o_peek_valid = i_pick_valid;
   assign o_peek_qid = pick_qid;
+  assign o_look_valid = i_pick_valid;
+  assign o_look_qid = pick_qid;
 
   // A visit takes a held slot, never the node picked in the cycle before,
   // and reads the head's state as a pick does but asks the queue manager
@@ -409,24 +499,36 @@ module gtm_queue_sched
   assign upd_frozen = i_frozen_valid && upd_qid_r == i_frozen_qid;
   assign upd_moved = moved_r[upd_addr];
   assign upd_gone = upd_valid_r && !upd_visit_r && !i_peek_present;
-  assign upd_served = upd_valid_r && !upd_visit_r && upd_deficit > 0 && i_peek_present
+  assign upd_base_serve = upd_valid_r && !upd_visit_r && upd_deficit > 0 && i_peek_present
       && !upd_frozen && !upd_moved;
+  assign upd_served = upd_base_serve && (!i_shaped || i_open);
   assign upd_evict = evict_valid_r && upd_qid_r == evict_qid_r;
   assign upd_migrate = upd_valid_r && upd_moved && !upd_gone && !upd_frozen
       && (!migrate_valid_r || migrate_load || upd_evict);
-  assign upd_keep = (upd_frozen || upd_moved || upd_visit_r) && !upd_gone;
-  assign upd_after_send = upd_deficit - (upd_served ? deficit_t'(i_peek_len) : '0);
+  // A closed bucket voids the pick. A bucket that opens within a few cycles
+  // of its last charge keeps the queue listed, and it rotates with its
+  // deficit kept; any other goes out to wait for its open cycle. A served
+  // queue that is cold leaves while its refill is computed.
+  assign upd_void = upd_base_serve && i_shaped && !i_open;
+  assign upd_void_leave = upd_void && !i_soon;
+  assign upd_sent = upd_deficit - deficit_t'(i_peek_len);
+  assign upd_sent_pos = upd_sent > 0;
+  assign upd_cold = upd_served && i_shaped && !i_hot && i_peek_more;
+  assign upd_away = upd_void_leave || upd_served && i_shaped && (!i_hot || !i_peek_more);
+  assign upd_keep = (upd_frozen || upd_moved || upd_visit_r || upd_void) && !upd_gone;
+  assign upd_after_send = upd_served ? upd_sent : upd_deficit;
   // This sum can wrap only when the queue stays, where it is not used
   assign upd_after_rotate = upd_after_send + deficit_t'(upd_quantum);
-  assign upd_leave = upd_served && !i_peek_more || upd_gone || upd_migrate;
-  assign upd_stay = upd_served && i_peek_more && upd_after_send > 0;
+  assign upd_leave = upd_served && !i_peek_more || upd_gone || upd_migrate || upd_void_leave
+      || upd_cold;
+  assign upd_stay = upd_served && i_peek_more && upd_sent_pos && !upd_cold;
   assign upd_rotate = upd_valid_r && !upd_leave && !upd_stay;
 
   // A queue leaving its list keeps a debt and drops a positive remainder, and
   // the quantum of its next visit is added now, so an activation never writes
   // the deficit.
   always_comb begin
-    if (upd_stay) begin
+    if (upd_stay || upd_cold && upd_sent_pos) begin
       upd_store = upd_after_send;
     end else if (upd_keep) begin
       upd_store = upd_deficit;
@@ -436,6 +538,14 @@ module gtm_queue_sched
       upd_store = upd_after_rotate;
     end
   end
+
+  // Operation on the bucket: the charge of a served shaped queue, or a
+  // refresh for a queue going out whose last charge has no reply coming
+  assign o_op_valid = upd_served && i_shaped || upd_void_leave && !i_reply_due;
+  assign o_op_charge = upd_served;
+  assign o_op_reply = upd_away;
+  assign o_op_len = i_peek_len;
+  assign o_op_port = upd_node_r[NODE_W-1-:PORT_W];
 
   assign o_pop_valid = upd_served;
   assign o_pop_qid = upd_qid_r;
@@ -499,11 +609,15 @@ module gtm_queue_sched
   // while the activation waits, because read data lasts one cycle only.
   assign act_advance = act_read_r.valid && (!act_r.valid || act_pop);
   assign migrate_load = migrate_valid_r && (!act_read_r.valid || act_advance);
-  assign fifo_load = !migrate_load && !act_fifo_empty && (!act_read_r.valid || act_advance);
-  assign act_load = migrate_load || fifo_load;
+  assign rejoin_load = !migrate_load && !rejoin_empty && (!act_read_r.valid || act_advance);
+  assign fifo_load = !migrate_load && !rejoin_load && !act_fifo_empty
+      && (!act_read_r.valid || act_advance);
+  assign act_load = migrate_load || rejoin_load || fifo_load;
   always_comb begin
     if (migrate_load) begin
       act_read_addr = qaddr_t'(migrate_qid_r);
+    end else if (rejoin_load) begin
+      act_read_addr = qaddr_t'(rejoin_head);
     end else if (fifo_load) begin
       act_read_addr = qaddr_t'(act_fifo_head.qid);
     end else begin
@@ -529,9 +643,19 @@ module gtm_queue_sched
     if (!i_rst_n) begin
       act_read_r <= '0;
     end else if (migrate_load) begin
-      act_read_r <= '{valid: 1'b1, act: '{op: ACT_QUEUE, qid: migrate_qid_r, port: '0, cls: '0}};
+      act_read_r <= '{
+          valid: 1'b1,
+          rejoin: 1'b0,
+          act: '{op: ACT_QUEUE, qid: migrate_qid_r, port: '0, cls: '0}
+      };
+    end else if (rejoin_load) begin
+      act_read_r <= '{
+          valid: 1'b1,
+          rejoin: 1'b1,
+          act: '{op: ACT_QUEUE, qid: rejoin_head, port: '0, cls: '0}
+      };
     end else if (fifo_load) begin
-      act_read_r <= '{valid: 1'b1, act: act_fifo_head};
+      act_read_r <= '{valid: 1'b1, rejoin: 1'b0, act: act_fifo_head};
     end else if (act_advance) begin
       act_read_r.valid <= 1'b0;
     end
@@ -541,17 +665,33 @@ module gtm_queue_sched
   // keep that lookup out of the append. Only the activation path appends, so
   // a queue found in no list stays so. A queue found listed may leave while
   // the activation waits, but only when a flush has emptied it, and the
-  // activation is then rightly dropped.
+  // activation is then rightly dropped. Only this stage brings a queue back
+  // from flight or the wheel, so what it finds out there holds too, apart
+  // from the change made by the entry it follows.
+  logic act_read_same;
+  logic act_absorb;
+
+  assign act_absorb = act_pop && !act_r.rejoin && !act_member && act_r.away
+      && act_head.op == ACT_QUEUE;
+  assign act_read_same = act_pop && act_head.qid == act_read_r.act.qid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_r <= '0;
     end else if (act_advance) begin
       act_r <= '{
           valid: 1'b1,
+          rejoin: act_read_r.rejoin,
           member:
           append_tog_r[qaddr_t'(act_read_r.act.qid)]
           ^
           leave_tog_r[qaddr_t'(act_read_r.act.qid)],
+          away:
+          act_read_same && act_r.rejoin ? 1'b0 : away_r[qaddr_t'(act_read_r.act.qid)],
+          pending:
+          act_read_same ? !act_r.rejoin && (act_absorb || act_r.pending)
+          : pending_r[qaddr_t'(act_read_r.act.qid)],
+          live: live_r[qaddr_t'(act_read_r.act.qid)],
           node: move_pop && act_head.qid == act_read_r.act.qid ? move_node : act_node_rdata,
           act: act_read_r.act
       };
@@ -570,7 +710,9 @@ module gtm_queue_sched
   // an empty list writes no link.
   assign act_blocked = act_needs_link && rotate_wr_r.valid;
   assign act_pop = act_r.valid && !act_blocked;
-  assign act_append = act_pop && !act_member && act_head.op == ACT_QUEUE;
+  assign act_rejoin_append = act_r.rejoin && act_r.pending && act_r.live;
+  assign act_append = act_pop && !act_member && act_head.op == ACT_QUEUE
+      && (act_r.rejoin ? act_rejoin_append : !act_r.away);
 
   // A move takes its new node at once. A queue still in its old list is
   // marked, and leaves that list at its next visit or pick. Its membership
@@ -761,6 +903,88 @@ module gtm_queue_sched
     end
   end
 
+  // Queues out of their lists. The update sends a queue out, a bucket reply
+  // or an expiry brings it back through the activation path, and an
+  // activation that finds it out is remembered until then.
+  assign open_take = i_open_valid && away_r[qaddr_t'(i_open_qid)]
+      && !wheel_r[qaddr_t'(i_open_qid)];
+  assign closed_take = i_closed_valid && away_r[qaddr_t'(i_closed_qid)]
+      && !wheel_r[qaddr_t'(i_closed_qid)];
+  assign expire_rejoin = !cut_r[qaddr_t'(i_expire_qid)];
+  assign o_expire_ready = expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready;
+  assign expire_take = i_expire_valid && o_expire_ready;
+  assign o_refresh_valid = i_expire_valid && !expire_rejoin;
+  assign o_refresh_qid = i_expire_qid;
+  assign rejoin_push = open_take || expire_take && expire_rejoin;
+  assign rejoin_push_qid = open_take ? i_open_qid : i_expire_qid;
+  assign replies_backed_up = rejoin_count > $bits(rejoin_count)'(REJOIN_LIMIT)
+      || insert_count > $bits(insert_count)'(INSERT_LIMIT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      away_r    <= '0;
+      wheel_r   <= '0;
+      pending_r <= '0;
+      cut_r     <= '0;
+    end else begin
+      if (upd_away) begin
+        away_r[upd_addr]    <= 1'b1;
+        pending_r[upd_addr] <= i_peek_more || upd_void_leave;
+      end
+      if (closed_take) begin
+        wheel_r[qaddr_t'(i_closed_qid)] <= 1'b1;
+        cut_r[qaddr_t'(i_closed_qid)]   <= i_closed_cut;
+      end
+      if (expire_take) begin
+        wheel_r[qaddr_t'(i_expire_qid)] <= 1'b0;
+      end
+      if (act_pop && act_r.rejoin) begin
+        away_r[act_addr]    <= 1'b0;
+        pending_r[act_addr] <= 1'b0;
+      end
+      if (act_absorb) begin
+        pending_r[act_addr] <= 1'b1;
+      end
+      if (qcfg_apply && qcfg_create_r) begin
+        pending_r[qcfg_addr] <= 1'b0;
+      end
+    end
+  end
+
+  gtm_fifo #(
+      .DEPTH(REJOIN_DEPTH),
+      .WIDTH(QID_W)
+  ) u_rejoin_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rejoin_push),
+      .i_data (rejoin_push_qid),
+      .o_full (rejoin_full),
+      .i_pop  (rejoin_load),
+      .o_data (rejoin_head),
+      .o_empty(rejoin_empty),
+      .o_count(rejoin_count)
+  );
+
+  gtm_fifo #(
+      .DEPTH(INSERT_DEPTH),
+      .WIDTH($bits(insert_t))
+  ) u_insert_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (closed_take),
+      .i_data ({i_closed_qid, i_closed_time}),
+      .o_full (insert_full),
+      .i_pop  (o_insert_valid && i_insert_ready),
+      .o_data (insert_head),
+      .o_empty(insert_empty),
+      .o_count(insert_count)
+  );
+
+  assign o_insert_valid = !insert_empty;
+  assign o_insert_qid = insert_head.qid;
+  assign o_insert_time = insert_head.time_at;
+
   // Link write port. A rotation was registered in the cycle before, so it
   // goes ahead of the activation decided now.
   always_comb begin
@@ -852,6 +1076,35 @@ module gtm_queue_sched
         count_r[node] != '0 |-> member_set[qaddr_t'(head_r[node])]
         && member_set[qaddr_t'(tail_r[node])]);
   end
+
+  a_listed_not_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (member_set & away_r) == '0);
+
+  a_wheel_only_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wheel_r & ~away_r) == '0);
+
+  a_pending_only_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ~away_r) == '0);
+
+  a_away_from_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_away |-> upd_leave);
+
+  a_served_bucket_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_served && i_shaped |-> i_open);
+
+  a_expire_from_wheel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_expire_valid |-> wheel_r[qaddr_t'(i_expire_qid)]);
+
+  a_rejoin_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin_push |-> !rejoin_full);
+
+  a_insert_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_take |-> !insert_full);
+
+  a_one_reply_each :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(open_take && closed_take && i_open_qid == i_closed_qid));
 
   a_act_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

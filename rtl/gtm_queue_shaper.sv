@@ -129,6 +129,13 @@ module gtm_queue_shaper
     logic   hot;
   } hist_t;
 
+  // Level written in the cycle before, which a read of that cycle missed
+  typedef struct packed {
+    logic   valid;
+    qaddr_t qaddr;
+    time_t  when;
+  } written_t;
+
   typedef enum logic [1:0] {
     HOLD_SCRUB,
     HOLD_REFRESH,
@@ -150,7 +157,7 @@ module gtm_queue_shaper
   hold_e                     hold_start_kind;
   logic                      hold_op_r;
   hold_e                     hold_op_kind_r;
-  queue_shape_t              set_r;
+  params_t                   set_params_r;
   logic                      refresh_req_r;
   qaddr_t                    refresh_qaddr_r;
   logic                      scrub_req_r;
@@ -236,7 +243,7 @@ module gtm_queue_shaper
   logic                      result_far_r;
   logic     [DEBT_W-1:0]     result_debt_r;
   logic [SHAPER_RECIP_W-1:0] result_recip_r;
-  op_t                       written_op_r;
+  written_t                  written_op_r;
   level_t                    written_level_r;
 
   // Open cycle of a closed bucket
@@ -328,7 +335,7 @@ module gtm_queue_shaper
 
   always_ff @(posedge i_clk) begin
     if (o_set_ready) begin
-      set_r <= i_set;
+      set_params_r <= params_wdata;
     end
   end
 
@@ -564,9 +571,8 @@ module gtm_queue_shaper
   end
 
   assign issue_cold = issue.valid && !issue.hot;
-  assign issue_params = issue_set ? '{rate: set_r.rate, burst: set_r.burst, recip: set_r.recip}
-      : params_rdata;
-  assign issue_level = issue_set ? level_t'({set_r.burst, FRAC_W'(0)}) : base.level;
+  assign issue_params = issue_set ? set_params_r : params_rdata;
+  assign issue_level = issue_set ? level_t'({set_params_r.burst, FRAC_W'(0)}) : base.level;
   assign issue_elapsed = issue_set ? '0 : i_time - base.when;
   assign issue_charge = i_op_valid && i_op_charge && charge_sum > 0 ? charge_t'(charge_sum) : '0;
 
@@ -690,7 +696,11 @@ module gtm_queue_shaper
       written_op_r <= '0;
     end else begin
       result_op_r  <= y_op_r;
-      written_op_r <= result_op_r;
+      written_op_r <= '{
+          valid: result_op_r.valid,
+          qaddr: result_op_r.qaddr,
+          when: result_op_r.when
+      };
     end
   end
 
@@ -794,6 +804,10 @@ module gtm_queue_shaper
   a_refresh_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_refresh_valid && !o_refresh_ready |=> i_refresh_valid && $stable(i_refresh_qid));
+
+  a_look_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_look_valid |-> int'(i_look_qid) < NUM_QUEUES);
 
   a_no_look_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !i_look_valid);

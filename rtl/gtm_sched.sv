@@ -1,12 +1,20 @@
-// Decision pipeline: the port and class pick and the queue stage.
+// Decision pipeline: the port and class pick, the queue stage, the queue
+// buckets and the timing wheel of shaped-out queues.
 module gtm_sched
   import gtm_pkg::*;
 #(
-    parameter int NUM_QUEUES = 4096
+    parameter int NUM_QUEUES = 4096,
+    parameter int TIME_W = 32
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input cfg_t i_cfg,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input cfg_t              i_cfg,
+    input logic [TIME_W-1:0] i_time,
+
+    // Queue bucket settings
+    input  logic         i_queue_set_valid,
+    input  queue_shape_t i_queue_set,
+    output logic         o_queue_set_ready,
 
     // Activations and moves from the queue manager
     input  logic i_act_valid,
@@ -68,6 +76,39 @@ module gtm_sched
   logic                               init_done;
   logic                               pick_enable;
 
+  // Queue buckets and the wheel
+  logic                               look_valid;
+  qid_t                               look_qid;
+  logic                               shaped;
+  logic                               open;
+  logic                               soon;
+  logic                               hot;
+  logic                               reply_due;
+  logic                               op_valid;
+  logic                               op_charge;
+  logic                               op_reply;
+  len_t                               op_len;
+  port_t                              op_port;
+  logic                               shaper_hold;
+  logic                               open_valid;
+  qid_t                               open_qid;
+  logic                               closed_valid;
+  qid_t                               closed_qid;
+  logic  [TIME_W-1:0]                 closed_time;
+  logic                               closed_cut;
+  logic                               refresh_valid;
+  qid_t                               refresh_qid;
+  logic                               refresh_ready;
+  logic                               insert_valid;
+  qid_t                               insert_qid;
+  logic  [TIME_W-1:0]                 insert_time;
+  logic                               insert_ready;
+  logic                               expire_valid;
+  qid_t                               expire_qid;
+  logic                               expire_ready;
+  logic                               shaper_init_done;
+  logic                               wheel_init_done;
+
   gtm_class_port_sched u_class_port_sched (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -93,7 +134,8 @@ module gtm_sched
   );
 
   gtm_queue_sched #(
-      .NUM_QUEUES(NUM_QUEUES)
+      .NUM_QUEUES(NUM_QUEUES),
+      .TIME_W    (TIME_W)
   ) u_queue_sched (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -125,11 +167,92 @@ module gtm_sched
       .o_move_done     (o_move_done),
       .o_deq_valid     (o_deq_valid),
       .o_deq           (o_deq),
+      .o_look_valid    (look_valid),
+      .o_look_qid      (look_qid),
+      .i_shaped        (shaped),
+      .i_open          (open),
+      .i_soon          (soon),
+      .i_hot           (hot),
+      .i_reply_due     (reply_due),
+      .o_op_valid      (op_valid),
+      .o_op_charge     (op_charge),
+      .o_op_reply      (op_reply),
+      .o_op_len        (op_len),
+      .o_op_port       (op_port),
+      .i_shaper_hold   (shaper_hold),
+      .i_open_valid    (open_valid),
+      .i_open_qid      (open_qid),
+      .i_closed_valid  (closed_valid),
+      .i_closed_qid    (closed_qid),
+      .i_closed_time   (closed_time),
+      .i_closed_cut    (closed_cut),
+      .o_refresh_valid (refresh_valid),
+      .o_refresh_qid   (refresh_qid),
+      .i_refresh_ready (refresh_ready),
+      .o_insert_valid  (insert_valid),
+      .o_insert_qid    (insert_qid),
+      .o_insert_time   (insert_time),
+      .i_insert_ready  (insert_ready),
+      .i_expire_valid  (expire_valid),
+      .i_expire_qid    (expire_qid),
+      .o_expire_ready  (expire_ready),
       .o_pick_enable   (pick_enable),
       .o_init_done     (init_done)
   );
 
-  assign o_init_done = init_done;
+  gtm_queue_shaper #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .TIME_W    (TIME_W)
+  ) u_queue_shaper (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time         (i_time),
+      .i_cfg          (i_cfg),
+      .i_set_valid    (i_queue_set_valid),
+      .i_set          (i_queue_set),
+      .o_set_ready    (o_queue_set_ready),
+      .i_look_valid   (look_valid),
+      .i_look_qid     (look_qid),
+      .o_shaped       (shaped),
+      .o_open         (open),
+      .o_soon         (soon),
+      .o_hot          (hot),
+      .o_reply_due    (reply_due),
+      .i_op_valid     (op_valid),
+      .i_op_charge    (op_charge),
+      .i_op_reply     (op_reply),
+      .i_op_len       (op_len),
+      .i_op_port      (op_port),
+      .i_refresh_valid(refresh_valid),
+      .i_refresh_qid  (refresh_qid),
+      .o_refresh_ready(refresh_ready),
+      .o_hold         (shaper_hold),
+      .o_open_valid   (open_valid),
+      .o_open_qid     (open_qid),
+      .o_closed_valid (closed_valid),
+      .o_closed_qid   (closed_qid),
+      .o_closed_time  (closed_time),
+      .o_closed_cut   (closed_cut),
+      .o_init_done    (shaper_init_done)
+  );
+
+  gtm_shaper_wheel #(
+      .TIME_W(TIME_W)
+  ) u_wheel (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_time        (i_time),
+      .i_insert_valid(insert_valid),
+      .i_insert_qid  (insert_qid),
+      .i_insert_time (insert_time),
+      .o_insert_ready(insert_ready),
+      .o_expire_valid(expire_valid),
+      .o_expire_qid  (expire_qid),
+      .i_expire_ready(expire_ready),
+      .o_init_done   (wheel_init_done)
+  );
+
+  assign o_init_done = init_done && shaper_init_done && wheel_init_done;
 
 `ifndef SYNTHESIS
   a_deq_known :

@@ -145,15 +145,11 @@ module gtm_top
   len_t  charge_len;
   logic  charge_committed;
 
-  // Queue buckets are not built, so their settings are taken and dropped
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue bucket settings and the cycle counter, for the decision pipeline
   logic               queue_shape_valid;
   queue_shape_t       queue_shape;
   logic  [TIME_W-1:0] shaper_time;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic               queue_shape_ready;
-
-  assign queue_shape_ready = 1'b1;
 
   gtm_shaper #(
       .TIME_W(TIME_W)
@@ -522,11 +518,16 @@ module gtm_top
   node_t pend_free_node;
 
   gtm_sched #(
-      .NUM_QUEUES(NUM_QUEUES)
+      .NUM_QUEUES(NUM_QUEUES),
+      .TIME_W    (TIME_W)
   ) u_sched (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg(cfg),
+      .i_time(shaper_time),
+      .i_queue_set_valid(queue_shape_valid),
+      .i_queue_set(queue_shape),
+      .o_queue_set_ready(queue_shape_ready),
       .i_act_valid(act_valid),
       .i_act(act),
       .o_act_ready(act_ready),

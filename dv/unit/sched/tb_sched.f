@@ -3,6 +3,8 @@ rtl/lib/gtm_fifo.sv
 rtl/lib/gtm_rr_arb.sv
 rtl/lib/gtm_ram_1r1w.sv
 rtl/gtm_class_port_sched.sv
+rtl/gtm_queue_shaper.sv
+rtl/gtm_shaper_wheel.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_sched.sv
 dv/unit/sched/tb_sched.sv

@@ -69,6 +69,10 @@ module tb_sched;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_cfg            (cfg),
+      .i_time           (sched_time),
+      .i_queue_set_valid(1'b0),
+      .i_queue_set      ('0),
+      .o_queue_set_ready(),
       .i_act_valid      (act_valid),
       .i_act            (act),
       .o_act_ready      (act_ready),
@@ -101,6 +105,14 @@ module tb_sched;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // Cycle counter of the queue buckets, which stay unshaped here
+  logic [31:0] sched_time;
+
+  always @(posedge clk) begin
+    if (!rst_n) sched_time <= '0;
+    else sched_time <= sched_time + 1'b1;
+  end
 
   // Queue settings as the testbench created them
   bit                          q_live                [NUM_QUEUES];
