@@ -230,10 +230,14 @@ module gtm_queue_shaper
   logic [SHAPER_RECIP_W-1:0] y_recip_r;
   charge_t                   y_charge_r;
   sum_t                      y_sum_r;
-  sum_t                      y_key_r     [SOON+1];
+  logic                      y_capped_r;
+  soon_t                     y_open_sum_r;
+  soon_t                     y_open_burst_r;
+  sum_t                      x_sum;
+  sum_t                      x_burst;
+  sum_t                      x_key       [SOON+1];
   sum_t                      y_burst;
   sum_t                      y_charge;
-  logic                      y_capped;
   level_t                    y_level;
   soon_t                     y_soon;
 
@@ -657,8 +661,19 @@ module gtm_queue_shaper
     end
   end
 
-  // Refill, and the level the charge must leave for the bucket to be open
-  // after each of the next SOON cycles
+  // Refill, and whether the level after the charge is back to zero after
+  // each of the next SOON cycles, with and without the cap. These compares
+  // are done here, so that the next stage, which the scheduler sees by
+  // bypass, only selects.
+  assign x_sum = sum_t'(x_level_r) + sum_t'({1'b0, x_prod_r});
+  assign x_burst = sum_t'({x_params_r.burst, FRAC_W'(0)});
+
+  always_comb begin
+    for (int cycles = 0; cycles <= SOON; cycles++) begin
+      x_key[cycles] = sum_t'({x_charge_r, FRAC_W'(0)}) - sum_t'(x_params_r.rate) * sum_t'(cycles);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       y_op_r <= '0;
@@ -668,27 +683,22 @@ module gtm_queue_shaper
   end
 
   always_ff @(posedge i_clk) begin
-    y_sum_r    <= sum_t'(x_level_r) + sum_t'({1'b0, x_prod_r});
+    y_sum_r    <= x_sum;
+    y_capped_r <= x_sum >= x_burst;
     y_burst_r  <= x_params_r.burst;
     y_recip_r  <= x_params_r.recip;
     y_charge_r <= x_charge_r;
     for (int cycles = 0; cycles <= SOON; cycles++) begin
-      y_key_r[cycles] <= sum_t'({x_charge_r, FRAC_W'(0)})
-          - sum_t'(x_params_r.rate) * sum_t'(cycles);
+      y_open_sum_r[cycles]   <= x_sum >= x_key[cycles];
+      y_open_burst_r[cycles] <= x_burst >= x_key[cycles];
     end
   end
 
   // Cap and charge
   assign y_burst = sum_t'({y_burst_r, FRAC_W'(0)});
   assign y_charge = sum_t'({y_charge_r, FRAC_W'(0)});
-  assign y_capped = y_sum_r >= y_burst;
-  assign y_level = y_capped ? level_t'(y_burst - y_charge) : level_t'(y_sum_r - y_charge);
-
-  always_comb begin
-    for (int cycles = 0; cycles <= SOON; cycles++) begin
-      y_soon[cycles] = y_capped ? y_burst >= y_key_r[cycles] : y_sum_r >= y_key_r[cycles];
-    end
-  end
+  assign y_level = y_capped_r ? level_t'(y_burst - y_charge) : level_t'(y_sum_r - y_charge);
+  assign y_soon = y_capped_r ? y_open_burst_r : y_open_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
