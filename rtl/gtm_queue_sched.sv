@@ -74,10 +74,12 @@ module gtm_queue_sched
     input  logic  i_open,
     input  logic  i_soon,
     input  logic  i_hot,
+    input  logic  i_busy,
     input  logic  i_reply_due,
     output logic  o_op_valid,
     output logic  o_op_charge,
     output logic  o_op_reply,
+    output logic  o_op_front,
     output len_t  o_op_len,
     output port_t o_op_port,
     input  logic  i_shaper_hold,
@@ -85,6 +87,7 @@ module gtm_queue_sched
     // Bucket replies for queues in flight, and refreshes after a cut wait
     input  logic              i_open_valid,
     input  qid_t              i_open_qid,
+    input  logic              i_open_front,
     input  logic              i_closed_valid,
     input  qid_t              i_closed_qid,
     input  logic [TIME_W-1:0] i_closed_time,
@@ -158,6 +161,7 @@ module gtm_queue_sched
   typedef struct packed {
     logic valid;
     logic rejoin;
+    logic front;
     act_t act;
   } act_read_t;
 
@@ -165,6 +169,7 @@ module gtm_queue_sched
   typedef struct packed {
     logic  valid;
     logic  rejoin;
+    logic  front;
     logic  member;
     logic  away;
     logic  pending;
@@ -177,6 +182,11 @@ module gtm_queue_sched
     qid_t              qid;
     logic [TIME_W-1:0] time_at;
   } insert_t;
+
+  typedef struct packed {
+    qid_t qid;
+    logic front;
+  } rejoin_t;
 
   // Initialization
   logic                                init_busy_r;
@@ -317,6 +327,7 @@ module gtm_queue_sched
   logic             [  NUM_QUEUES-1:0] pending_r;
   logic             [  NUM_QUEUES-1:0] cut_r;
   logic                                upd_base_serve;
+  logic                                upd_slot_lost;
   logic                                upd_void;
   logic                                upd_void_leave;
   logic                                upd_cold;
@@ -328,11 +339,16 @@ module gtm_queue_sched
   logic                                expire_take;
   logic                                expire_rejoin;
   logic                                rejoin_push;
-  qid_t                                rejoin_push_qid;
+  rejoin_t                             rejoin_push_data;
   logic                                rejoin_full;
   logic                                rejoin_empty;
   logic [$clog2(REJOIN_DEPTH+1)-1:0]   rejoin_count;
-  qid_t                                rejoin_head;
+  rejoin_t                             rejoin_head;
+  logic                                act_front;
+  logic                                front_hold_nxt;
+  node_t                               front_node_nxt;
+  logic                                front_hold_r;
+  node_t                               front_node_r;
   logic                                rejoin_load;
   logic                                insert_full;
   logic                                insert_empty;
@@ -517,16 +533,18 @@ module gtm_queue_sched
   assign upd_gone = upd_valid_r && !upd_visit_r && !i_peek_present;
   assign upd_base_serve = upd_valid_r && !upd_visit_r && upd_deficit > 0 && i_peek_present
       && !upd_frozen && !upd_moved;
-  assign upd_served = upd_base_serve && (!i_shaped || i_open);
+  assign upd_slot_lost = i_shaped && i_open && i_hot && i_busy;
+  assign upd_served = upd_base_serve && (!i_shaped || i_open) && !upd_slot_lost;
   assign upd_evict = evict_valid_r && upd_qid_r == evict_qid_r;
   assign upd_migrate = upd_valid_r && upd_moved && !upd_gone && !upd_frozen
       && (!migrate_valid_r || migrate_load || upd_evict);
   // A closed bucket voids the pick. A bucket that opens within a few cycles
   // of its last charge keeps the queue listed, and it rotates with its
   // deficit kept; any other goes out to wait for its open cycle. A served
-  // queue that is cold leaves while its refill is computed.
-  assign upd_void = upd_base_serve && i_shaped && !i_open;
-  assign upd_void_leave = upd_void && !i_soon;
+  // queue that is cold leaves while its refill is computed. A hot charge
+  // that finds the refill stages taken by a cold one is voided the same way.
+  assign upd_void = upd_base_serve && i_shaped && (!i_open || upd_slot_lost);
+  assign upd_void_leave = upd_base_serve && i_shaped && !i_open && !i_soon;
   assign upd_sent = upd_deficit - deficit_t'(i_peek_len);
   assign upd_sent_pos = upd_sent > 0;
   assign upd_cold = upd_served && i_shaped && !i_hot && i_peek_more;
@@ -560,6 +578,7 @@ module gtm_queue_sched
   assign o_op_valid = upd_served && i_shaped || upd_void_leave && !i_reply_due;
   assign o_op_charge = upd_served;
   assign o_op_reply = upd_away;
+  assign o_op_front = upd_cold && upd_sent_pos;
   assign o_op_len = i_peek_len;
   assign o_op_port = upd_node_r[NODE_W-1-:PORT_W];
 
@@ -633,7 +652,7 @@ module gtm_queue_sched
     if (migrate_load) begin
       act_read_addr = qaddr_t'(migrate_qid_r);
     end else if (rejoin_load) begin
-      act_read_addr = qaddr_t'(rejoin_head);
+      act_read_addr = qaddr_t'(rejoin_head.qid);
     end else if (fifo_load) begin
       act_read_addr = qaddr_t'(act_fifo_head.qid);
     end else begin
@@ -662,16 +681,18 @@ module gtm_queue_sched
       act_read_r <= '{
           valid: 1'b1,
           rejoin: 1'b0,
+          front: 1'b0,
           act: '{op: ACT_QUEUE, qid: migrate_qid_r, port: '0, cls: '0}
       };
     end else if (rejoin_load) begin
       act_read_r <= '{
           valid: 1'b1,
           rejoin: 1'b1,
-          act: '{op: ACT_QUEUE, qid: rejoin_head, port: '0, cls: '0}
+          front: rejoin_head.front,
+          act: '{op: ACT_QUEUE, qid: rejoin_head.qid, port: '0, cls: '0}
       };
     end else if (fifo_load) begin
-      act_read_r <= '{valid: 1'b1, rejoin: 1'b0, act: act_fifo_head};
+      act_read_r <= '{valid: 1'b1, rejoin: 1'b0, front: 1'b0, act: act_fifo_head};
     end else if (act_advance) begin
       act_read_r.valid <= 1'b0;
     end
@@ -698,6 +719,7 @@ module gtm_queue_sched
       act_r <= '{
           valid: 1'b1,
           rejoin: act_read_r.rejoin,
+          front: act_read_r.front,
           member:
           append_tog_r[qaddr_t'(act_read_r.act.qid)]
           ^
@@ -720,11 +742,32 @@ module gtm_queue_sched
   assign act_addr = qaddr_t'(act_head.qid);
   assign act_node = act_r.node;
   assign act_member = act_r.member;
-  assign act_needs_link = o_backlog[act_node];
+  // A queue back from a cold refill goes to the front of its list. Its node
+  // is kept from being picked while it waits here, and it waits while that
+  // node is being updated, so no head taken by a pick is moved.
+  assign act_front = act_r.rejoin && act_r.front;
+  assign act_needs_link = act_front ? count_r[act_node] != '0 : o_backlog[act_node];
 
   // An append waits while a rotation holds the link write port. An append to
   // an empty list writes no link.
-  assign act_blocked = act_needs_link && rotate_wr_r.valid;
+  assign act_blocked = act_needs_link && rotate_wr_r.valid
+      || act_front && (upd_valid_r && upd_node_r == act_node
+                       || visit_pick && visit_node_r == act_node);
+
+  assign front_hold_nxt = act_advance ? act_read_r.rejoin && act_read_r.front
+      : act_r.valid && !act_pop && act_front;
+  assign front_node_nxt = act_advance ? (move_pop && act_head.qid == act_read_r.act.qid ? move_node
+      : act_node_rdata) : act_node;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      front_hold_r <= 1'b0;
+      front_node_r <= '0;
+    end else begin
+      front_hold_r <= front_hold_nxt;
+      front_node_r <= front_node_nxt;
+    end
+  end
   assign act_pop = act_r.valid && !act_blocked;
   assign act_rejoin_append = act_r.rejoin && act_r.pending && act_r.live;
   assign act_append = act_pop && !act_member && act_head.op == ACT_QUEUE
@@ -895,7 +938,13 @@ module gtm_queue_sched
     count_nxt     = count_r;
     rotate_wr_nxt = '0;
 
-    if (act_append) begin
+    if (act_append && act_front) begin
+      head_nxt[act_node] = act_head.qid;
+      if (!act_needs_link) begin
+        tail_nxt[act_node] = act_head.qid;
+      end
+      count_nxt[act_node] = count_r[act_node] + 1'b1;
+    end else if (act_append) begin
       if (!act_needs_link) begin
         head_nxt[act_node] = act_head.qid;
       end
@@ -938,7 +987,8 @@ module gtm_queue_sched
       o_backlog <= '0;
     end else begin
       for (int node = 0; node < NUM_NODES; node++) begin
-        o_backlog[node] <= count_nxt[node] != '0 && !(visit_pick && node_t'(node) == visit_node_r);
+        o_backlog[node] <= count_nxt[node] != '0 && !(visit_pick && node_t'(node) == visit_node_r)
+            && !(front_hold_nxt && node_t'(node) == front_node_nxt);
       end
     end
   end
@@ -971,7 +1021,8 @@ module gtm_queue_sched
   assign o_refresh_valid = i_expire_valid && !expire_rejoin;
   assign o_refresh_qid = i_expire_qid;
   assign rejoin_push = open_take || expire_take && expire_rejoin;
-  assign rejoin_push_qid = open_take ? i_open_qid : i_expire_qid;
+  assign rejoin_push_data = open_take ? '{qid: i_open_qid, front: i_open_front}
+      : '{qid: i_expire_qid, front: 1'b0};
   assign replies_backed_up = rejoin_count > $bits(rejoin_count)'(REJOIN_LIMIT)
       || insert_count > $bits(insert_count)'(INSERT_LIMIT);
 
@@ -1008,12 +1059,12 @@ module gtm_queue_sched
 
   gtm_fifo #(
       .DEPTH(REJOIN_DEPTH),
-      .WIDTH(QID_W)
+      .WIDTH($bits(rejoin_t))
   ) u_rejoin_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (rejoin_push),
-      .i_data (rejoin_push_qid),
+      .i_data (rejoin_push_data),
       .o_full (rejoin_full),
       .i_pop  (rejoin_load),
       .o_data (rejoin_head),
@@ -1048,6 +1099,8 @@ module gtm_queue_sched
       link_wr = '{valid: 1'b1, addr: init_idx_r, data: '0};
     end else if (rotate_wr_r.valid) begin
       link_wr = rotate_wr_r;
+    end else if (act_append && act_needs_link && act_front) begin
+      link_wr = '{valid: 1'b1, addr: act_addr, data: head_r[act_node]};
     end else if (act_append && act_needs_link) begin
       link_wr = '{valid: 1'b1, addr: qaddr_t'(tail_r[act_node]), data: act_head.qid};
     end
@@ -1102,7 +1155,8 @@ module gtm_queue_sched
 
   a_backlog_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_backlog == (member_nodes & ~(NUM_NODES'(upd_visit_r) << upd_node_r)));
+      o_backlog == (member_nodes & ~(NUM_NODES'(upd_visit_r) << upd_node_r)
+      & ~(NUM_NODES'(front_hold_r) << front_node_r)));
 
   a_visit_only_in_held_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_pick |-> !i_pick_valid);

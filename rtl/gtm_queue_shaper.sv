@@ -35,12 +35,14 @@ module gtm_queue_shaper
     output logic o_open,
     output logic o_soon,
     output logic o_hot,
+    output logic o_busy,
     output logic o_reply_due,
 
     // Operation of the update: a charge of the packet taken, or a refresh
     input logic  i_op_valid,
     input logic  i_op_charge,
     input logic  i_op_reply,
+    input logic  i_op_front,
     input len_t  i_op_len,
     input port_t i_op_port,
 
@@ -55,6 +57,7 @@ module gtm_queue_shaper
     // Replies: open within the soon window, or closed with the open cycle
     output logic              o_open_valid,
     output qid_t              o_open_qid,
+    output logic              o_open_front,
     output logic              o_closed_valid,
     output qid_t              o_closed_qid,
     output logic [TIME_W-1:0] o_closed_time,
@@ -119,6 +122,7 @@ module gtm_queue_shaper
     logic   hot;
     logic   early;
     logic   late;
+    logic   front;
     qaddr_t qaddr;
     time_t  when;
   } op_t;
@@ -502,10 +506,11 @@ module gtm_queue_shaper
   assign o_shaped = look_shaped_r;
   assign o_open = !look_shaped_r || (gate_exact ? gate_vec[gate_idx] : look_late_open_r);
   assign o_soon = gate_exact && gate_vec[SOON];
-  // A cold stage about to enter the level stages takes the slot a hot charge
-  // would need, so that charge goes the cold way.
+  // A cold operation about to enter the level stages takes the slot that a
+  // hot charge would need, and the scheduler then waits with that charge.
   assign o_hot = look_hit_r && (look_hist_hot_r ? look_age_r >= age_t'(HOT_Y_AGE)
-      : look_age_r >= age_t'(COLD_Y_AGE)) && !c_op_r[4].valid;
+      : look_age_r >= age_t'(COLD_Y_AGE));
+  assign o_busy = c_op_r[4].valid;
   assign o_reply_due = look_hit_r && look_hist_hot_r && look_age_r < age_t'(HOT_REPLY_AGE);
 
   // RAMs: settings, and level with the cycle it refers to
@@ -567,6 +572,7 @@ module gtm_queue_shaper
       issue.hot = i_op_charge && o_hot;
       issue.early = i_op_reply;
       issue.late = 1'b1;
+      issue.front = i_op_front;
     end else if (hold_op_r) begin
       issue.valid = 1'b1;
       issue.early = hold_op_kind_r == HOLD_REFRESH;
@@ -725,6 +731,7 @@ module gtm_queue_shaper
   // Open reply
   assign o_open_valid = result_op_r.valid && result_op_r.early && !result_far_r;
   assign o_open_qid = qid_t'(result_op_r.qaddr);
+  assign o_open_front = result_op_r.front;
 
   // Open cycle: debt times the reciprocal in six 16-bit partial products,
   // shifted down by 43 and rounded up, so a bucket is never opened early

@@ -83,10 +83,13 @@ module gtm_sched
   logic                               open;
   logic                               soon;
   logic                               hot;
+  logic                               busy;
   logic                               reply_due;
   logic                               op_valid;
   logic                               op_charge;
   logic                               op_reply;
+  logic                               op_front;
+  logic                               open_front;
   len_t                               op_len;
   port_t                              op_port;
   logic                               shaper_hold;
@@ -173,15 +176,18 @@ module gtm_sched
       .i_open          (open),
       .i_soon          (soon),
       .i_hot           (hot),
+      .i_busy          (busy),
       .i_reply_due     (reply_due),
       .o_op_valid      (op_valid),
       .o_op_charge     (op_charge),
       .o_op_reply      (op_reply),
+      .o_op_front      (op_front),
       .o_op_len        (op_len),
       .o_op_port       (op_port),
       .i_shaper_hold   (shaper_hold),
       .i_open_valid    (open_valid),
       .i_open_qid      (open_qid),
+      .i_open_front    (open_front),
       .i_closed_valid  (closed_valid),
       .i_closed_qid    (closed_qid),
       .i_closed_time   (closed_time),
@@ -217,10 +223,12 @@ module gtm_sched
       .o_open         (open),
       .o_soon         (soon),
       .o_hot          (hot),
+      .o_busy         (busy),
       .o_reply_due    (reply_due),
       .i_op_valid     (op_valid),
       .i_op_charge    (op_charge),
       .i_op_reply     (op_reply),
+      .i_op_front     (op_front),
       .i_op_len       (op_len),
       .i_op_port      (op_port),
       .i_refresh_valid(refresh_valid),
@@ -229,6 +237,7 @@ module gtm_sched
       .o_hold         (shaper_hold),
       .o_open_valid   (open_valid),
       .o_open_qid     (open_qid),
+      .o_open_front   (open_front),
       .o_closed_valid (closed_valid),
       .o_closed_qid   (closed_qid),
       .o_closed_time  (closed_time),

@@ -43,6 +43,7 @@ module tb_queue_shaper
   logic              open;
   logic              soon;
   logic              hot;
+  logic              busy;
   logic              reply_due;
   logic              op_valid;
   logic              op_charge;
@@ -78,6 +79,7 @@ module tb_queue_shaper
       .o_open         (open),
       .o_soon         (soon),
       .o_hot          (hot),
+      .o_busy         (busy),
       .o_reply_due    (reply_due),
       .i_op_valid     (op_valid),
       .i_op_charge    (op_charge),
@@ -122,6 +124,7 @@ module tb_queue_shaper
   int     count_sets;
   int     count_gates;
   int     count_quiet;
+  int     count_busy;
 
   initial begin
     clk = 1'b0;
@@ -242,7 +245,9 @@ module tb_queue_shaper
       error($sformatf("queue %0d seen closed, open since %0d", queue.qid, opens));
     if (!open && soon && opens > cycle + SOON)
       error($sformatf("queue %0d seen opening soon, opens at %0d", queue.qid, opens));
-    if (open) begin
+    if (open && hot && busy) begin
+      count_busy++;
+    end else if (open) begin
       int length = pick_length();
       bit empties = $urandom_range(0, 4) == 0;
       op_valid = 1'b1;
@@ -429,8 +434,8 @@ module tb_queue_shaper
       dut_time <= dut_time + 1'b1;
     end
 
-    $display("MEASURED queue buckets: %0d hot and %0d cold charges, %0d voids waiting, %0d voids refreshed, %0d voids with a reply due",
-             count_hot, count_cold, count_void_soon, count_void_refresh, count_void_due);
+    $display("MEASURED queue buckets: %0d hot and %0d cold charges, %0d hot charges put off, %0d voids waiting, %0d voids refreshed, %0d voids with a reply due",
+             count_hot, count_cold, count_busy, count_void_soon, count_void_refresh, count_void_due);
     $display("MEASURED queue buckets: %0d open and %0d closed replies, %0d cut, %0d settings, %0d gates checked, %0d quiet stretches",
              count_open_reply, count_closed_reply, count_cut, count_sets, count_gates, count_quiet);
     if (count_hot == 0 || count_cold == 0 || count_void_soon == 0 || count_void_refresh == 0

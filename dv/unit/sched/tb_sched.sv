@@ -3,7 +3,7 @@ module tb_sched;
   import gtm_pkg::*;
 
   localparam int NUM_QUEUES = 4096;
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 700000;
   localparam int DRAIN_CYCLES = 60000;
   localparam real CLOCK_MHZ = 425.0;
 
@@ -70,9 +70,9 @@ module tb_sched;
       .i_rst_n          (rst_n),
       .i_cfg            (cfg),
       .i_time           (sched_time),
-      .i_queue_set_valid(1'b0),
-      .i_queue_set      ('0),
-      .o_queue_set_ready(),
+      .i_queue_set_valid(shape_valid),
+      .i_queue_set      (shape_set),
+      .o_queue_set_ready(shape_ready),
       .i_act_valid      (act_valid),
       .i_act            (act),
       .o_act_ready      (act_ready),
@@ -106,8 +106,94 @@ module tb_sched;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // Cycle counter of the queue buckets, which stay unshaped here
+  // Cycle counter and settings of the queue buckets
   logic [31:0] sched_time;
+  logic shape_valid;
+  queue_shape_t shape_set;
+  logic shape_ready;
+
+  // Exact bucket of each shaped queue, checked at every pop. A lone queue
+  // also follows its ideal departures, from its first pop on.
+  localparam longint ONE = 64'd1 << RATE_FRAC_W;
+  localparam int SHAPE_OVERHEAD = 20;
+  localparam int SHAPE_LATE = 8;
+  bit     sh_on[NUM_QUEUES];
+  longint sh_rate[NUM_QUEUES];
+  longint sh_burst[NUM_QUEUES];
+  longint sh_level[NUM_QUEUES];
+  longint sh_since[NUM_QUEUES];
+  longint sh_bytes[NUM_QUEUES];
+  longint sh_first[NUM_QUEUES];
+  bit     sh_ideal_on[NUM_QUEUES];
+  longint sh_ideal_level[NUM_QUEUES];
+  longint sh_ideal_at[NUM_QUEUES];
+  longint sh_ideal_next[NUM_QUEUES];
+  int     sh_worst_late[NUM_QUEUES];
+  int     sh_worst_early[NUM_QUEUES];
+  longint sh_pops[NUM_QUEUES];
+  longint sh_set_seen;
+
+  function automatic longint sh_level_at(int qid, longint when);
+    longint level;
+    if (when - sh_since[qid] > 64'd1 << 34) return sh_burst[qid] * ONE;
+    level = sh_level[qid] + sh_rate[qid] * (when - sh_since[qid]);
+    return level > sh_burst[qid] * ONE ? sh_burst[qid] * ONE : level;
+  endfunction
+
+  // A pop of a shaped queue: never from a closed bucket, and for a lone
+  // queue never early and at most SHAPE_LATE cycles late
+  task automatic shape_pop(int qid, int len);
+    longint level = sh_level_at(qid, cyc);
+    longint charge = longint'(len + SHAPE_OVERHEAD) * ONE;
+    if (level < 0) fail($sformatf("queue %0d served at level %0d/2^24", qid, level));
+    sh_level[qid] = level - charge;
+    sh_since[qid] = cyc;
+    sh_bytes[qid] += len + SHAPE_OVERHEAD;
+    sh_pops[qid]++;
+    if (sh_first[qid] < 0) sh_first[qid] = cyc;
+    if (!sh_ideal_on[qid]) return;
+    if (sh_ideal_next[qid] < 0) begin
+      sh_ideal_at[qid] = cyc;
+      sh_ideal_level[qid] = level;
+    end else begin
+      longint late = cyc - sh_ideal_next[qid];
+      sh_ideal_at[qid] = sh_ideal_next[qid];
+      if (late > sh_worst_late[qid]) sh_worst_late[qid] = int'(late);
+      if (-late > sh_worst_early[qid]) sh_worst_early[qid] = int'(-late);
+    end
+    // Next ideal decision: the first cycle after this one at a level of zero
+    sh_ideal_level[qid] -= charge;
+    sh_ideal_next[qid] = sh_ideal_at[qid] + 1;
+    if (sh_ideal_level[qid] + sh_rate[qid] < 0)
+      sh_ideal_next[qid] = sh_ideal_at[qid]
+          + (-sh_ideal_level[qid] + sh_rate[qid] - 1) / sh_rate[qid];
+    begin
+      longint refill = sh_ideal_level[qid] + sh_rate[qid] * (sh_ideal_next[qid] - sh_ideal_at[qid]);
+      sh_ideal_level[qid] = refill > sh_burst[qid] * ONE ? sh_burst[qid] * ONE : refill;
+    end
+  endtask
+
+  task automatic shape(int qid, longint rate, int burst, bit ideal);
+    @(posedge clk);
+    shape_valid <= 1'b1;
+    shape_set <= '{qid: qid_t'(qid), shaped: 1'b1, rate: RATE_W'(rate), burst: BURST_W'(burst),
+                   recip: SHAPER_RECIP_W'(((64'd1 << 43) + rate - 1) / rate)};
+    do @(posedge clk); while (!shape_ready);
+    sh_set_seen = cyc;
+    shape_valid <= 1'b0;
+    sh_on[qid] = 1'b1;
+    sh_rate[qid] = rate;
+    sh_burst[qid] = burst;
+    sh_level[qid] = longint'(burst) * ONE;
+    sh_since[qid] = sh_set_seen + 1;
+    sh_bytes[qid] = 0;
+    sh_pops[qid] = 0;
+    sh_first[qid] = -1;
+    sh_ideal_on[qid] = ideal;
+    sh_ideal_next[qid] = -1;
+    sh_worst_late[qid] = 0;
+    sh_worst_early[qid] = 0;
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) sched_time <= '0;
@@ -355,6 +441,30 @@ module tb_sched;
       end
       if (strict_check) check_strict(pick_node);
     end
+
+    if ($test$plusargs("trace_shape") && cyc > 331760 && cyc < 331900) begin
+      if (dut.u_queue_sched.upd_valid_r && dut.u_queue_sched.upd_qid_r == 2900)
+        $display("TRACE %0d upd 2900 served %0b void %0b leave %0b away %0b hot %0b open %0b soon %0b due %0b",
+                 cyc, dut.u_queue_sched.upd_served, dut.u_queue_sched.upd_void,
+                 dut.u_queue_sched.upd_void_leave, dut.u_queue_sched.upd_away, dut.hot, dut.open,
+                 dut.soon, dut.reply_due);
+      if (dut.closed_valid && dut.closed_qid == 2900)
+        $display("TRACE %0d closed 2900 time %0d now %0d", cyc, dut.closed_time, sched_time);
+      if (dut.open_valid && dut.open_qid == 2900) $display("TRACE %0d open 2900", cyc);
+      if (dut.insert_valid && dut.insert_ready && dut.insert_qid == 2900) $display("TRACE %0d insert 2900", cyc);
+      if (dut.expire_valid && dut.expire_ready && dut.expire_qid == 2900) $display("TRACE %0d expire 2900", cyc);
+      if (dut.u_queue_sched.act_append && dut.u_queue_sched.act_head.qid == 2900) $display("TRACE %0d append 2900", cyc);
+      if (peek_valid && peek_qid == 2900) $display("TRACE %0d pick 2900", cyc);
+      if (act_valid && act_ready && act.qid == 2900) $display("TRACE %0d act 2900", cyc);
+      if (dut.u_queue_sched.act_pop && dut.u_queue_sched.act_head.qid == 2900)
+        $display("TRACE %0d act_r 2900 rejoin %0b member %0b away %0b pending %0b live %0b op %0d", cyc,
+                 dut.u_queue_sched.act_r.rejoin, dut.u_queue_sched.act_r.member,
+                 dut.u_queue_sched.act_r.away, dut.u_queue_sched.act_r.pending,
+                 dut.u_queue_sched.act_r.live, dut.u_queue_sched.act_head.op);
+      if (cyc % 20 == 0) $display("TRACE qm %0d enq %0d", qm_q[2900].size(), sched_enq.size());
+    end
+    if (pop_valid && sh_on[int'(pop_qid)] && qm_q[int'(pop_qid)].size() != 0)
+      shape_pop(int'(pop_qid), qm_q[int'(pop_qid)][0].len);
 
     // Pop of the pick before, the packet length goes out two cycles later
     if (pop_valid) begin
@@ -949,6 +1059,8 @@ module tb_sched;
     act_valid = 1'b0;
     act = '0;
     qcfg_valid = 1'b0;
+    shape_valid = 1'b0;
+    shape_set = '0;
     qcfg = '0;
     peek_len = '0;
     peek_more = 1'b0;
@@ -1320,6 +1432,60 @@ module tb_sched;
     check_shares("congested port, equal quanta", 2, '{1, 2, 4});
     drain("congested port");
     slow_port = -1;
+
+    // Queue buckets. A lone shaped queue on each of four ports at 100, 25 and
+    // 1 Gb/s and 10 Mb/s with 64-byte packets and a burst of one charge, next
+    // to two shaped and two unshaped queues in one class, and a queue whose
+    // packets come more often than its rate allows but never pile up.
+    gen_queues.delete();
+    @(negedge clk);
+    set_default_cfg();
+    for (int port = 3; port <= 8; port++) cfg.port[port].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+    free_min = 2;
+    free_max = 2;
+    for (int index = 0; index < 4; index++) create(2900 + index, 3 + index, 0, 9216, LEN_SHORT);
+    for (int index = 0; index < 4; index++) create(2910 + index, 7, 2, 3000, LEN_MEDIUM);
+    create(2920, 8, 5, 9216, LEN_SHORT);
+    shape(2900, 493447529, 84, 1'b1);
+    shape(2901, 123361882, 84, 1'b1);
+    shape(2902, 4934475, 84, 1'b1);
+    shape(2903, 49345, 84, 1'b1);
+    shape(2910, 12000000, 1600, 1'b0);
+    shape(2911, 80000000, 20000, 1'b0);
+    shape(2920, 8388608, 84, 1'b0);
+    for (int qid = 2910; qid < 2914; qid++) gen_queues.push_back(qid);
+    gen_mode = GEN_DEEP;
+    gen_depth = 6;
+    // The lone queues are kept at four packets, and the sparse one gets a
+    // packet every 60 cycles against 84 of its rate when it holds none
+    for (int step = 0; step < 60000; step++) begin
+      @(negedge clk);
+      for (int qid = 2900; qid < 2904; qid++) begin
+        int waiting;
+        waiting = qm_q[qid].size();
+        foreach (sched_enq[index]) if (sched_enq[index].qid == qid) waiting++;
+        if (waiting < 4) sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: 64});
+      end
+      if (step % 60 == 0 && qm_q[2920].size() == 0)
+        sched_enq.push_back('{cycle: cyc + 1, qid: 2920, len: 64});
+    end
+    for (int qid = 2900; qid < 2904; qid++) begin
+      real rate;
+      rate = sh_pops[qid] > 1 ? real'(sh_bytes[qid]) / real'(cyc - sh_first[qid]) : 0.0;
+      $display("MEASURED shaped queue %0d alone: %0.4f bytes per cycle against %0.4f, decisions 0 to %0d cycles after the ideal (bound %0d), %0d early",
+               qid, rate, real'(sh_rate[qid]) / real'(ONE), sh_worst_late[qid], SHAPE_LATE,
+               sh_worst_early[qid]);
+      if (sh_worst_late[qid] > SHAPE_LATE || sh_worst_early[qid] > 0)
+        fail($sformatf("queue %0d left the ideal departures", qid));
+      if (sh_pops[qid] < 2) fail($sformatf("shaped queue %0d sent %0d packets", qid, sh_pops[qid]));
+    end
+    for (int qid = 2910; qid < 2914; qid++)
+      $display("MEASURED queue %0d in a class of two shaped and two unshaped queues: %0d bytes",
+               qid, queue_bytes[qid]);
+    $display("MEASURED sparse shaped queue: %0d packets, %0d bytes against at most %0.0f",
+             sh_pops[2920], sh_bytes[2920], 84.0 + real'(sh_rate[2920]) / real'(ONE) * real'(cyc - sh_since[2920]));
+    drain("shaped queues");
+    for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
 
     $display("%0d enqueues, %0d dequeues (the rest cleared by the reset), %0d cycles", enqs_total,
              deqs_total, cyc);
