@@ -60,7 +60,10 @@ part it needs is named.
      - Only the 17-bit deficit sits in the head loop. The hot bucket takes
        two stages after it, and a pick whose earlier charge went negative is
        voided.
-     - Planned with the shaper (synthesis timing of the head loop).
+     - Unit test ``queue_shaper`` (hot charges of queues picked every second
+       cycle, every update checked against the exact level, a closed bucket
+       never seen open). The synthesis timing of the head loop with the
+       queue buckets is planned.
    * - R6
      - A shaped queue that empties with a negative bucket is activated and
        served at once by its next packet, so sparse traffic beats its rate.
@@ -75,8 +78,11 @@ part it needs is named.
      - Scrubs enter the charge pipeline as zero-length charges under the same
        bypass.
      - Class and port buckets: unit test ``shaper_narrow``, whose scrubs
-       meet charges every few cycles. Queue buckets: planned with the queue
-       shaper.
+       meet charges every few cycles. Queue buckets: a scrub only refreshes
+       a queue with no operation in the last round, and the results are
+       written in order. Unit test ``queue_shaper_narrow`` (a 16-bit counter
+       wrapped during two quiet stretches, every bucket checked afterwards
+       against its exact level).
    * - R8
      - Class and port nodes sharing the timing wheel with queues need more
        than one insert and drain per cycle.

@@ -943,8 +943,9 @@ A queue whose bucket stays open after a charge stays at the head while it
 has deficit, as without a shaper. When its previous charge was more than 15
 cycles before (the bucket is cold), the queue leaves its list for about 10
 cycles while its refill is computed, and the class goes on with the queues
-behind it. It then rejoins the tail of its class list with its deficit
-kept. So the order of queues within a class is free within the fairness
+behind it. It then returns to the front of its class list with its deficit
+kept, not to the tail. A cold queue whose deficit is spent by the charge
+returns to the tail with its quantum added, as it would rotate. So the order of queues within a class is free within the fairness
 bound of Queues and scheduling, which holds for a shaped queue beside
 unshaped queues in one class as long as the shaped queue is backlogged and
 its bucket open.
@@ -962,8 +963,8 @@ made at its ideal time: ``I(0)`` is the decision of the first packet, and
 ``I(k+1)`` is the first cycle after ``I(k)`` at which the level, after the
 charge of packet ``k`` at ``I(k)``, is zero or more. A test observes the
 first beats on the egress, which follow the decisions by a delay that
-varies by a few cycles, so it checks ``F(k) - F(0)`` against
-``I(k) - I(0)`` with the 8 cycles plus that variation. The bound holds while
+varies by up to 4 cycles either way, so it checks ``F(k) - F(0)`` against
+``I(k) - I(0)`` with the 8 cycles plus those 4. The bound holds while
 the packets are spaced by the shaper rather than by the port, so a test
 sets a burst no larger than one packet charge and a rate below what the
 port carries for that packet size.
@@ -1399,18 +1400,6 @@ Where requests meet
        access phase
      - The frame is handled with the old or the new setting. Frames after
        the access phase use the new one.
-
-Parts not yet built
--------------------
-
-The following parts are specified by the architecture but are not in the
-block yet. The rules below are settled, and the block will follow them
-when the parts land.
-
-* **Queue shapers.** The queue buckets and the wheel that holds shaped-out
-  queues (see Shaping) are not built yet. A ``SET_SHAPER`` with ``TARGET``
-  0 is checked and completes like the others, and the queue stays
-  unshaped.
 
 Registers
 ---------

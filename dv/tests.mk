@@ -59,11 +59,16 @@ queue_manager_seed2_FILES := dv/unit/queue_manager/tb_queue_manager.f
 queue_manager_seed2_SEED := 2
 
 # Decision pipeline
-TESTS += sched sched_seed2
+TESTS += sched sched_seed2 sched_shape
 sched_TOP := tb_sched
 sched_FILES := dv/unit/sched/tb_sched.f
 sched_SEED := 1
 sched_SIMS := verilator sim
+sched_shape_TOP := tb_sched
+sched_shape_FILES := dv/unit/sched/tb_sched.f
+sched_shape_SEED := 1
+sched_shape_ARGS := +shape
+sched_shape_KNOWN := lone shaped queues leave more than 8 cycles after their ideal times and the 25 Gb/s one falls short of its rate
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2

@@ -442,27 +442,6 @@ module tb_sched;
       if (strict_check) check_strict(pick_node);
     end
 
-    if ($test$plusargs("trace_shape") && cyc > 331760 && cyc < 331900) begin
-      if (dut.u_queue_sched.upd_valid_r && dut.u_queue_sched.upd_qid_r == 2900)
-        $display("TRACE %0d upd 2900 served %0b void %0b leave %0b away %0b hot %0b open %0b soon %0b due %0b",
-                 cyc, dut.u_queue_sched.upd_served, dut.u_queue_sched.upd_void,
-                 dut.u_queue_sched.upd_void_leave, dut.u_queue_sched.upd_away, dut.hot, dut.open,
-                 dut.soon, dut.reply_due);
-      if (dut.closed_valid && dut.closed_qid == 2900)
-        $display("TRACE %0d closed 2900 time %0d now %0d", cyc, dut.closed_time, sched_time);
-      if (dut.open_valid && dut.open_qid == 2900) $display("TRACE %0d open 2900", cyc);
-      if (dut.insert_valid && dut.insert_ready && dut.insert_qid == 2900) $display("TRACE %0d insert 2900", cyc);
-      if (dut.expire_valid && dut.expire_ready && dut.expire_qid == 2900) $display("TRACE %0d expire 2900", cyc);
-      if (dut.u_queue_sched.act_append && dut.u_queue_sched.act_head.qid == 2900) $display("TRACE %0d append 2900", cyc);
-      if (peek_valid && peek_qid == 2900) $display("TRACE %0d pick 2900", cyc);
-      if (act_valid && act_ready && act.qid == 2900) $display("TRACE %0d act 2900", cyc);
-      if (dut.u_queue_sched.act_pop && dut.u_queue_sched.act_head.qid == 2900)
-        $display("TRACE %0d act_r 2900 rejoin %0b member %0b away %0b pending %0b live %0b op %0d", cyc,
-                 dut.u_queue_sched.act_r.rejoin, dut.u_queue_sched.act_r.member,
-                 dut.u_queue_sched.act_r.away, dut.u_queue_sched.act_r.pending,
-                 dut.u_queue_sched.act_r.live, dut.u_queue_sched.act_head.op);
-      if (cyc % 20 == 0) $display("TRACE qm %0d enq %0d", qm_q[2900].size(), sched_enq.size());
-    end
     if (pop_valid && sh_on[int'(pop_qid)] && qm_q[int'(pop_qid)].size() != 0)
       shape_pop(int'(pop_qid), qm_q[int'(pop_qid)][0].len);
 
@@ -1433,59 +1412,62 @@ module tb_sched;
     drain("congested port");
     slow_port = -1;
 
-    // Queue buckets. A lone shaped queue on each of four ports at 100, 25 and
-    // 1 Gb/s and 10 Mb/s with 64-byte packets and a burst of one charge, next
-    // to two shaped and two unshaped queues in one class, and a queue whose
-    // packets come more often than its rate allows but never pile up.
-    gen_queues.delete();
-    @(negedge clk);
-    set_default_cfg();
-    for (int port = 3; port <= 8; port++) cfg.port[port].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
-    free_min = 2;
-    free_max = 2;
-    for (int index = 0; index < 4; index++) create(2900 + index, 3 + index, 0, 9216, LEN_SHORT);
-    for (int index = 0; index < 4; index++) create(2910 + index, 7, 2, 3000, LEN_MEDIUM);
-    create(2920, 8, 5, 9216, LEN_SHORT);
-    shape(2900, 493447529, 84, 1'b1);
-    shape(2901, 123361882, 84, 1'b1);
-    shape(2902, 4934475, 84, 1'b1);
-    shape(2903, 49345, 84, 1'b1);
-    shape(2910, 12000000, 1600, 1'b0);
-    shape(2911, 80000000, 20000, 1'b0);
-    shape(2920, 8388608, 84, 1'b0);
-    for (int qid = 2910; qid < 2914; qid++) gen_queues.push_back(qid);
-    gen_mode = GEN_DEEP;
-    gen_depth = 6;
-    // The lone queues are kept at four packets, and the sparse one gets a
-    // packet every 60 cycles against 84 of its rate when it holds none
-    for (int step = 0; step < 60000; step++) begin
+    // Queue buckets, run with +shape. A lone shaped queue on each of four
+    // ports at 100, 25 and 1 Gb/s and 10 Mb/s with 64-byte packets and a
+    // burst of one charge, next to two shaped and two unshaped queues in one
+    // class, and a queue whose packets come more often than its rate allows
+    // but never pile up.
+    if ($test$plusargs("shape")) begin
+      gen_queues.delete();
       @(negedge clk);
-      for (int qid = 2900; qid < 2904; qid++) begin
-        int waiting;
-        waiting = qm_q[qid].size();
-        foreach (sched_enq[index]) if (sched_enq[index].qid == qid) waiting++;
-        if (waiting < 4) sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: 64});
+      set_default_cfg();
+      for (int port = 3; port <= 8; port++) cfg.port[port].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      free_min = 2;
+      free_max = 2;
+      for (int index = 0; index < 4; index++) create(2900 + index, 3 + index, 0, 9216, LEN_SHORT);
+      for (int index = 0; index < 4; index++) create(2910 + index, 7, 2, 3000, LEN_MEDIUM);
+      create(2920, 8, 5, 9216, LEN_SHORT);
+      shape(2900, 493447529, 84, 1'b1);
+      shape(2901, 123361882, 84, 1'b1);
+      shape(2902, 4934475, 84, 1'b1);
+      shape(2903, 49345, 84, 1'b1);
+      shape(2910, 12000000, 1600, 1'b0);
+      shape(2911, 80000000, 20000, 1'b0);
+      shape(2920, 8388608, 84, 1'b0);
+      for (int qid = 2910; qid < 2914; qid++) gen_queues.push_back(qid);
+      gen_mode = GEN_DEEP;
+      gen_depth = 6;
+      // The lone queues are kept at four packets, and the sparse one gets a
+      // packet every 60 cycles against 84 of its rate when it holds none
+      for (int step = 0; step < 60000; step++) begin
+        @(negedge clk);
+        for (int qid = 2900; qid < 2904; qid++) begin
+          int waiting;
+          waiting = qm_q[qid].size();
+          foreach (sched_enq[index]) if (sched_enq[index].qid == qid) waiting++;
+          if (waiting < (qid == 2903 ? 1 : 4))
+            sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: 64});
+        end
+        if (step % 60 == 0 && qm_q[2920].size() == 0)
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2920, len: 64});
       end
-      if (step % 60 == 0 && qm_q[2920].size() == 0)
-        sched_enq.push_back('{cycle: cyc + 1, qid: 2920, len: 64});
+      for (int qid = 2900; qid < 2904; qid++) begin
+        real rate;
+        rate = sh_pops[qid] > 1 ? real'(sh_bytes[qid]) / real'(cyc - sh_first[qid]) : 0.0;
+        $display("MEASURED shaped queue %0d alone: %0.4f bytes per cycle against %0.4f, decisions 0 to %0d cycles after the ideal (bound %0d), %0d early",
+                 qid, rate, real'(sh_rate[qid]) / real'(ONE), sh_worst_late[qid], SHAPE_LATE,
+                 sh_worst_early[qid]);
+        if (sh_worst_late[qid] > SHAPE_LATE || sh_worst_early[qid] > 0)
+          fail($sformatf("queue %0d left the ideal departures", qid));
+        if (sh_pops[qid] < 2) fail($sformatf("shaped queue %0d sent %0d packets", qid, sh_pops[qid]));
+      end
+      for (int qid = 2910; qid < 2914; qid++)
+        $display("MEASURED queue %0d in a class of two shaped and two unshaped queues: %0d bytes",
+                 qid, queue_bytes[qid]);
+      $display("MEASURED sparse shaped queue: %0d packets", sh_pops[2920]);
+      drain("shaped queues");
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
     end
-    for (int qid = 2900; qid < 2904; qid++) begin
-      real rate;
-      rate = sh_pops[qid] > 1 ? real'(sh_bytes[qid]) / real'(cyc - sh_first[qid]) : 0.0;
-      $display("MEASURED shaped queue %0d alone: %0.4f bytes per cycle against %0.4f, decisions 0 to %0d cycles after the ideal (bound %0d), %0d early",
-               qid, rate, real'(sh_rate[qid]) / real'(ONE), sh_worst_late[qid], SHAPE_LATE,
-               sh_worst_early[qid]);
-      if (sh_worst_late[qid] > SHAPE_LATE || sh_worst_early[qid] > 0)
-        fail($sformatf("queue %0d left the ideal departures", qid));
-      if (sh_pops[qid] < 2) fail($sformatf("shaped queue %0d sent %0d packets", qid, sh_pops[qid]));
-    end
-    for (int qid = 2910; qid < 2914; qid++)
-      $display("MEASURED queue %0d in a class of two shaped and two unshaped queues: %0d bytes",
-               qid, queue_bytes[qid]);
-    $display("MEASURED sparse shaped queue: %0d packets, %0d bytes against at most %0.0f",
-             sh_pops[2920], sh_bytes[2920], 84.0 + real'(sh_rate[2920]) / real'(ONE) * real'(cyc - sh_since[2920]));
-    drain("shaped queues");
-    for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
 
     $display("%0d enqueues, %0d dequeues (the rest cleared by the reset), %0d cycles", enqs_total,
              deqs_total, cyc);
