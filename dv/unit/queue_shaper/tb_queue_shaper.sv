@@ -11,6 +11,8 @@ module tb_queue_shaper
   localparam int SOON = 8;
   localparam longint CUT = 64'd1 << (TIME_W - 3);
   localparam longint WATCHDOG_CYCLES = 2000000;
+  // Longest wait for a reply: the pipeline, a setting's hold and a scrub
+  localparam int REPLY_LIMIT = 64;
 
   // Exact bucket of one tested queue, and what the testbench knows of it
   typedef struct {
@@ -28,6 +30,7 @@ module tb_queue_shaper
     longint expire;
     bit     cut;
     longint last_op;
+    longint wait_since;
   } queue_t;
 
   logic              clk;
@@ -223,6 +226,17 @@ module tb_queue_shaper
     end
   endtask
 
+  // Every queue taken out gets its reply in time
+  task automatic check_waits();
+    for (int index = 0; index < NUM_TESTED; index++) begin
+      if (queues[index].wait_reply && cycle - queues[index].wait_since > REPLY_LIMIT) begin
+        error($sformatf("queue %0d waits for a reply since cycle %0d", queues[index].qid,
+                        queues[index].wait_since));
+        queues[index].wait_reply = 1'b0;
+      end
+    end
+  endtask
+
   // Update of the queue looked up in the cycle before
   task automatic update();
     int index = prev_look;
@@ -266,12 +280,14 @@ module tb_queue_shaper
       if (op_reply) begin
         queue.away = 1'b1;
         queue.wait_reply = 1'b1;
+        queue.wait_since = cycle;
       end
     end else if (soon) begin
       count_void_soon++;
     end else begin
       queue.away = 1'b1;
       queue.wait_reply = 1'b1;
+      queue.wait_since = cycle;
       if (reply_due) begin
         count_void_due++;
       end else begin
@@ -360,6 +376,7 @@ module tb_queue_shaper
       refresh_valid = 1'b1;
       refresh_qid = qid_t'(queues[index].qid);
       queues[index].wait_reply = 1'b1;
+      queues[index].wait_since = cycle;
       queues[index].op_charged = 1'b0;
       queues[index].op_cycle = -1;
     end
@@ -401,7 +418,7 @@ module tb_queue_shaper
       while (find(qid) >= 0);
       queues[index] = '{qid: qid, shaped: 0, rate: 0, burst: 0, level: 0, since: 0, away: 0,
                         wait_reply: 0, op_cycle: 0, op_charged: 0, in_wheel: 0, expire: 0, cut: 0,
-                        last_op: -100};
+                        last_op: -100, wait_since: 0};
     end
     prev_look = -1;
     prev_prev_look = -1;
@@ -423,6 +440,7 @@ module tb_queue_shaper
       end
       if (quiet && cycle >= quiet_until) quiet = 1'b0;
       take_replies();
+      check_waits();
       update();
       wheel();
       settings();
