@@ -52,7 +52,9 @@ part it needs is named.
      - high
      - Unshaped queues skip the bucket. A cold queue leaves the head in
        flight while its refill is computed and the class goes on (see R17).
-     - Planned with the shaper.
+     - Top-level test ``shape_many`` (512 queues shaped to 0.19 Gb/s in one
+       class of a port shaped to 100 Gb/s, 64-byte packets, every queue's
+       rate within 0.05 %).
    * - R5
      - Refill, cap, charge and sign test of a hot bucket do not fit in the
        one-cycle head loop with the deficit update.
@@ -62,15 +64,21 @@ part it needs is named.
        voided.
      - Unit test ``queue_shaper`` (hot charges of queues picked every second
        cycle, every update checked against the exact level, a closed bucket
-       never seen open). The synthesis timing of the head loop with the
-       queue buckets is planned.
+       never seen open). Top-level test ``shape_hot`` (rounds of 40
+       back-to-back packets from a full bucket at 10, 50 and 100 Gb/s, every
+       departure checked against the bucket, and the last of a round against
+       its ideal time), a known failure on the lateness bound. The head
+       loop's timing is for ``make synth``.
    * - R6
      - A shaped queue that empties with a negative bucket is activated and
        served at once by its next packet, so sparse traffic beats its rate.
      - high
      - Such a queue waits in the timing wheel, and activations are absorbed
        while it is there.
-     - Planned with the shaper.
+     - Top-level tests ``shape_sparse`` and ``shape_sparse_time16`` (a
+       1 Mb/s queue whose packets come while it is empty and its bucket
+       closed, and a 1 Mb/s bucket after five wraps of a 16-bit counter,
+       against the ideal times).
    * - R7
      - The bucket scrubber overwrites charges made to a hot bucket and a fast
        queue over-sends by 0.13 %.
@@ -82,7 +90,9 @@ part it needs is named.
        a queue with no operation in the last round, and the results are
        written in order. Unit test ``queue_shaper_narrow`` (a 16-bit counter
        wrapped during two quiet stretches, every bucket checked afterwards
-       against its exact level).
+       against its exact level). Top-level tests ``shape_rates`` (100 Gb/s
+       over 850,000 cycles) and ``shape_rates_time16``, whose refreshes come
+       every 16,384 cycles, are known failures on the lateness bound.
    * - R8
      - Class and port nodes sharing the timing wheel with queues need more
        than one insert and drain per cycle.
@@ -91,10 +101,12 @@ part it needs is named.
        level. Class and port buckets are flip-flops with their own
        eligibility registers.
      - Class and port buckets: unit tests ``shaper`` and ``shaper_narrow``.
-       Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert in every
-       cycle with the port stalled at most one cycle in two, an expiry in
-       every cycle). The full-load test with shaped queues is planned with
-       the queue shaper.
+       Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert through
+       level one and an expiry in most cycles with no insert stall, bursts
+       of one insert per cycle). Queues at full load: top-level test
+       ``shape_load`` (1,024 queues shaped to 0.19 Gb/s over every port,
+       under shaped classes and ports, about 290 M packets per second, every
+       queue's rate within 0.05 %).
    * - R9
      - A packet committed just before a pause waits behind a slow port's
        beat buffer and starts long after the 12-cycle bound.
@@ -179,8 +191,9 @@ part it needs is named.
      - A cold queue leaves the head while its refill is computed, so the
        class does not wait (R4), and returns to the front of its class list,
        not the tail, with its deficit kept.
-     - Planned with the shaper (fairness of one shaped and one unshaped
-       queue in a class).
+     - Top-level test ``shape_fair`` (a queue shaped to 100 Gb/s and an
+       unshaped queue, both with 64-byte packets, and a third queue, under
+       the fairness check).
    * - R18
      - The egress and the free engine finish the last two copies of a
        multicast packet in one cycle. Each sees the other's old count and
@@ -194,7 +207,11 @@ part it needs is named.
        retired exactly once) and ``queue_manager`` (a flushed multicast copy
        goes to that pipeline, never to the free engine). Top-level test
        ``mcast_flush`` sweeps a real flush of one copy's queue over 48 delays
-       around the egress of the other copy.
+       around the egress of the other copy. Multicast test
+       ``mcast_flush_busy`` flushes the last copies of multicast packets
+       (917 on seed 1) while the egress reports a release in almost every
+       cycle, and checks that each shared release comes after the queue
+       release of its packet's flushed copy.
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.
