@@ -54,7 +54,7 @@ part it needs is named.
        flight while its refill is computed and the class goes on (see R17).
      - Top-level test ``shape_many`` (512 queues shaped to 0.19 Gb/s in one
        class of a port shaped to 100 Gb/s, 64-byte packets, every queue's
-       rate within 0.05 %).
+       rate within 0.05 %), a known failure (see the known issues).
    * - R5
      - Refill, cap, charge and sign test of a hot bucket do not fit in the
        one-cycle head loop with the deficit update.
