@@ -294,7 +294,7 @@ $(foreach test,$(QSHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test))\
-  $(eval top_$(test)_KNOWN := the queue shapers are not built, so a shaped queue is sent unshaped))
+  $(eval top_$(test)_KNOWN := shaped queues leave later than the bound and below their rates, see the known issues))
 top_shape_rates_ARGS += +watchdog=1500000
 top_shape_rates_mixed_ARGS := +TEST=shape_rates +mixed +watchdog=1500000
 top_shape_rates_SIMS := sim
