@@ -186,6 +186,7 @@ module gtm_queue_shaper
   hist_t                     hist_r      [1:HIST];
   soon_t                     soon_hist_r [1:SOON];
   logic                      gate_exact;
+  soon_t                     gate_hist;
   soon_t                     gate_vec;
   logic     [3:0]            gate_idx;
 
@@ -488,6 +489,16 @@ module gtm_queue_shaper
 
   // State for the update. A result that is due in this cycle comes from the
   // level stage by bypass.
+  // Soon cycles of a result already in the history, by its age
+  always_comb begin
+    gate_hist = '0;
+    for (int age = HOT_Y_AGE + 1; age <= SOON; age++) begin
+      if (look_age_r == age_t'(age)) begin
+        gate_hist = soon_hist_r[age];
+      end
+    end
+  end
+
   always_comb begin
     gate_exact = 1'b0;
     gate_vec = '0;
@@ -495,10 +506,10 @@ module gtm_queue_shaper
     if (look_hit_r && look_age_r <= age_t'(SOON)) begin
       if (look_hist_hot_r) begin
         gate_exact = 1'b1;
-        gate_vec = look_age_r == age_t'(HOT_Y_AGE) ? y_soon : soon_hist_r[look_age_r];
+        gate_vec = look_age_r == age_t'(HOT_Y_AGE) ? y_soon : gate_hist;
       end else if (look_age_r >= age_t'(COLD_Y_AGE)) begin
         gate_exact = 1'b1;
-        gate_vec = look_age_r == age_t'(COLD_Y_AGE) ? y_soon : soon_hist_r[look_age_r];
+        gate_vec = look_age_r == age_t'(COLD_Y_AGE) ? y_soon : gate_hist;
       end
     end
   end
