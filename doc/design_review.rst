@@ -54,7 +54,7 @@ part it needs is named.
        flight while its refill is computed and the class goes on (see R17).
      - Top-level test ``shape_many`` (512 queues shaped to 0.19 Gb/s in one
        class of a port shaped to 100 Gb/s, 64-byte packets, every queue's
-       rate within 0.05 %).
+       rate within 0.05 %), a known failure (see the known issues).
    * - R5
      - Refill, cap, charge and sign test of a hot bucket do not fit in the
        one-cycle head loop with the deficit update.
@@ -62,9 +62,12 @@ part it needs is named.
      - Only the 17-bit deficit sits in the head loop. The hot bucket takes
        two stages after it, and a pick whose earlier charge went negative is
        voided.
-     - Top-level test ``shape_hot`` (rounds of 40 back-to-back packets from
-       a full bucket at 10, 50 and 100 Gb/s, every departure checked against
-       the bucket, and the last of a round against its ideal time). The head
+     - Unit test ``queue_shaper`` (hot charges of queues picked every second
+       cycle, every update checked against the exact level, a closed bucket
+       never seen open). Top-level test ``shape_hot`` (rounds of 40
+       back-to-back packets from a full bucket at 10, 50 and 100 Gb/s, every
+       departure checked against the bucket, and the last of a round against
+       its ideal time), a known failure on the lateness bound. The head
        loop's timing is for ``make synth``.
    * - R6
      - A shaped queue that empties with a negative bucket is activated and
@@ -83,9 +86,13 @@ part it needs is named.
      - Scrubs enter the charge pipeline as zero-length charges under the same
        bypass.
      - Class and port buckets: unit test ``shaper_narrow``, whose scrubs
-       meet charges every few cycles. Queue buckets: top-level tests
-       ``shape_rates`` (100 Gb/s over 850,000 cycles) and
-       ``shape_rates_time16``, whose refreshes come every 16,384 cycles.
+       meet charges every few cycles. Queue buckets: a scrub only refreshes
+       a queue with no operation in the last round, and the results are
+       written in order. Unit test ``queue_shaper_narrow`` (a 16-bit counter
+       wrapped during two quiet stretches, every bucket checked afterwards
+       against its exact level). Top-level tests ``shape_rates`` (100 Gb/s
+       over 850,000 cycles) and ``shape_rates_time16``, whose refreshes come
+       every 16,384 cycles, are known failures on the lateness bound.
    * - R8
      - Class and port nodes sharing the timing wheel with queues need more
        than one insert and drain per cycle.

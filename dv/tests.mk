@@ -59,11 +59,16 @@ queue_manager_seed2_FILES := dv/unit/queue_manager/tb_queue_manager.f
 queue_manager_seed2_SEED := 2
 
 # Decision pipeline
-TESTS += sched sched_seed2
+TESTS += sched sched_seed2 sched_shape
 sched_TOP := tb_sched
 sched_FILES := dv/unit/sched/tb_sched.f
 sched_SEED := 1
 sched_SIMS := verilator sim
+sched_shape_TOP := tb_sched
+sched_shape_FILES := dv/unit/sched/tb_sched.f
+sched_shape_SEED := 1
+sched_shape_ARGS := +shape
+sched_shape_KNOWN := lone shaped queues leave more than 8 cycles after their ideal times and the 25 Gb/s one falls short of its rate
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -174,6 +179,18 @@ shaper_quick_FILES := dv/unit/shaper/tb_shaper_narrow.f
 shaper_quick_SEED := 3
 shaper_quick_ARGS := +rounds=3 +longest_wait=50000 +watchdog=200000
 
+# Queue buckets against their own exact model, at the default counter width
+# and at a width that the quiet stretches wrap
+TESTS += queue_shaper queue_shaper_narrow
+queue_shaper_TOP := tb_queue_shaper
+queue_shaper_FILES := dv/unit/queue_shaper/tb_queue_shaper.f
+queue_shaper_SEED := 1
+queue_shaper_SIMS := verilator sim
+queue_shaper_narrow_TOP := tb_queue_shaper
+queue_shaper_narrow_FILES := dv/unit/queue_shaper/tb_queue_shaper_narrow.f
+queue_shaper_narrow_SEED := 2
+queue_shaper_narrow_ARGS := +cycles=600000
+
 # Timing wheel against a list of held nodes, at both counter widths
 TESTS += wheel wheel_time16
 wheel_TOP := tb_wheel
@@ -283,7 +300,7 @@ $(foreach test,$(QSHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test))\
-  $(eval top_$(test)_KNOWN := the queue shapers are not built, so a shaped queue is sent unshaped))
+  $(eval top_$(test)_KNOWN := shaped queues leave later than the bound and below their rates, see the known issues))
 top_shape_rates_ARGS += +watchdog=1500000
 top_shape_rates_mixed_ARGS := +TEST=shape_rates +mixed +watchdog=1500000
 top_shape_rates_SIMS := sim
