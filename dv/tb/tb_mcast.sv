@@ -727,8 +727,12 @@ module tb_mcast
         reg_read(REG_CMD_CPL, data);
         polls++;
       end while (data[31] == 1'b0 && polls < 1000);
-      if (data[31] == 1'b0 || data[3:0] != 0)
-        error($sformatf("flush of queue %0d: completion 0x%08h", mcast_queue_of[0][prio], data));
+      // A flush that never completes stalls every later step, so it ends the test
+      if (data[31] == 1'b0) begin
+        $display("TEST FAILED: flush of queue %0d did not complete", mcast_queue_of[0][prio]);
+        $finish;
+      end
+      if (data[3:0] != 0) error($sformatf("flush of queue %0d: completion 0x%08h", mcast_queue_of[0][prio], data));
       repeat (50) @(posedge clk);
     end
     flush_traffic_stop = 1'b1;
