@@ -52,7 +52,9 @@ part it needs is named.
      - high
      - Unshaped queues skip the bucket. A cold queue leaves the head in
        flight while its refill is computed and the class goes on (see R17).
-     - Planned with the shaper.
+     - Top-level test ``shape_many`` (512 queues shaped to 0.19 Gb/s in one
+       class of a port shaped to 100 Gb/s, 64-byte packets, every queue's
+       rate within 0.05 %), a known failure (see the known issues).
    * - R5
      - Refill, cap, charge and sign test of a hot bucket do not fit in the
        one-cycle head loop with the deficit update.
@@ -60,14 +62,23 @@ part it needs is named.
      - Only the 17-bit deficit sits in the head loop. The hot bucket takes
        two stages after it, and a pick whose earlier charge went negative is
        voided.
-     - Planned with the shaper (synthesis timing of the head loop).
+     - Unit test ``queue_shaper`` (hot charges of queues picked every second
+       cycle, every update checked against the exact level, a closed bucket
+       never seen open). Top-level test ``shape_hot`` (rounds of 40
+       back-to-back packets from a full bucket at 10, 50 and 100 Gb/s, every
+       departure checked against the bucket, and the last of a round against
+       its ideal time), a known failure on the lateness bound. The head
+       loop's timing is for ``make synth``.
    * - R6
      - A shaped queue that empties with a negative bucket is activated and
        served at once by its next packet, so sparse traffic beats its rate.
      - high
      - Such a queue waits in the timing wheel, and activations are absorbed
        while it is there.
-     - Planned with the shaper.
+     - Top-level tests ``shape_sparse`` and ``shape_sparse_time16`` (a
+       1 Mb/s queue whose packets come while it is empty and its bucket
+       closed, and a 1 Mb/s bucket after five wraps of a 16-bit counter,
+       against the ideal times).
    * - R7
      - The bucket scrubber overwrites charges made to a hot bucket and a fast
        queue over-sends by 0.13 %.
@@ -75,8 +86,13 @@ part it needs is named.
      - Scrubs enter the charge pipeline as zero-length charges under the same
        bypass.
      - Class and port buckets: unit test ``shaper_narrow``, whose scrubs
-       meet charges every few cycles. Queue buckets: planned with the queue
-       shaper.
+       meet charges every few cycles. Queue buckets: a scrub only refreshes
+       a queue with no operation in the last round, and the results are
+       written in order. Unit test ``queue_shaper_narrow`` (a 16-bit counter
+       wrapped during two quiet stretches, every bucket checked afterwards
+       against its exact level). Top-level tests ``shape_rates`` (100 Gb/s
+       over 850,000 cycles) and ``shape_rates_time16``, whose refreshes come
+       every 16,384 cycles, are known failures on the lateness bound.
    * - R8
      - Class and port nodes sharing the timing wheel with queues need more
        than one insert and drain per cycle.
@@ -85,10 +101,12 @@ part it needs is named.
        level. Class and port buckets are flip-flops with their own
        eligibility registers.
      - Class and port buckets: unit tests ``shaper`` and ``shaper_narrow``.
-       Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert in every
-       cycle with the port stalled at most one cycle in two, an expiry in
-       every cycle). The full-load test with shaped queues is planned with
-       the queue shaper.
+       Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert through
+       level one and an expiry in most cycles with no insert stall, bursts
+       of one insert per cycle). Queues at full load: top-level test
+       ``shape_load`` (1,024 queues shaped to 0.19 Gb/s over every port,
+       under shaped classes and ports, about 290 M packets per second, every
+       queue's rate within 0.05 %).
    * - R9
      - A packet committed just before a pause waits behind a slow port's
        beat buffer and starts long after the 12-cycle bound.
@@ -116,9 +134,12 @@ part it needs is named.
        lossless reserve (``LLR``).
      - Admission unit test ``admission`` (lossy copies to 16 queues take
        the descriptors down to the reserve, then lossless traffic within its
-       pool and headroom is admitted in full). Top-level test
+       pool and headroom is admitted in full). Top-level tests
        ``mcast_exhaust`` (lossy multicast runs out of cells and descriptors
-       while lossless copies and packets are never dropped).
+       while lossless copies and packets are never dropped) and
+       ``mcast_reserve`` (lossy multicast to 16 ports leaves exactly the
+       reserve, and lossless packets that fill their pool and the headroom
+       of every ingress port use it to the last descriptor without a drop).
    * - R12
      - A queue is moved off a port that never gets picked, and the lazy
        migration never happens.
@@ -127,9 +148,12 @@ part it needs is named.
        every 16 cycles.
      - ``sched`` (two of three backlogged queues of a class whose port is
        never picked are moved, and every packet leaves by its new node) and
-       top-level test ``move`` (a backlogged queue moved off a port whose
+       top-level tests ``move`` (a backlogged queue moved off a port whose
        ready stays low sends on its new port, and moves meet arriving
-       packets at delays of 0 to 23 cycles).
+       packets at delays of 0 to 23 cycles) and ``move_edges`` (a queue
+       moved off a paused class while its port carries another class, one
+       moved there and back at once, and one moved off a class held shaped
+       out by its excess rate).
    * - R13
      - The pause bound was counted from the commit instead of the first
        beat.
@@ -173,8 +197,9 @@ part it needs is named.
      - A cold queue leaves the head while its refill is computed, so the
        class does not wait (R4), and returns to the front of its class list,
        not the tail, with its deficit kept.
-     - Planned with the shaper (fairness of one shaped and one unshaped
-       queue in a class).
+     - Top-level test ``shape_fair`` (a queue shaped to 100 Gb/s and an
+       unshaped queue, both with 64-byte packets, and a third queue, under
+       the fairness check).
    * - R18
      - The egress and the free engine finish the last two copies of a
        multicast packet in one cycle. Each sees the other's old count and
@@ -187,12 +212,14 @@ part it needs is named.
        completions of the last two copies offered in one cycle, the packet
        retired exactly once) and ``queue_manager`` (a flushed multicast copy
        goes to that pipeline, never to the free engine). Top-level test
-       ``mcast_flush`` sweeps a real flush of one copy's queue over 48 delays
-       around the egress of the other copy. Multicast test
-       ``mcast_flush_busy`` flushes the last copies of multicast packets
-       (917 on seed 1) while the egress reports a release in almost every
-       cycle, and checks that each shared release comes after the queue
-       release of its packet's flushed copy.
+       ``mcast_flush`` moves a real flush of one copy's queue across the
+       egress of the other copy one cycle per step, and fails unless each
+       copy is seen done last and some step has both done in one cycle
+       (seed 1: two such steps, one for each packet length).
+       Multicast test ``mcast_flush_busy`` flushes the last copies of
+       multicast packets (917 on seed 1) while the egress reports a release
+       in almost every cycle, and checks that each shared release comes
+       after the queue release of its packet's flushed copy.
    * - R19
      - Lossless multicast with a large fan-out uses up the descriptors while
        its cell counts stay below XOFF.

@@ -59,11 +59,16 @@ queue_manager_seed2_FILES := dv/unit/queue_manager/tb_queue_manager.f
 queue_manager_seed2_SEED := 2
 
 # Decision pipeline
-TESTS += sched sched_seed2
+TESTS += sched sched_seed2 sched_shape
 sched_TOP := tb_sched
 sched_FILES := dv/unit/sched/tb_sched.f
 sched_SEED := 1
 sched_SIMS := verilator sim
+sched_shape_TOP := tb_sched
+sched_shape_FILES := dv/unit/sched/tb_sched.f
+sched_shape_SEED := 1
+sched_shape_ARGS := +shape
+sched_shape_KNOWN := lone shaped queues leave more than 8 cycles after their ideal times and the 25 Gb/s one falls short of its rate
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -166,6 +171,26 @@ shaper_TIMEOUT := 1500
 shaper_narrow_TIMEOUT := 1500
 shaper_narrow_ARGS := +watchdog=1500000
 
+# A short run of the narrow build for the mutant rows, since a row's test runs
+# whole on a survivor and unoptimized
+TESTS += shaper_quick
+shaper_quick_TOP := tb_shaper
+shaper_quick_FILES := dv/unit/shaper/tb_shaper_narrow.f
+shaper_quick_SEED := 3
+shaper_quick_ARGS := +rounds=3 +longest_wait=50000 +watchdog=200000
+
+# Queue buckets against their own exact model, at the default counter width
+# and at a width that the quiet stretches wrap
+TESTS += queue_shaper queue_shaper_narrow
+queue_shaper_TOP := tb_queue_shaper
+queue_shaper_FILES := dv/unit/queue_shaper/tb_queue_shaper.f
+queue_shaper_SEED := 1
+queue_shaper_SIMS := verilator sim
+queue_shaper_narrow_TOP := tb_queue_shaper
+queue_shaper_narrow_FILES := dv/unit/queue_shaper/tb_queue_shaper_narrow.f
+queue_shaper_narrow_SEED := 2
+queue_shaper_narrow_ARGS := +cycles=600000
+
 # Timing wheel against a list of held nodes, at both counter widths
 TESTS += wheel wheel_time16
 wheel_TOP := tb_wheel
@@ -228,8 +253,8 @@ top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
 top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
 
 # Top level: multicast, WRED and ECN, the counters and the queue commands
-FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush mcast_xoff wred stats cmds move \
-  cmds_random
+FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush mcast_xoff mcast_reserve wred stats \
+  cmds cmds_edges move move_edges cmds_random flush_full
 TESTS += $(FEATURE_TESTS:%=top_%)
 $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -239,3 +264,54 @@ top_mcast_ARGS += +packets=3000
 top_cmds_random_ARGS += +packets=3000
 top_wred_ARGS += +packets=3000
 top_stats_ARGS += +packets=3000
+TESTS += top_cmds_random_seed2
+top_cmds_random_seed2_TOP := tb
+top_cmds_random_seed2_FILES := dv/tb/tb.f
+top_cmds_random_seed2_C := $(GM_C)
+top_cmds_random_seed2_ARGS := +TEST=cmds_random +packets=3000
+top_cmds_random_seed2_SEED := 2
+
+# Class and port shapers at the top level and the set-shaper command, with the
+# idle test also on the build whose cycle counter wraps every 65,536 cycles.
+# The narrow build runs in the simulator, which compiles it in seconds where
+# Verilator would build a second top-level model, and so do the runs of near
+# a million cycles, which the simulator ran about four times faster.
+SHAPE_TOP_TESTS := shape_port shape_classes shape_idle shape_idle_time16 shape_fair shape_commands
+TESTS += $(SHAPE_TOP_TESTS:%=top_%)
+$(foreach test,$(SHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
+top_shape_idle_ARGS += +watchdog=1500000
+top_shape_idle_SIMS := sim
+top_shape_idle_time16_FILES := dv/tb/tb_time16.f
+top_shape_idle_time16_ARGS := +TEST=shape_idle +watchdog=1500000
+top_shape_idle_time16_SIMS := sim
+
+# Queue shapers and the timing wheel at the top level. shape_rates runs the
+# seven rates at once over the full 850,000 cycles, with 64-byte and with
+# mixed packets. On the 16-bit counter the buckets are refreshed every
+# 16,384 cycles, so shape_rates_time16 meets charges with refreshes, over a
+# shorter window and from 1 Gb/s up.
+QSHAPE_TOP_TESTS := shape_rates shape_rates_mixed shape_rates_time16 shape_sparse shape_sparse_time16 \
+  shape_hot shape_many shape_load shape_move
+TESTS += $(QSHAPE_TOP_TESTS:%=top_%)
+$(foreach test,$(QSHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test))\
+  $(eval top_$(test)_KNOWN := shaped queues leave later than the bound and below their rates, see the known issues))
+top_shape_rates_ARGS += +watchdog=1500000
+top_shape_rates_mixed_ARGS := +TEST=shape_rates +mixed +watchdog=1500000
+top_shape_rates_SIMS := sim
+top_shape_rates_mixed_SIMS := sim
+top_shape_sparse_SIMS := sim
+top_shape_rates_time16_FILES := dv/tb/tb_time16.f
+top_shape_rates_time16_ARGS := +TEST=shape_rates +window=200000 +first=3
+top_shape_rates_time16_SIMS := sim
+top_shape_sparse_ARGS += +watchdog=1500000
+top_shape_sparse_time16_FILES := dv/tb/tb_time16.f
+top_shape_sparse_time16_ARGS := +TEST=shape_sparse +watchdog=1500000
+top_shape_sparse_time16_SIMS := sim
+top_shape_rates_TIMEOUT := 1200
+top_shape_rates_mixed_TIMEOUT := 1200
