@@ -1,13 +1,27 @@
 Test plan
 =========
 
-The tests that run today are listed with their checks in the testbench's own
-description (``dv/README.rst``) and in ``dv/tests.mk``. This page lists the
-cases that the parts still to be built must be tested with, so that each
-fault found in review has its test waiting. Each case names the finding of
-the design review that it covers (see ``doc/design_review.rst``).
+The tests that run are listed with their checks in the testbench's own
+description (``dv/README.rst``) and in ``dv/tests.mk``, and every finding of
+the design review names the registered tests that cover it (see
+``doc/design_review.rst``). This page lists the cases that still wait for a
+test. The queue shaping tests that cover R4 to R8 are registered and fail,
+as the known issues of the README say.
 
-No case is waiting here. Every finding of the design review names the
-registered tests that cover it, and the queue shaping tests among them are
-listed as known failures in ``dv/tests.mk`` until the queue shapers are in
-the block.
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+     - Finding
+   * - A flush of a queue that holds most of the buffer in 64-byte packets
+       behind a stalled port, while the other ports send 64-byte packets
+       and the egress ends a packet in every cycle
+     - The flush completes within 16 cycles per discarded cell plus 200,
+       with one release per discarded packet
+     - none
+   * - Random flush, delete and move commands on multicast queues under
+       random multicast traffic
+     - Every copy leaves once or is counted dropped, and cells are
+       conserved at idle
+     - R18
