@@ -122,7 +122,7 @@ COVERAGE_GOAL := 90
 COVERAGE_KNOWN :=
 COVERAGE_TESTS ?= $(COVERAGE_TOP_TESTS) $(COVERAGE_UNIT_TESTS)
 COVERAGE_TOP_TESTS ?= top_cmds_random top_mcast top_malformed top_pfc_stop
-COVERAGE_UNIT_TESTS ?= csr admission_wred stats cell_buffer ram_macros egress cell_refs
+COVERAGE_UNIT_TESTS ?= csr admission_wred stats cell_buffer ram_macros egress cell_refs queue_shaper wheel shaper_quick
 COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
 COVERAGE_CXX_OPT := -O0
 
