@@ -4,6 +4,7 @@ rtl/lib/gtm_fifo.sv
 rtl/lib/gtm_ram_1r1w.sv
 rtl/lib/gtm_ram_sp.sv
 rtl/lib/gtm_rr_arb.sv
+rtl/lib/gtm_mul_pipe.sv
 rtl/gtm_wred.sv
 rtl/gtm_admission.sv
 rtl/gtm_cell_buffer.sv

@@ -309,6 +309,14 @@ package gtm_pkg;
   localparam int SHAPER_RECIP_W = 32;
   localparam int SHAPER_RATE_MIN = 4096;
 
+  // Cycles from the operands of gtm_mul_pipe to its product
+  localparam int SHAPER_MUL_LATENCY = 6;
+
+  // Generation tag of a queue's wheel entry. A queue filed again while its
+  // older entry still waits gets the other tag, and an expiry whose tag is
+  // not the queue's current one is dropped.
+  localparam int WHEEL_TAG_W = 1;
+
   // Queue bucket settings, with the reciprocal ceil(2^43 / rate)
   typedef struct packed {
     qid_t                      qid;
