@@ -98,12 +98,13 @@ part it needs is named.
        than one insert and drain per cycle.
      - high
      - The wheel holds queue nodes only, with separate link memories per
-       level. Class and port buckets are flip-flops with their own
-       eligibility registers.
+       level and one per writer in level zero. Class and port buckets are
+       flip-flops with their own eligibility registers.
      - Class and port buckets: unit tests ``shaper`` and ``shaper_narrow``.
-       Wheel: unit tests ``wheel`` and ``wheel_time16`` (an insert through
-       level one and an expiry in most cycles with no insert stall, bursts
-       of one insert per cycle). Queues at full load: top-level test
+       Wheel: unit tests ``wheel``, ``wheel_time16`` and ``wheel_reduced``
+       (an insert, a migration and an expiry in 29,999 of 30,000 cycles,
+       inserts into level zero beside migrations with no insert stall,
+       bursts of one insert per cycle). Queues at full load: top-level test
        ``shape_load`` (1,024 queues shaped to 0.19 Gb/s over every port,
        under shaped classes and ports, about 290 M packets per second, every
        queue's rate within 0.05 %).

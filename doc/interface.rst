@@ -969,6 +969,46 @@ the packets are spaced by the shaper rather than by the port, so a test
 sets a burst no larger than one packet charge and a rate below what the
 port carries for that packet size.
 
+A queue that waits out of its list waits in a timing wheel. The wheel has a
+fine level of 512 one-cycle lists and a coarse level of 256 windows of 256
+cycles, and it names an entry by its queue and a one-bit generation tag. So
+a queue can be filed again while its older entry still waits, and the
+scheduler drops the older entry when it returns. The wheel holds
+2 x ``NUM_QUEUES`` entries (8,192 in the full build and 1,024 in the reduced
+one), in these memories:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Entries
+     - Bits (``TIME_W`` 32)
+   * - fine-level links of inserts
+     - 2 x ``NUM_QUEUES``
+     - 1 + tag + queue
+   * - fine-level links of moved entries
+     - 2 x ``NUM_QUEUES``
+     - 1 + tag + queue
+   * - coarse-level links and times
+     - 2 x ``NUM_QUEUES``
+     - 1 + tag + queue + ``TIME_W``
+   * - expired lists
+     - 2 x ``NUM_QUEUES``
+     - 2 x (1 + tag + queue)
+
+In every cycle the wheel takes one insert, moves one entry from the coarse
+level to the fine one and returns one expired entry. The coarse level takes
+one entry per cycle, and an entry beyond its horizon (65,536 cycles) is
+filed there again every 65,536 cycles. An insert that meets such an entry
+waits at most one cycle. An entry returns at least 3 cycles after its time
+and never before. Entries due in the same cycle return one per cycle. The
+entries of one window are moved during the window before it, one per cycle,
+so a window of up to 254 entries is moved in time. A window of ``N`` more
+entries is moved up to ``N`` - 254 cycles into itself, and its entries can
+return that much late. Under a load of one insert, one move and one expiry
+in every cycle, no entry returned more than 2 cycles after its first
+allowed cycle (unit test ``wheel``, ``make test``).
+
 Reading shaper state
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -191,8 +191,9 @@ queue_shaper_narrow_FILES := dv/unit/queue_shaper/tb_queue_shaper_narrow.f
 queue_shaper_narrow_SEED := 2
 queue_shaper_narrow_ARGS := +cycles=600000
 
-# Timing wheel against a list of held nodes, at both counter widths
-TESTS += wheel wheel_time16
+# Timing wheel against a list of held nodes, at both counter widths and in
+# the reduced build's size
+TESTS += wheel wheel_time16 wheel_reduced
 wheel_TOP := tb_wheel
 wheel_FILES := dv/unit/wheel/tb_wheel.f
 wheel_SEED := 1
@@ -200,6 +201,9 @@ wheel_SIMS := verilator sim
 wheel_time16_TOP := tb_wheel
 wheel_time16_FILES := dv/unit/wheel/tb_wheel_time16.f
 wheel_time16_SEED := 2
+wheel_reduced_TOP := tb_wheel
+wheel_reduced_FILES := dv/unit/wheel/tb_wheel_reduced.f
+wheel_reduced_SEED := 3
 
 # Top level, one testbench and the reference model
 TOP_TESTS := smoke random b2b64 rate200 malformed exhaust reset strict fair_queues fair_classes

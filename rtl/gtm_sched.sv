@@ -108,6 +108,7 @@ module gtm_sched
   logic                               insert_ready;
   logic                               expire_valid;
   qid_t                               expire_qid;
+  logic  [WHEEL_TAG_W-1:0]            unused_expire_tag;
   logic                               expire_ready;
   logic                               shaper_init_done;
   logic                               wheel_init_done;
@@ -246,17 +247,20 @@ module gtm_sched
   );
 
   gtm_shaper_wheel #(
-      .TIME_W(TIME_W)
+      .NUM_QUEUES(NUM_QUEUES),
+      .TIME_W    (TIME_W)
   ) u_wheel (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_time        (i_time),
       .i_insert_valid(insert_valid),
       .i_insert_qid  (insert_qid),
+      .i_insert_tag  ('0),
       .i_insert_time (insert_time),
       .o_insert_ready(insert_ready),
       .o_expire_valid(expire_valid),
       .o_expire_qid  (expire_qid),
+      .o_expire_tag  (unused_expire_tag),
       .i_expire_ready(expire_ready),
       .o_init_done   (wheel_init_done)
   );

@@ -1,30 +1,41 @@
 // Timing wheel of shaped-out queues. A placer links each node, inserted or
 // migrated, into a level-zero list (its exact cycle, for nodes due within two
 // windows) or a level-one slot (its window, or the farthest slot for nodes
-// beyond the horizon), one node per level and cycle. Each cycle the
-// level-zero list of that cycle is queued as expired, and a drain walks the
-// expired lists one node per cycle onto the expiry port. A level-one slot is
-// captured at the start of the window before its own and migrated node by
-// node, each node placed again by its absolute time, so a node never leaves
-// before its time and a late migration only makes it late.
+// beyond the horizon). Level zero has one link RAM and one set of heads per
+// writer, so an insert and a migrated node are placed in the same cycle, and
+// each cycle both lists of that cycle are queued as expired and drained one
+// node per cycle. A level-one slot is captured at the start of the window
+// before its own and migrated node by node, each node placed again by its
+// absolute time, so a node never leaves before its time and a late migration
+// only makes it late. A node is named by the queue and a generation tag, so a
+// queue can wait with both tags at once.
 module gtm_shaper_wheel
   import gtm_pkg::*;
 #(
+    parameter int NUM_QUEUES = 4096,
     parameter int TIME_W = 32
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic [TIME_W-1:0] i_time,
-    input  logic              i_insert_valid,
-    input  qid_t              i_insert_qid,
-    input  logic [TIME_W-1:0] i_insert_time,
-    output logic              o_insert_ready,
-    output logic              o_expire_valid,
-    output qid_t              o_expire_qid,
-    input  logic              i_expire_ready,
-    output logic              o_init_done
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic [     TIME_W-1:0] i_time,
+    input  logic                   i_insert_valid,
+    input  qid_t                   i_insert_qid,
+    input  logic [WHEEL_TAG_W-1:0] i_insert_tag,
+    input  logic [     TIME_W-1:0] i_insert_time,
+    output logic                   o_insert_ready,
+    output logic                   o_expire_valid,
+    output qid_t                   o_expire_qid,
+    output logic [WHEEL_TAG_W-1:0] o_expire_tag,
+    input  logic                   i_expire_ready,
+    output logic                   o_init_done
 );
 
+  // Nodes, one per queue and tag value. With 4,096 queues and TIME_W 32
+  // the two level-zero link RAMs are 8,192 x 14 bits, the level-one link RAM
+  // 8,192 x 46 and the expired-list RAM 8,192 x 28.
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int INDEX_W = WHEEL_TAG_W + QUEUE_W;
+  localparam int NUM_INDICES = 2 ** INDEX_W;
   localparam int SLOT_W = 8;
   localparam int NUM_SLOTS = 2 ** SLOT_W;
   // Level zero holds two turns of its 256 slots, so a list is named by the
@@ -37,30 +48,43 @@ module gtm_shaper_wheel
   localparam int BUFFER_PTR_W = $clog2(BUFFER_DEPTH);
   localparam int BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam int OUT_DEPTH = 2;
-  localparam int COUNT_W = QID_W + 1;
+  localparam int COUNT_W = INDEX_W + 1;
 
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic [LIST_W-1:0] list_t;
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [INDEX_W-1:0] index_t;
 
   // Link entries. The last node of a list has last set and its next unused.
   typedef struct packed {
-    logic last;
-    qid_t next;
+    logic   last;
+    index_t next;
   } link0_t;
 
   typedef struct packed {
-    logic  last;
-    qid_t  next;
-    time_t when;
+    logic   last;
+    index_t next;
+    time_t  when;
   } link1_t;
 
   typedef struct packed {
-    logic  valid;
-    qid_t  qid;
-    time_t when;
-  } entry_t;
+    logic   valid;
+    index_t index;
+    time_t  when;
+  } request_t;
+
+  // Head of one list, valid when the list holds a node
+  typedef struct packed {
+    logic   valid;
+    index_t index;
+  } head_t;
+
+  // Both level-zero lists of an expired cycle, inserts first
+  typedef struct packed {
+    head_t inserted;
+    head_t migrated;
+  } expired_t;
 
   // Where a node goes: level zero (due now or within two windows) with its
   // list, or level one with its slot
@@ -71,89 +95,94 @@ module gtm_shaper_wheel
     slot_t slot;
   } place_t;
 
-  // Slot heads
-  logic   [     NUM_LISTS-1:0] head0_valid_r;
-  qid_t                        head0_even_r         [   NUM_SLOTS];
-  qid_t                        head0_odd_r          [   NUM_SLOTS];
-  qid_t                        zero_head;
-  qid_t                        expire_list_head;
-  logic   [     NUM_SLOTS-1:0] head1_valid_r;
-  qid_t                        head1_r              [   NUM_SLOTS];
+  // Placer inputs
+  request_t                      insert_r;
+  request_t                      migrate_r;
+  place_t                        insert_place;
+  place_t                        migrate_place;
+  logic                          favor_migrate_r;
+  logic                          clash;
+  logic                          take_insert;
+  logic                          take_migrate;
 
-  // Placer
-  entry_t                      insert_r;
-  entry_t                      migrate_r;
-  logic                        favor_migrate_r;
-  place_t                      insert_place;
-  place_t                      migrate_place;
-  logic                        clash;
-  logic                        take_insert;
-  logic                        take_migrate;
-  logic                        zero_from_insert;
-  logic                        one_from_insert;
-  qid_t                        zero_qid;
-  list_t                       zero_list;
-  logic                        zero_due;
-  qid_t                        one_qid;
-  time_t                       one_when;
-  slot_t                       one_slot;
-  logic                        write0;
-  link0_t                      write0_link;
-  logic                        write1;
-  link1_t                      write1_link;
+  // Level zero, one set of heads and one link RAM per writer
+  logic     [     NUM_LISTS-1:0] head0_insert_valid_r;
+  index_t                        head0_insert_r        [   NUM_LISTS];
+  logic     [     NUM_LISTS-1:0] head0_migrate_valid_r;
+  index_t                        head0_migrate_r       [   NUM_LISTS];
+  logic                          write0_insert;
+  logic                          write0_migrate;
+  link0_t                        link0_insert;
+  link0_t                        link0_migrate;
+  link0_t                        link0_insert_rdata;
+  link0_t                        link0_migrate_rdata;
 
-  // Expiry of the list of this cycle
-  list_t                       expire_list;
-  logic                        expire_push;
-  qid_t                        expire_head;
+  // Level one
+  logic     [     NUM_SLOTS-1:0] head1_valid_r;
+  index_t                        head1_r               [   NUM_SLOTS];
+  logic                          one_from_insert;
+  logic                          write1;
+  index_t                        one_index;
+  slot_t                         one_slot;
+  link1_t                        write1_link;
+
+  // Expiry of the lists of this cycle
+  list_t                         expire_list;
+  expired_t                      expire_lists;
+  logic                          expire_push;
 
   // Expired lists: a RAM queue with a short buffer ahead of the drain
-  logic                        expired_bypass;
-  logic                        expired_write;
-  qid_t                        expired_wr_ptr_r;
-  qid_t                        expired_rd_ptr_r;
-  logic   [       COUNT_W-1:0] expired_count_r;
-  logic                        expired_read;
-  logic                        expired_read_r;
-  qid_t                        expired_rdata;
-  logic                        buffer_room;
-  qid_t                        buffer_r             [BUFFER_DEPTH];
-  logic   [  BUFFER_PTR_W-1:0] buffer_wr_ptr_r;
-  logic   [  BUFFER_PTR_W-1:0] buffer_rd_ptr_r;
-  logic   [  BUFFER_PTR_W-1:0] buffer_second;
-  logic   [BUFFER_COUNT_W-1:0] buffer_count_r;
-  logic                        buffer_pop;
-  qid_t                        buffer_head;
-  logic                        buffer_empty;
+  logic                          expired_bypass;
+  logic                          expired_write;
+  index_t                        expired_wr_ptr_r;
+  index_t                        expired_rd_ptr_r;
+  logic     [       COUNT_W-1:0] expired_count_r;
+  logic                          expired_read;
+  logic                          expired_read_r;
+  expired_t                      expired_rdata;
+  logic                          buffer_room;
+  expired_t                      buffer_r              [BUFFER_DEPTH];
+  logic     [  BUFFER_PTR_W-1:0] buffer_wr_ptr_r;
+  logic     [  BUFFER_PTR_W-1:0] buffer_rd_ptr_r;
+  logic     [  BUFFER_PTR_W-1:0] buffer_second;
+  logic     [BUFFER_COUNT_W-1:0] buffer_count_r;
+  logic                          buffer_pop;
+  expired_t                      buffer_head;
+  logic                          buffer_empty;
 
   // Drain
-  logic                        drain_read;
-  qid_t                        drain_addr;
-  logic                        drain_read_r;
-  qid_t                        drain_qid_r;
-  link0_t                      drain_link;
-  logic                        out_full;
-  logic                        out_push;
-  logic                        out_empty;
-  logic   [               1:0] unused_out_count;
+  logic                          drain_read;
+  index_t                        drain_addr;
+  logic                          drain_side;
+  logic                          drain_read_r;
+  index_t                        drain_index_r;
+  logic                          drain_side_r;
+  link0_t                        drain_link;
+  head_t                         pending_r;
+  head_t                         pending_nxt;
+  logic                          out_full;
+  logic                          out_push;
+  logic                          out_empty;
+  index_t                        out_index;
+  logic     [               1:0] unused_out_count;
 
   // Migration
-  logic                        capture;
-  slot_t                       capture_slot;
-  logic                        capture_push;
-  logic                        migrate_fifo_full;
-  logic                        migrate_fifo_empty;
-  logic                        migrate_fifo_pop;
-  qid_t                        migrate_fifo_head;
-  logic   [               6:0] unused_migrate_count;
-  logic                        walk_read;
-  qid_t                        walk_addr;
-  logic                        walk_read_r;
-  qid_t                        walk_qid_r;
-  link1_t                      walk_link;
-  logic                        walk_accept;
+  logic                          capture;
+  slot_t                         capture_slot;
+  logic                          capture_push;
+  logic                          migrate_fifo_full;
+  logic                          migrate_fifo_empty;
+  logic                          migrate_fifo_pop;
+  index_t                        migrate_fifo_head;
+  logic     [               6:0] unused_migrate_count;
+  logic                          walk_read;
+  index_t                        walk_addr;
+  logic                          walk_read_r;
+  index_t                        walk_index_r;
+  link1_t                        walk_link;
+  logic                          walk_accept;
 
-  logic                        init_done_r;
+  logic                          init_done_r;
 
   // Where a node goes. A time at or before this cycle is due now, since
   // nothing is inserted more than 2^(TIME_W-2) cycles ahead. A node due
@@ -179,11 +208,11 @@ module gtm_shaper_wheel
   assign insert_place = place_of(insert_r.when, i_time);
   assign migrate_place = place_of(migrate_r.when, i_time);
 
-  // Placer. Each level takes one node per cycle, so the insert and the
-  // migrated node are placed together when they go to different levels and
-  // take turns for one level. The insert port is never stalled two cycles
-  // running.
-  assign clash = insert_r.valid && migrate_r.valid && insert_place.zero == migrate_place.zero;
+  // Placer. Level zero takes a node of each writer in every cycle. Level one
+  // has one writer port, and a migrated node goes there only from beyond the
+  // horizon, so the two take turns in the rare cycle both need it. The insert
+  // port is never stalled two cycles running.
+  assign clash = insert_r.valid && migrate_r.valid && !insert_place.zero && !migrate_place.zero;
   assign take_insert = insert_r.valid && (!clash || !favor_migrate_r);
   assign take_migrate = migrate_r.valid && (!clash || favor_migrate_r);
   assign o_insert_ready = !insert_r.valid || take_insert;
@@ -204,43 +233,72 @@ module gtm_shaper_wheel
 
   always_ff @(posedge i_clk) begin
     if (o_insert_ready && i_insert_valid) begin
-      insert_r.qid  <= i_insert_qid;
-      insert_r.when <= i_insert_time;
+      insert_r.index <= {i_insert_tag, i_insert_qid[QUEUE_W-1:0]};
+      insert_r.when  <= i_insert_time;
     end
   end
 
-  // Node of each level
-  assign zero_from_insert = take_insert && insert_place.zero;
-  assign one_from_insert = take_insert && !insert_place.zero;
-  assign write0 = zero_from_insert || take_migrate && migrate_place.zero;
-  assign write1 = one_from_insert || take_migrate && !migrate_place.zero;
-  assign zero_qid = zero_from_insert ? insert_r.qid : migrate_r.qid;
-  assign zero_list = zero_from_insert ? insert_place.list : migrate_place.list;
-  assign zero_due = zero_from_insert ? insert_place.due : take_migrate && migrate_place.due;
-  assign one_qid = one_from_insert ? insert_r.qid : migrate_r.qid;
-  assign one_when = one_from_insert ? insert_r.when : migrate_r.when;
-  assign one_slot = one_from_insert ? insert_place.slot : migrate_place.slot;
+  // Level-zero writes
   assign expire_list = i_time[LIST_W-1:0];
-
-  // Level-zero heads in two halves by the ninth bit of the list, each small
-  // enough to stay in flip-flops
-  assign zero_head = zero_list[SLOT_W] ? head0_odd_r[zero_list[SLOT_W-1:0]]
-      : head0_even_r[zero_list[SLOT_W-1:0]];
-  assign expire_list_head = expire_list[SLOT_W] ? head0_odd_r[expire_list[SLOT_W-1:0]]
-      : head0_even_r[expire_list[SLOT_W-1:0]];
+  assign write0_insert = take_insert && insert_place.zero;
+  assign write0_migrate = take_migrate && migrate_place.zero;
 
   // A due node is linked ahead of the list that expires in this cycle
   always_comb begin
-    if (zero_due) begin
-      write0_link = '{last: !head0_valid_r[expire_list], next: expire_list_head};
+    if (insert_place.due) begin
+      link0_insert = '{
+          last: !head0_insert_valid_r[expire_list],
+          next: head0_insert_r[expire_list]
+      };
     end else begin
-      write0_link = '{last: !head0_valid_r[zero_list], next: zero_head};
+      link0_insert = '{
+          last: !head0_insert_valid_r[insert_place.list],
+          next: head0_insert_r[insert_place.list]
+      };
     end
-    write1_link = '{last: !head1_valid_r[one_slot], next: head1_r[one_slot], when: one_when};
+    if (migrate_place.due) begin
+      link0_migrate = '{
+          last: !head0_migrate_valid_r[expire_list],
+          next: head0_migrate_r[expire_list]
+      };
+    end else begin
+      link0_migrate = '{
+          last: !head0_migrate_valid_r[migrate_place.list],
+          next: head0_migrate_r[migrate_place.list]
+      };
+    end
   end
 
-  assign expire_push = head0_valid_r[expire_list] || zero_due;
-  assign expire_head = zero_due ? zero_qid : expire_list_head;
+  // Level-one write
+  assign one_from_insert = take_insert && !insert_place.zero;
+  assign write1 = one_from_insert || take_migrate && !migrate_place.zero;
+  assign one_index = one_from_insert ? insert_r.index : migrate_r.index;
+  assign one_slot = one_from_insert ? insert_place.slot : migrate_place.slot;
+  assign write1_link = '{
+          last: !head1_valid_r[one_slot],
+          next: head1_r[one_slot],
+          when: one_from_insert ? insert_r.when : migrate_r.when
+      };
+
+  // Lists of this cycle, with a due node of either writer at their heads
+  always_comb begin
+    expire_lists.inserted = '{
+        valid: head0_insert_valid_r[expire_list],
+        index: head0_insert_r[expire_list]
+    };
+    expire_lists.migrated = '{
+        valid: head0_migrate_valid_r[expire_list],
+        index: head0_migrate_r[expire_list]
+    };
+    if (write0_insert && insert_place.due) begin
+      expire_lists.inserted = '{valid: 1'b1, index: insert_r.index};
+    end
+    if (write0_migrate && migrate_place.due) begin
+      expire_lists.migrated = '{valid: 1'b1, index: migrate_r.index};
+    end
+  end
+
+  assign expire_push = expire_lists.inserted.valid || expire_lists.migrated.valid;
 
   // Level-one slot of the next window, captured as this window starts. No
   // node is placed into it in this cycle, because one due in the next window
@@ -252,13 +310,18 @@ module gtm_shaper_wheel
   // Heads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head0_valid_r <= '0;
-      head1_valid_r <= '0;
+      head0_insert_valid_r  <= '0;
+      head0_migrate_valid_r <= '0;
+      head1_valid_r         <= '0;
     end else begin
-      if (write0 && !zero_due) begin
-        head0_valid_r[zero_list] <= 1'b1;
+      if (write0_insert && !insert_place.due) begin
+        head0_insert_valid_r[insert_place.list] <= 1'b1;
       end
-      head0_valid_r[expire_list] <= 1'b0;
+      if (write0_migrate && !migrate_place.due) begin
+        head0_migrate_valid_r[migrate_place.list] <= 1'b1;
+      end
+      head0_insert_valid_r[expire_list]  <= 1'b0;
+      head0_migrate_valid_r[expire_list] <= 1'b0;
       if (write1) begin
         head1_valid_r[one_slot] <= 1'b1;
       end
@@ -269,35 +332,47 @@ module gtm_shaper_wheel
   end
 
   always_ff @(posedge i_clk) begin
-    if (write0 && !zero_due) begin
-      if (zero_list[SLOT_W]) begin
-        head0_odd_r[zero_list[SLOT_W-1:0]] <= zero_qid;
-      end else begin
-        head0_even_r[zero_list[SLOT_W-1:0]] <= zero_qid;
-      end
+    if (write0_insert && !insert_place.due) begin
+      head0_insert_r[insert_place.list] <= insert_r.index;
+    end
+    if (write0_migrate && !migrate_place.due) begin
+      head0_migrate_r[migrate_place.list] <= migrate_r.index;
     end
     if (write1) begin
-      head1_r[one_slot] <= one_qid;
+      head1_r[one_slot] <= one_index;
     end
   end
 
-  // Links of level zero, read by the drain
+  // Level-zero links of each writer, read by the drain
   gtm_ram_1r1w #(
-      .DEPTH(MAX_QUEUES),
+      .DEPTH(NUM_INDICES),
       .WIDTH($bits(link0_t))
-  ) u_link0 (
+  ) u_link0_insert (
       .i_clk  (i_clk),
-      .i_re   (drain_read),
+      .i_re   (drain_read && !drain_side),
       .i_raddr(drain_addr),
-      .o_rdata(drain_link),
-      .i_we   (write0),
-      .i_waddr(zero_qid),
-      .i_wdata(write0_link)
+      .o_rdata(link0_insert_rdata),
+      .i_we   (write0_insert),
+      .i_waddr(insert_r.index),
+      .i_wdata(link0_insert)
+  );
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_INDICES),
+      .WIDTH($bits(link0_t))
+  ) u_link0_migrate (
+      .i_clk  (i_clk),
+      .i_re   (drain_read && drain_side),
+      .i_raddr(drain_addr),
+      .o_rdata(link0_migrate_rdata),
+      .i_we   (write0_migrate),
+      .i_waddr(migrate_r.index),
+      .i_wdata(link0_migrate)
   );
 
   // Links and times of level one, read by the migration
   gtm_ram_1r1w #(
-      .DEPTH(MAX_QUEUES),
+      .DEPTH(NUM_INDICES),
       .WIDTH($bits(link1_t))
   ) u_link1 (
       .i_clk  (i_clk),
@@ -305,16 +380,16 @@ module gtm_shaper_wheel
       .i_raddr(walk_addr),
       .o_rdata(walk_link),
       .i_we   (write1),
-      .i_waddr(one_qid),
+      .i_waddr(one_index),
       .i_wdata(write1_link)
   );
 
-  // Expired lists. Each holds a node of its own, so the queue never holds
-  // more lists than there are queues. A list goes straight to the buffer
-  // while the RAM part is empty, and otherwise the RAM part refills the
-  // buffer one list per cycle. The buffer takes a list read from the RAM and
-  // a list going straight in the same cycle, so the drain never waits on the
-  // RAM while a list is queued.
+  // Expired lists. Each entry holds a node of its own, so the queue never
+  // holds more entries than there are nodes. An entry goes straight to the
+  // buffer while the RAM part is empty, and otherwise the RAM part refills
+  // the buffer one entry per cycle. The buffer takes an entry read from the
+  // RAM and one going straight in the same cycle, so the drain never waits
+  // on the RAM while an entry is queued.
   assign buffer_room = 32'(buffer_count_r) + 32'(expired_read_r) < BUFFER_DEPTH;
   assign expired_bypass = expire_push && expired_count_r == '0 && buffer_room;
   assign expired_write = expire_push && !expired_bypass;
@@ -339,8 +414,8 @@ module gtm_shaper_wheel
   end
 
   gtm_ram_1r1w #(
-      .DEPTH(MAX_QUEUES),
-      .WIDTH(QID_W)
+      .DEPTH(NUM_INDICES),
+      .WIDTH($bits(expired_t))
   ) u_expired (
       .i_clk  (i_clk),
       .i_re   (expired_read),
@@ -348,10 +423,10 @@ module gtm_shaper_wheel
       .o_rdata(expired_rdata),
       .i_we   (expired_write),
       .i_waddr(expired_wr_ptr_r),
-      .i_wdata(expire_head)
+      .i_wdata(expire_lists)
   );
 
-  // Buffer, the list read from the RAM ahead of the one going straight in
+  // Buffer, the entry read from the RAM ahead of the one going straight in
   assign buffer_second = buffer_wr_ptr_r + BUFFER_PTR_W'(expired_read_r);
   assign buffer_head   = buffer_r[buffer_rd_ptr_r];
   assign buffer_empty  = buffer_count_r == '0;
@@ -375,65 +450,94 @@ module gtm_shaper_wheel
       buffer_r[buffer_wr_ptr_r] <= expired_rdata;
     end
     if (expired_bypass) begin
-      buffer_r[buffer_second] <= expire_head;
+      buffer_r[buffer_second] <= expire_lists;
     end
   end
 
-  // Drain, one link read per cycle. A node whose read finds the expiry
-  // buffer full is read again, because the RAM does not hold its output.
-  // The next address comes straight from the link just read, which is the
-  // only path from a RAM output to a RAM address here.
-  assign out_push = drain_read_r && !out_full;
+  // Drain, one link read per cycle. It walks the list of inserts of an
+  // entry, then its list of migrated nodes, held meanwhile as pending. A node
+  // whose read finds the expiry buffer full is read again, because the RAM
+  // does not hold its output. The next address comes straight from the link
+  // just read, which is the only path from a RAM output to a RAM address.
+  assign drain_link = drain_side_r ? link0_migrate_rdata : link0_insert_rdata;
+  assign out_push   = drain_read_r && !out_full;
 
   always_comb begin
     drain_read = 1'b0;
-    drain_addr = buffer_head;
+    drain_addr = buffer_head.inserted.index;
+    drain_side = 1'b0;
     buffer_pop = 1'b0;
     if (drain_read_r && out_full) begin
       drain_read = 1'b1;
-      drain_addr = drain_qid_r;
+      drain_addr = drain_index_r;
+      drain_side = drain_side_r;
     end else if (drain_read_r && !drain_link.last) begin
       drain_read = 1'b1;
       drain_addr = drain_link.next;
+      drain_side = drain_side_r;
+    end else if (pending_r.valid) begin
+      drain_read = 1'b1;
+      drain_addr = pending_r.index;
+      drain_side = 1'b1;
     end else if (!buffer_empty) begin
       drain_read = 1'b1;
       buffer_pop = 1'b1;
+      if (!buffer_head.inserted.valid) begin
+        drain_addr = buffer_head.migrated.index;
+        drain_side = 1'b1;
+      end
+    end
+  end
+
+  // Migrated list of the entry in hand, dropped once the drain turns to it
+  always_comb begin
+    pending_nxt = pending_r;
+    if (buffer_pop && buffer_head.inserted.valid) begin
+      pending_nxt = buffer_head.migrated;
+    end else if (drain_side) begin
+      pending_nxt.valid = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drain_read_r <= 1'b0;
+      drain_read_r    <= 1'b0;
+      pending_r.valid <= 1'b0;
     end else begin
-      drain_read_r <= drain_read;
+      drain_read_r    <= drain_read;
+      pending_r.valid <= pending_nxt.valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    drain_qid_r <= drain_addr;
+    drain_index_r   <= drain_addr;
+    drain_side_r    <= drain_side;
+    pending_r.index <= pending_nxt.index;
   end
 
   gtm_fifo #(
       .DEPTH(OUT_DEPTH),
-      .WIDTH(QID_W)
+      .WIDTH(INDEX_W)
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (out_push),
-      .i_data (drain_qid_r),
+      .i_data (drain_index_r),
       .o_full (out_full),
       .i_pop  (o_expire_valid && i_expire_ready),
-      .o_data (o_expire_qid),
+      .o_data (out_index),
       .o_empty(out_empty),
       .o_count(unused_out_count)
   );
 
   assign o_expire_valid = !out_empty;
+  assign o_expire_qid   = qid_t'(out_index[QUEUE_W-1:0]);
+  assign o_expire_tag   = out_index[INDEX_W-1:QUEUE_W];
 
   // Captured level-one slots, walked in order
   gtm_fifo #(
       .DEPTH(MIGRATE_DEPTH),
-      .WIDTH(QID_W)
+      .WIDTH(INDEX_W)
   ) u_migrate (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -455,7 +559,7 @@ module gtm_shaper_wheel
     migrate_fifo_pop = 1'b0;
     if (walk_read_r && !walk_accept) begin
       walk_read = 1'b1;
-      walk_addr = walk_qid_r;
+      walk_addr = walk_index_r;
     end else if (walk_read_r && !walk_link.last) begin
       walk_read = 1'b1;
       walk_addr = walk_link.next;
@@ -478,10 +582,10 @@ module gtm_shaper_wheel
   end
 
   always_ff @(posedge i_clk) begin
-    walk_qid_r <= walk_addr;
+    walk_index_r <= walk_addr;
     if (walk_read_r && walk_accept) begin
-      migrate_r.qid  <= walk_qid_r;
-      migrate_r.when <= walk_link.when;
+      migrate_r.index <= walk_index_r;
+      migrate_r.when  <= walk_link.when;
     end
   end
 
@@ -498,11 +602,14 @@ module gtm_shaper_wheel
 
 `ifndef SYNTHESIS
   // Shadow of the nodes held, for the checks only
-  logic  [MAX_QUEUES-1:0] held_r;
-  time_t                  held_when_r  [MAX_QUEUES];
-  qid_t                   scan_r;
-  time_t                  scan_overdue;
-  time_t                  expire_age;
+  logic   [NUM_INDICES-1:0] held_r;
+  time_t                    held_when_r  [NUM_INDICES];
+  index_t                   scan_r;
+  index_t                   insert_index;
+  time_t                    scan_overdue;
+  time_t                    expire_age;
+
+  assign insert_index = {i_insert_tag, i_insert_qid[QUEUE_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -511,35 +618,42 @@ module gtm_shaper_wheel
     end else begin
       scan_r <= scan_r + 1'b1;
       if (o_expire_valid && i_expire_ready) begin
-        held_r[o_expire_qid] <= 1'b0;
+        held_r[out_index] <= 1'b0;
       end
       if (i_insert_valid && o_insert_ready) begin
-        held_r[i_insert_qid] <= 1'b1;
-        held_when_r[i_insert_qid] <= i_insert_time;
+        held_r[insert_index] <= 1'b1;
+        held_when_r[insert_index] <= i_insert_time;
       end
     end
   end
 
   assign scan_overdue = i_time - held_when_r[scan_r];
-  assign expire_age   = i_time - held_when_r[o_expire_qid];
+  assign expire_age   = i_time - held_when_r[out_index];
 
   // Checks
+  a_queues_power_of_two :
+  assert property (@(posedge i_clk) NUM_QUEUES == 2 ** QUEUE_W && NUM_QUEUES <= MAX_QUEUES);
+
   a_insert_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       i_insert_valid
   ) && (!i_insert_valid || !$isunknown(
-      {i_insert_qid, i_insert_time}
+      {i_insert_qid, i_insert_tag, i_insert_time}
   )));
+
+  a_insert_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_insert_valid |-> int'(i_insert_qid) < NUM_QUEUES);
 
   a_insert_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_insert_valid && !o_insert_ready |=> i_insert_valid && $stable(
-      {i_insert_qid, i_insert_time}
+      {i_insert_qid, i_insert_tag, i_insert_time}
   ));
 
   a_insert_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_insert_valid && o_insert_ready |-> !held_r[i_insert_qid]);
+      i_insert_valid && o_insert_ready |-> !held_r[insert_index]);
 
   a_insert_in_horizon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -550,7 +664,7 @@ module gtm_shaper_wheel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_insert_ready |=> o_insert_ready);
 
   a_expire_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expire_valid |-> held_r[o_expire_qid]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expire_valid |-> held_r[out_index]);
 
   a_expire_not_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expire_valid |-> !expire_age[TIME_W-1]);
@@ -558,7 +672,7 @@ module gtm_shaper_wheel
   a_expire_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_expire_valid && !i_expire_ready |=> o_expire_valid && $stable(
-      o_expire_qid
+      {o_expire_qid, o_expire_tag}
   ));
 
   a_node_not_lost :
@@ -567,23 +681,23 @@ module gtm_shaper_wheel
 
   a_list_not_expiring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write0 && !zero_due |-> zero_list != expire_list);
+      (write0_insert && !insert_place.due |-> insert_place.list != expire_list)
+      and (write0_migrate && !migrate_place.due |-> migrate_place.list != expire_list));
 
   a_slot_not_captured :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write1 && capture |-> one_slot != capture_slot);
 
-  a_placed_in_window :
+  a_one_node_in_level_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write1 |-> (one_from_insert ? !insert_place.zero : !migrate_place.zero));
+      !(take_insert && take_migrate && !insert_place.zero && !migrate_place.zero));
 
-  a_one_node_per_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(take_insert && take_migrate && insert_place.zero == migrate_place.zero));
+  a_pending_after_inserts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r.valid |-> !drain_side_r);
 
   a_expired_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      expired_write |-> int'(expired_count_r) < MAX_QUEUES);
+      expired_write |-> int'(expired_count_r) < NUM_INDICES);
 
   a_migrate_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture_push |-> !migrate_fifo_full);

@@ -1,7 +1,8 @@
-// Unit testbench of the timing wheel, against a list of held (queue, time)
+// Unit testbench of the timing wheel, against a list of held (node, time)
 module tb_wheel
   import gtm_pkg::*;
 #(
+    parameter int NUM_QUEUES = 4096,
     parameter int TIME_W = 32
 );
 
@@ -11,45 +12,57 @@ module tb_wheel
   localparam longint HORIZON = 64'd1 << (TIME_W - 2);
   localparam longint WRAP = 64'd1 << TIME_W;
   localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int NUM_INDICES = NUM_QUEUES * 2 ** WHEEL_TAG_W;
+  // A node of a full load is offered at most this many cycles after its
+  // first allowed cycle, found by the full-load phase below
+  localparam int FULL_LOAD_LATE = 8;
 
-  logic              clk;
-  logic              rst_n;
-  logic [TIME_W-1:0] wheel_time;
-  logic              insert_valid;
-  qid_t              insert_qid;
-  logic [TIME_W-1:0] insert_time;
-  logic              insert_ready;
-  logic              expire_valid;
-  qid_t              expire_qid;
-  logic              expire_ready;
-  logic              init_done;
+  logic                   clk;
+  logic                   rst_n;
+  logic [     TIME_W-1:0] wheel_time;
+  logic                   insert_valid;
+  qid_t                   insert_qid;
+  logic [WHEEL_TAG_W-1:0] insert_tag;
+  logic [     TIME_W-1:0] insert_time;
+  logic                   insert_ready;
+  logic                   expire_valid;
+  qid_t                   expire_qid;
+  logic [WHEEL_TAG_W-1:0] expire_tag;
+  int                     expire_index;
+  logic                   expire_ready;
+  logic                   init_done;
 
   gtm_shaper_wheel #(
-      .TIME_W(TIME_W)
+      .NUM_QUEUES(NUM_QUEUES),
+      .TIME_W    (TIME_W)
   ) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_time        (wheel_time),
       .i_insert_valid(insert_valid),
       .i_insert_qid  (insert_qid),
+      .i_insert_tag  (insert_tag),
       .i_insert_time (insert_time),
       .o_insert_ready(insert_ready),
       .o_expire_valid(expire_valid),
       .o_expire_qid  (expire_qid),
+      .o_expire_tag  (expire_tag),
       .i_expire_ready(expire_ready),
       .o_init_done   (init_done)
   );
 
+  assign expire_index = int'(expire_tag) * NUM_QUEUES + int'(expire_qid);
+
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  // Reference: every held node with its time and the first cycle it may be
-  // offered, all counted from the first cycle after reset
-  bit     held          [MAX_QUEUES];
-  longint when_abs      [MAX_QUEUES];
-  longint offer_at      [MAX_QUEUES];
+  // Reference: every held node, named by tag and queue, with its time and the
+  // first cycle it may be offered, all counted from the first cycle after reset
+  bit     held          [NUM_INDICES];
+  longint when_abs      [NUM_INDICES];
+  longint offer_at      [NUM_INDICES];
   int     due_by_cycle  [longint];
-  int     free_qids     [         $];
+  int     free_nodes    [          $];
   longint cycle;
   longint start_time;
   int     held_count;
@@ -59,9 +72,15 @@ module tb_wheel
   int     inserts;
   int     worst_late;
   int     lone_checked;
-  int     recycled      [         $];
+  int     recycled      [          $];
   bit     recycle;
   int     insert_stalls;
+
+  // Events of each cycle. The migrated node and the level-zero writes are
+  // read inside the wheel, because no port shows them.
+  longint triple_cycles;
+  longint paired_cycles;
+  longint migrations;
 
   // Options of the running phase
   bit     check_busy;
@@ -81,29 +100,30 @@ module tb_wheel
       end
 
       if (expire_valid) begin
-        if (!held[expire_qid]) begin
-          $display("ERROR cycle %0d: queue %0d offered but not held", cycle, expire_qid);
+        if (int'(expire_qid) >= NUM_QUEUES || !held[expire_index]) begin
+          $display("ERROR cycle %0d: queue %0d tag %0d offered but not held", cycle, expire_qid,
+                   expire_tag);
           errors++;
-        end else if (cycle < offer_at[expire_qid]) begin
-          $display("ERROR cycle %0d: queue %0d offered early, time %0d, first allowed %0d", cycle,
-                   expire_qid, when_abs[expire_qid], offer_at[expire_qid]);
+        end else if (cycle < offer_at[expire_index]) begin
+          $display("ERROR cycle %0d: queue %0d tag %0d offered early, time %0d, first allowed %0d",
+                   cycle, expire_qid, expire_tag, when_abs[expire_index], offer_at[expire_index]);
           errors++;
         end else if (expire_ready) begin
-          if (cycle - offer_at[expire_qid] > worst_late) begin
-            worst_late = int'(cycle - offer_at[expire_qid]);
+          if (cycle - offer_at[expire_index] > worst_late) begin
+            worst_late = int'(cycle - offer_at[expire_index]);
           end
-          if (offer_at[expire_qid] + slack <= cycle) begin
+          if (offer_at[expire_index] + slack <= cycle) begin
             overdue--;
           end else begin
-            due_by_cycle[offer_at[expire_qid]+slack]--;
+            due_by_cycle[offer_at[expire_index]+slack]--;
           end
-          held[expire_qid] = 1'b0;
+          held[expire_index] = 1'b0;
           held_count--;
           expiries++;
           if (recycle) begin
-            recycled.push_back(int'(expire_qid));
+            recycled.push_back(expire_index);
           end else begin
-            free_qids.push_back(int'(expire_qid));
+            free_nodes.push_back(expire_index);
           end
         end
       end else if (check_busy && overdue > 0) begin
@@ -111,18 +131,30 @@ module tb_wheel
         errors++;
       end
 
+      if (insert_valid && insert_ready && dut.take_migrate && expire_valid && expire_ready) begin
+        triple_cycles++;
+      end
+      if (dut.write0_insert && dut.write0_migrate) begin
+        paired_cycles++;
+      end
+      if (dut.take_migrate) begin
+        migrations++;
+      end
+
       if (insert_valid && insert_ready) begin
         longint when;
+        int     index;
+        index = int'(insert_tag) * NUM_QUEUES + int'(insert_qid);
         when = cycle + longint'($signed(insert_time - wheel_time));
-        held[insert_qid] = 1'b1;
-        when_abs[insert_qid] = when;
-        offer_at[insert_qid] = (when > cycle + 1 ? when : cycle + 1) + LATENCY;
-        if (offer_at[insert_qid] + slack <= cycle + 1) begin
+        held[index] = 1'b1;
+        when_abs[index] = when;
+        offer_at[index] = (when > cycle + 1 ? when : cycle + 1) + LATENCY;
+        if (offer_at[index] + slack <= cycle + 1) begin
           overdue++;
-        end else if (due_by_cycle.exists(offer_at[insert_qid] + slack)) begin
-          due_by_cycle[offer_at[insert_qid]+slack]++;
+        end else if (due_by_cycle.exists(offer_at[index] + slack)) begin
+          due_by_cycle[offer_at[index]+slack]++;
         end else begin
-          due_by_cycle[offer_at[insert_qid]+slack] = 1;
+          due_by_cycle[offer_at[index]+slack] = 1;
         end
         held_count++;
         inserts++;
@@ -155,10 +187,11 @@ module tb_wheel
   // Inputs change on the falling edge, by blocking assignments. The insert
   // ready depends on registers only, so its value there is the one the next
   // rising edge takes.
-  task automatic offer_queue(int qid, longint when);
+  task automatic offer_queue(int index, longint when);
     if (when >= cycle + HORIZON) when = cycle + HORIZON - 1;
     insert_valid = 1'b1;
-    insert_qid   = qid_t'(qid);
+    insert_qid   = qid_t'(index % NUM_QUEUES);
+    insert_tag   = WHEEL_TAG_W'(index / NUM_QUEUES);
     insert_time  = wheel_of(when);
     while (!insert_ready) begin
       insert_stalls++;
@@ -169,7 +202,7 @@ module tb_wheel
   endtask
 
   task automatic offer(longint when);
-    offer_queue(free_qids.pop_front(), when);
+    offer_queue(free_nodes.pop_front(), when);
   endtask
 
   // Lone insert, its delay counted from the edge that may take it
@@ -179,7 +212,7 @@ module tb_wheel
 
   // Back-to-back inserts: one per cycle while the port is ready
   task automatic insert_burst(int count, longint delay_min, longint delay_max);
-    for (int index = 0; index < count && free_qids.size() > 0; index++) begin
+    for (int index = 0; index < count && free_nodes.size() > 0; index++) begin
       offer(cycle + delay_min + longint'($urandom_range(32'(delay_max - delay_min))));
     end
   endtask
@@ -213,15 +246,65 @@ module tb_wheel
     return longint'($urandom_range(32'(HORIZON - 1)));
   endfunction
 
+  // Recycled load: nodes are offered first, then every expired node is
+  // offered again at once for the given cycles, short_percent of them due
+  // within 200 cycles and the rest delay cycles ahead
+  longint loop_expiries;
+
+  function automatic longint loop_delay(longint delay, int short_percent);
+    if ($urandom_range(99) < short_percent) return longint'($urandom_range(200, 2));
+    return delay;
+  endfunction
+
+  task automatic loop_load(int nodes, longint delay, int short_percent, longint cycles);
+    longint start_cycle;
+    longint start_expiries;
+    longint start_inserts;
+    longint start_migrations;
+    recycle = 1'b1;
+    for (int index = 0; index < nodes; index++) begin
+      offer(cycle + loop_delay(delay, short_percent));
+    end
+    start_cycle = cycle;
+    start_expiries = expiries;
+    start_inserts = inserts;
+    start_migrations = migrations;
+    insert_stalls = 0;
+    worst_late = 0;
+    triple_cycles = 0;
+    paired_cycles = 0;
+    while (cycle < start_cycle + cycles) begin
+      if (recycled.size() > 0) begin
+        offer_queue(recycled.pop_front(), cycle + loop_delay(delay, short_percent));
+      end else begin
+        @(negedge clk);
+      end
+    end
+    loop_expiries = expiries - start_expiries;
+    $display(
+        "MEASURED wheel load of %0d nodes, %0d %% near: per cycle %.3f inserts, %.3f migrations and %.3f expiries",
+        nodes, short_percent, real'(inserts - start_inserts) / real'(cycles),
+        real'(migrations - start_migrations) / real'(cycles), real'(loop_expiries) / real'(cycles));
+    $display(
+        "MEASURED wheel load of %0d nodes: %0d cycles of %0d with all three, %0d with both level-zero writes, %0d insert stalls, a node up to %0d cycles late",
+        nodes, triple_cycles, cycles, paired_cycles, insert_stalls, worst_late);
+    recycle = 1'b0;
+    while (recycled.size() > 0) free_nodes.push_back(recycled.pop_front());
+    wait_empty(4000 + delay);
+    while (recycled.size() > 0) free_nodes.push_back(recycled.pop_front());
+  endtask
+
   initial begin
     int seed;
     int lone_delays[$];
+    int full_slot[] = '{200, 254, 255, 256};
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
     held_count = 0;
+    migrations = 0;
     overdue = 0;
     worst_late = 0;
     lone_checked = 0;
@@ -232,13 +315,14 @@ module tb_wheel
     ready_percent = 100;
     // The counter starts near its wrap, so every width wraps in the run
     start_time = WRAP - 64'd5000 - longint'($urandom_range(1000));
-    for (int qid = 0; qid < MAX_QUEUES; qid++) begin
-      held[qid] = 1'b0;
-      free_qids.push_back(qid);
+    for (int index = 0; index < NUM_INDICES; index++) begin
+      held[index] = 1'b0;
+      free_nodes.push_back(index);
     end
-    free_qids.shuffle();
+    free_nodes.shuffle();
     insert_valid = 1'b0;
     insert_qid = '0;
+    insert_tag = '0;
     insert_time = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -321,48 +405,74 @@ module tb_wheel
     end
     wait_empty(40000);
 
-    // Steady load through level one: every queue taken is inserted again
-    // 3,000 cycles ahead, 2,800 queues in all, so that an insert and an
-    // expiry come in most cycles and every node is migrated
-    begin
-      longint start_cycle;
-      int     start_expiries;
-      int     start_inserts;
-      recycle = 1'b1;
-      insert_stalls = 0;
-      for (int index = 0; index < 2800; index++) begin
-        offer(cycle + 3000);
-      end
-      start_cycle = cycle;
-      start_expiries = expiries;
-      start_inserts = inserts;
-      while (cycle < start_cycle + 30000) begin
-        if (recycled.size() > 0) begin
-          offer_queue(recycled.pop_front(), cycle + 3000);
-        end else begin
-          @(negedge clk);
+    // Steady load through level one: 2,800 nodes (900 in the reduced
+    // build), each inserted again 3,000 cycles (960) ahead when it expires,
+    // so an insert and an expiry come in most cycles and every node migrates
+    loop_load(NUM_INDICES < 4096 ? 900 : 2800, NUM_INDICES < 4096 ? 960 : 3000, 0, 30000);
+    if (loop_expiries < 27000 || insert_stalls != 0) begin
+      $display("ERROR steady load: %0d expiries and %0d insert stalls in 30000 cycles",
+               loop_expiries, insert_stalls);
+      errors++;
+    end
+
+    // Full load: more nodes than fit in the loop, so the expiry port is busy
+    // in every cycle and every expired node is inserted again at once
+    slack = FULL_LOAD_LATE;
+    worst_late = 0;
+    loop_load(NUM_INDICES < 4096 ? 984 : 3024, NUM_INDICES < 4096 ? 960 : 3000, 0, 30000);
+    if (triple_cycles < 29700 || insert_stalls != 0 || worst_late > FULL_LOAD_LATE) begin
+      $display("ERROR full load: %0d of 30000 cycles with an insert, a migration and an expiry",
+               triple_cycles);
+      $display("ERROR full load: %0d insert stalls, a node up to %0d cycles late", insert_stalls,
+               worst_late);
+      errors++;
+    end
+
+    // Half the inserts due within 200 cycles, so they go to level zero while
+    // the migration of the other half places its nodes there too. Nodes due
+    // close together queue for the expiry port, so lateness is bounded here
+    // by the idle check of the port alone.
+    loop_load(NUM_INDICES < 4096 ? 520 : 1500, NUM_INDICES < 4096 ? 960 : 3000, 50, 30000);
+    if (paired_cycles < 3000 || insert_stalls != 0 || loop_expiries < 27000) begin
+      $display("ERROR mixed load: %0d cycles with both level-zero writes, %0d expiries",
+               paired_cycles, loop_expiries);
+      $display("ERROR mixed load: %0d insert stalls", insert_stalls);
+      errors++;
+    end
+    slack = 1;
+    worst_late = 0;
+
+    // Both tags of one queue: the older entry far out, the newer one near,
+    // and each comes back with its own tag at its own time
+    for (int round = 0; round < 40; round++) begin
+      int qid;
+      int hold;
+      qid = -1;
+      foreach (free_nodes[index]) begin
+        if (free_nodes[index] < NUM_QUEUES) begin
+          qid = free_nodes[index];
+          free_nodes.delete(index);
+          break;
         end
       end
-      $display(
-          "MEASURED wheel steady load: %.3f inserts and %.3f expiries per cycle, %0d insert stalls",
-          real'(inserts - start_inserts) / real'(cycle - start_cycle),
-          real'(expiries - start_expiries) / real'(cycle - start_cycle), insert_stalls);
-      if (expiries - start_expiries < 27000 || insert_stalls != 0) begin
-        $display("ERROR steady load: %0d expiries and %0d insert stalls in %0d cycles",
-                 expiries - start_expiries, insert_stalls, cycle - start_cycle);
-        errors++;
+      foreach (free_nodes[index]) begin
+        if (free_nodes[index] == qid + NUM_QUEUES) begin
+          free_nodes.delete(index);
+          break;
+        end
       end
-      recycle = 1'b0;
-      while (recycled.size() > 0) free_qids.push_back(recycled.pop_front());
-      wait_empty(4000);
-      while (recycled.size() > 0) free_qids.push_back(recycled.pop_front());
+      hold = round < 20 ? 2000 + int'($urandom_range(3000)) : int'($urandom_range(600));
+      offer_queue(qid, cycle + hold);
+      repeat ($urandom_range(hold / 2)) @(negedge clk);
+      offer_queue(qid + NUM_QUEUES, cycle + int'($urandom_range(300)));
+      wait_empty(hold + 1000);
     end
 
     // Random inserts with a random ready
     for (int round = 0; round < 4; round++) begin
       ready_percent = round == 0 ? 100 : 40 + 20 * round;
       for (int step = 0; step < 40000; step++) begin
-        if ($urandom_range(99) < 30 && free_qids.size() > 0) begin
+        if ($urandom_range(99) < 30 && free_nodes.size() > 0) begin
           offer(cycle + random_delay());
         end else begin
           @(negedge clk);
@@ -389,12 +499,32 @@ module tb_wheel
     wait_empty(40000);
     ready_percent = 100;
 
-    // A level-one slot too full to migrate in one window: late, never early
-    check_busy = 1'b0;
+    // One node in each cycle of a window, the earliest inserted first, so it
+    // is migrated last. A slot of up to 254 nodes migrates in time, and one
+    // of more makes its last node that many cycles late.
+    slack = 0;
+    foreach (full_slot[round]) begin
+      longint window_start;
+      window_start = ((start_time + cycle) / 256 + 20) * 256 - start_time;
+      worst_late   = 0;
+      check_busy   = 1'b0;
+      for (int index = 0; index < full_slot[round]; index++) begin
+        offer(window_start + longint'(index));
+      end
+      wait_empty(8000);
+      $display("MEASURED wheel slot of %0d nodes: the last offered %0d cycles late",
+               full_slot[round], worst_late);
+      if (worst_late != (full_slot[round] > 254 ? full_slot[round] - 254 : 0)) begin
+        $display("ERROR slot of %0d nodes: a node %0d cycles late", full_slot[round], worst_late);
+        errors++;
+      end
+    end
+
+    // A level-one slot far too full to migrate in one window: late, never early
     begin
       longint window_start;
       window_start = ((start_time + cycle) / 256 + 20) * 256 - start_time;
-      for (int index = 0; index < 1500; index++) begin
+      for (int index = 0; index < (NUM_INDICES < 4096 ? 900 : 1500); index++) begin
         offer(window_start + longint'($urandom_range(255)));
       end
     end
