@@ -66,6 +66,14 @@ VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
 # models runs once and its run is short beside the build.
 SIM_CXX_OPT ?=
 sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
+
+# Testbench tops whose test sequence Verilator inlines into one process of
+# several hundred thousand lines: the files of that process compile at
+# SEQUENCE_CXX_OPT (see dv/sequence_opt.mk), the design's at OPT_FAST
+SEQUENCE_TOPS := tb
+SEQUENCE_CXX_OPT ?= -O0
+sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),\
+  -MAKEFLAGS "-f $(abspath dv/sequence_opt.mk) SEQUENCE_CXX_OPT=$(SEQUENCE_CXX_OPT)")
 DPI_CFLAGS := -std=gnu11 -O2 -Idv/model \
   -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
@@ -82,7 +90,8 @@ $(VERILATOR_DIR)/%/status: FORCE
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
 	  done; \
-	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) --top-module $($(BENCH_TEST_$*)_TOP) \
+	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
+	    --top-module $($(BENCH_TEST_$*)_TOP) \
 	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
 	) >$(@D)/build.log 2>&1; echo $$? >$@
 
@@ -189,10 +198,23 @@ synth:
 CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(MUTANT_CHECKS) \
   $(COVERAGE_TESTS:%=coverage.%) coverage $(FORMAL_CHECKS)
 
+# What the run holds, counted from the lists above, so that a faster run can
+# be seen to have dropped nothing: Verilator builds are the models of the
+# tests and of the coverage run, each built once and shared by its tests
+VERILATOR_TEST_CHECKS := $(filter %.verilator,$(TEST_CHECKS))
+SIM_TEST_CHECKS := $(filter %.sim,$(TEST_CHECKS))
+VERILATOR_BENCHES := $(sort $(foreach check,$(VERILATOR_TEST_CHECKS),$(BENCH_$(patsubst test.%.verilator,%,$(check)))))
+COVERAGE_BENCHES := $(sort $(foreach test,$(COVERAGE_TESTS),$(BENCH_$(test))))
+CI_COUNTS = ran $(words $(LINT_CHECKS)) lint and $(words $(ELAB_CHECKS)) elaboration checks, \
+  $(words $(TEST_CHECKS)) runs of $(words $(TESTS)) tests ($(words $(VERILATOR_TEST_CHECKS)) under Verilator \
+  on $(words $(VERILATOR_BENCHES)) builds, $(words $(SIM_TEST_CHECKS)) in the simulator), \
+  $(words $(MUTANT_CHECKS)) mutant rows, $(words $(COVERAGE_TESTS)) coverage runs on \
+  $(words $(COVERAGE_BENCHES)) builds with their merge, and $(words $(FORMAL_CHECKS)) proofs
+
 ci: check-tools
 	@$(MAKE) --no-print-directory $(CI_CHECKS:%=$(RESULTS)/%)
 	@dv/mutants/run.sh --status
-	@dv/summary.sh $(CI_CHECKS:%=$(RESULTS)/%)
+	@dv/summary.sh -n "$(strip $(CI_COUNTS))" $(CI_CHECKS:%=$(RESULTS)/%)
 
 check-tools:
 	@missing=0; \
