@@ -74,6 +74,17 @@ SEQUENCE_TOPS := tb
 SEQUENCE_CXX_OPT ?= -O0
 sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),\
   -MAKEFLAGS "-f $(abspath dv/sequence_opt.mk) SEQUENCE_CXX_OPT=$(SEQUENCE_CXX_OPT)")
+
+# Compiler cache of the models' C++, used when ccache is installed (.ci/run
+# installs it where it can). Every model compiles the same Verilator runtime
+# files with the same flags, and each mutant builds a model of its own, so
+# these are compiled once for each set of flags. The cache sits in the build
+# folder, which the mutant runs share through the environment.
+CCACHE := $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+objcache_flags = $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)")
 DPI_CFLAGS := -std=gnu11 -O2 -Idv/model \
   -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
@@ -90,7 +101,8 @@ $(VERILATOR_DIR)/%/status: FORCE
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
 	  done; \
-	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
+	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(objcache_flags) \
+	    $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
 	    --top-module $($(BENCH_TEST_$*)_TOP) \
 	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
 	) >$(@D)/build.log 2>&1; echo $$? >$@
@@ -143,7 +155,7 @@ $(COVERAGE_DIR)/%/status: FORCE
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
 	  done; \
-	  verilator $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) \
+	  verilator $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) $(objcache_flags) \
 	    -MAKEFLAGS "OPT_FAST=$(COVERAGE_CXX_OPT) OPT_SLOW=$(COVERAGE_CXX_OPT) OPT_GLOBAL=$(COVERAGE_CXX_OPT)" \
 	    --top-module $($(BENCH_TEST_$*)_TOP) -f $($(BENCH_TEST_$*)_FILES) \
 	    $(foreach source,$($(BENCH_TEST_$*)_C),$(abspath $(@D)/dpi/$(notdir $(source:.c=.o)))) \
