@@ -81,11 +81,10 @@ module gtm_class_port_sched
     return pointer + offset;
   endfunction
 
-  // Registered eligibility
+  // Registered eligibility. The shaper flags come from the shaper's own
+  // registers, so that a decision's charge closes its buckets for the pick
+  // after the next.
   logic        [NUM_NODES-1:0] pause_r;
-  logic        [NUM_NODES-1:0] cir_r;
-  logic        [NUM_NODES-1:0] eir_r;
-  logic        [NUM_PORTS-1:0] port_ok_r;
 
   // Pending counts
   pend_cnt_t                   pend_r               [NUM_NODES];
@@ -165,15 +164,9 @@ module gtm_class_port_sched
   // Eligibility inputs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pause_r   <= '0;
-      cir_r     <= '0;
-      eir_r     <= '0;
-      port_ok_r <= '0;
+      pause_r <= '0;
     end else begin
-      pause_r   <= i_pause;
-      cir_r     <= i_cir_ok;
-      eir_r     <= i_eir_ok;
-      port_ok_r <= i_port_ok;
+      pause_r <= i_pause;
     end
   end
 
@@ -191,9 +184,9 @@ module gtm_class_port_sched
     logic       port_room;
 
     assign base_set = i_backlog[BASE+:NUM_CLASSES] & ~pause_r[BASE+:NUM_CLASSES]
-        & eir_r[BASE+:NUM_CLASSES] & pend_room[BASE+:NUM_CLASSES];
+        & i_eir_ok[BASE+:NUM_CLASSES] & pend_room[BASE+:NUM_CLASSES];
     assign eligible = base_set & ~last_node_r[BASE+:NUM_CLASSES];
-    assign cir_set = eligible & cir_r[BASE+:NUM_CLASSES];
+    assign cir_set = eligible & i_cir_ok[BASE+:NUM_CLASSES];
     assign strict_set = eligible & strict_cfg[BASE+:NUM_CLASSES];
     assign weighted_set = eligible & ~strict_cfg[BASE+:NUM_CLASSES];
     assign positive_set = weighted_set & cpos_r[BASE+:NUM_CLASSES];
@@ -229,7 +222,7 @@ module gtm_class_port_sched
     // The registered room flags miss only the pick of the last cycle
     assign port_room = last_reserve_port_r[port] ? port_room_tight_r[port] : port_room_r[port];
     assign port_req[port] = i_enable && i_cfg.enable && i_cfg.port[port].enable
-        && port_ok_r[port] && port_room && port_has[port];
+        && i_port_ok[port] && port_room && port_has[port];
     assign o_port_cls[port] = port_cls[port];
 
     // A refill pick serves only if its class turns positive. We look that up
@@ -296,20 +289,11 @@ module gtm_class_port_sched
     end
   end
 
-  // Shaper charge, registered after the update
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_charge_valid <= 1'b0;
-    end else begin
-      o_charge_valid <= upd_valid_r && upd_serve_r && i_upd_served;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_charge_node      <= upd_node_r;
-    o_charge_len       <= i_upd_len;
-    o_charge_committed <= upd_committed_r;
-  end
+  // Shaper charge, from the update stage
+  assign o_charge_valid     = upd_valid_r && upd_serve_r && i_upd_served;
+  assign o_charge_node      = upd_node_r;
+  assign o_charge_len       = i_upd_len;
+  assign o_charge_committed = upd_committed_r;
 
   // The quantum for the positive-after-refill flag is added ahead, so the
   // update holds two three-input adds side by side.
@@ -487,7 +471,7 @@ module gtm_class_port_sched
 
   a_pick_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_any |-> i_backlog[pick_node] && !pause_r[pick_node] && eir_r[pick_node]);
+      pick_any |-> i_backlog[pick_node] && !pause_r[pick_node] && i_eir_ok[pick_node]);
 
   a_served_only_when_serving :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

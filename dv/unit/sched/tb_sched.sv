@@ -367,7 +367,7 @@ module tb_sched;
         end
       end
       if (deep && resv[other_node] < PEND_PER_CLASS && !pause_hist[1][other_node]
-          && eir_hist[1][other_node] && !(last_pick && int'(last_pick_node) == other_node)) begin
+          && eir_hist[0][other_node] && !(last_pick && int'(last_pick_node) == other_node)) begin
         fail($sformatf(
              "class %0d picked on port %0d while strict class %0d was eligible", cls, port, other));
       end
@@ -423,8 +423,8 @@ module tb_sched;
       if (!q_live[qid]) fail($sformatf("peek of queue %0d that was never created", qid));
       if (qm_q[qid].size() == 0) fail($sformatf("peek of empty queue %0d", qid));
       if (pause_hist[1][pick_node]) fail($sformatf("pick of paused node %0d", pick_node));
-      if (!eir_hist[1][pick_node]) fail($sformatf("pick of node %0d out of EIR", pick_node));
-      if (!port_ok_hist[1][q_port[qid]]) fail($sformatf("pick on port %0d not ok", q_port[qid]));
+      if (!eir_hist[0][pick_node]) fail($sformatf("pick of node %0d out of EIR", pick_node));
+      if (!port_ok_hist[0][q_port[qid]]) fail($sformatf("pick on port %0d not ok", q_port[qid]));
       if (qid == watch_qid && watch_pick < 0) watch_pick = cyc;
       if (resv[pick_node] >= PEND_PER_CLASS)
         fail($sformatf("node %0d over its pending limit", pick_node));
