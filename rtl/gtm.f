@@ -28,6 +28,9 @@ rtl/gtm_stats_rmw.sv
 rtl/gtm_stats.sv
 rtl/gtm_sched.sv
 rtl/gtm_shaper_wheel.sv
+rtl/gtm_shaper_refill.sv
+rtl/gtm_shaper_open.sv
+rtl/gtm_shaper_nodes.sv
 rtl/gtm_shaper_lane.sv
 rtl/gtm_shaper.sv
 rtl/gtm_top.sv

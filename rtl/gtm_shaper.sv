@@ -1,8 +1,8 @@
 // Shaper engine of the class and port buckets. We keep the free-running
 // cycle counter, turn each SET_SHAPER record into a rate, burst and rounded-up
-// reciprocal for its bucket, charge the buckets of every decision with the
-// packet length plus the port overhead, and answer the shaper register window.
-// The buckets themselves live in three lanes: class CIR, class EIR and port.
+// reciprocal for its bucket, hand the charge of every decision to the buckets
+// with the overhead of its port, and answer the shaper register window. The
+// buckets themselves live in three lanes: class CIR, class EIR and port.
 module gtm_shaper
   import gtm_pkg::*;
 #(
@@ -60,8 +60,6 @@ module gtm_shaper
     SET_APPLY
   } set_state_e;
 
-  typedef logic signed [SHAPER_CHARGE_W+1:0] charge_sum_t;
-
   logic          [            TIME_W-1:0] time_r;
 
   // Settings
@@ -76,11 +74,7 @@ module gtm_shaper
   node_t                                  set_node;
 
   // Charges
-  logic                                   charge_valid_r;
-  logic                                   charge_committed_r;
-  node_t                                  charge_node_r;
-  logic          [   SHAPER_CHARGE_W-1:0] charge_bytes_r;
-  charge_sum_t                            charge_sum;
+  logic          [        OVERHEAD_W-1:0] charge_overhead;
 
   // Window
   logic                                   win_busy_r;
@@ -172,23 +166,10 @@ module gtm_shaper
   assign lane_set_valid[LANE_EIR] = set_state_r == SET_APPLY && set_r.target == SHAPE_EIR;
   assign lane_set_valid[LANE_PORT] = set_state_r == SET_APPLY && set_r.target == SHAPE_PORT;
 
-  // Charges: length plus the signed overhead of the port, never below zero
-  assign charge_sum = charge_sum_t'({1'b0, i_charge_len})
-      + charge_sum_t'($signed(i_cfg.port[i_charge_node[NODE_W-1-:PORT_W]].overhead));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      charge_valid_r <= 1'b0;
-    end else begin
-      charge_valid_r <= i_charge_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    charge_committed_r <= i_charge_committed;
-    charge_node_r      <= i_charge_node;
-    charge_bytes_r     <= charge_sum < 0 ? '0 : SHAPER_CHARGE_W'(charge_sum);
-  end
+  // Charges reach the lanes in the cycle after the decision, unregistered,
+  // so that a bucket closed by one decision is closed for the pick after the
+  // next
+  assign charge_overhead = i_cfg.port[i_charge_node[NODE_W-1-:PORT_W]].overhead;
 
   // Window decode: six tables of 128 nodes, then three of 16 ports
   always_comb begin
@@ -272,9 +253,10 @@ module gtm_shaper
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_time        (time_r),
-      .i_charge_valid(charge_valid_r && charge_committed_r),
-      .i_charge_idx  (charge_node_r),
-      .i_charge_bytes(charge_bytes_r),
+      .i_charge_valid   (i_charge_valid && i_charge_committed),
+      .i_charge_idx     (i_charge_node),
+      .i_charge_len     (i_charge_len),
+      .i_charge_overhead(charge_overhead),
       .i_set_valid   (lane_set_valid[LANE_CIR]),
       .i_set_idx     (set_node),
       .i_set_shaped  (set_r.shaped),
@@ -298,9 +280,10 @@ module gtm_shaper
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_time        (time_r),
-      .i_charge_valid(charge_valid_r),
-      .i_charge_idx  (charge_node_r),
-      .i_charge_bytes(charge_bytes_r),
+      .i_charge_valid   (i_charge_valid),
+      .i_charge_idx     (i_charge_node),
+      .i_charge_len     (i_charge_len),
+      .i_charge_overhead(charge_overhead),
       .i_set_valid   (lane_set_valid[LANE_EIR]),
       .i_set_idx     (set_node),
       .i_set_shaped  (set_r.shaped),
@@ -324,9 +307,10 @@ module gtm_shaper
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_time        (time_r),
-      .i_charge_valid(charge_valid_r),
-      .i_charge_idx  (charge_node_r[NODE_W-1-:PORT_W]),
-      .i_charge_bytes(charge_bytes_r),
+      .i_charge_valid   (i_charge_valid),
+      .i_charge_idx     (i_charge_node[NODE_W-1-:PORT_W]),
+      .i_charge_len     (i_charge_len),
+      .i_charge_overhead(charge_overhead),
       .i_set_valid   (lane_set_valid[LANE_PORT]),
       .i_set_idx     (set_node[PORT_W-1:0]),
       .i_set_shaped  (set_r.shaped),

@@ -91,6 +91,9 @@ module tb_shaper
   charge_t young[NUM_BUCKETS][$];
   longint  hold_until[NUM_BUCKETS];
   longint  last_charge[NUM_BUCKETS];
+  int      past_closing[NUM_BUCKETS];
+  int      most_past_closing;
+  longint  closing_charges;
   longint  cycle;
   int      errors;
   int      checks;
@@ -130,10 +133,28 @@ module tb_shaper
     bucket.since = when;
   endfunction
 
+  // A charge made while the exact level is below zero passes a closed
+  // bucket. Only the charge of the decision right after the closing one may.
+  function automatic void count_past_closing(int b);
+    if (level_at(model_all[b], cycle) < 0) begin
+      past_closing[b]++;
+      closing_charges++;
+      if (past_closing[b] > most_past_closing) most_past_closing = past_closing[b];
+      if (past_closing[b] > 1) begin
+        $display("ERROR cycle %0d: bucket %0d charged %0d times past the charge that closed it", cycle,
+                 b, past_closing[b]);
+        errors++;
+      end
+    end else begin
+      past_closing[b] = 0;
+    end
+  endfunction
+
   function automatic void model_set(int b, bit shaped, longint rate, longint burst, longint when);
     model_all[b] = '{shaped: shaped, rate: rate, burst: burst, level: burst * ONE, since: when};
     model_old[b] = model_all[b];
     young[b].delete();
+    past_closing[b] = 0;
     hold_until[b] = when + 2 * LAG;
     last_charge[b] = when;
   endfunction
@@ -324,25 +345,11 @@ module tb_shaper
     reads_done++;
   endtask
 
-  // Random charges from nodes the pick could serve, seen with the pick's
-  // delay of two cycles, as the decision pipeline does
-  logic [NUM_NODES-1:0] cir_seen;
-  logic [NUM_NODES-1:0] eir_seen;
-  logic [NUM_PORTS-1:0] port_seen;
-  logic [NUM_NODES-1:0] cir_seen2;
-  logic [NUM_NODES-1:0] eir_seen2;
-  logic [NUM_PORTS-1:0] port_seen2;
+  // Random charges from nodes the pick could serve. The pick reads the flags
+  // of the cycle before the charge, as the decision pipeline does, so a charge
+  // that closes a bucket is followed by at most one more.
   int  active_nodes[$];
   int  quiet_node;
-
-  always @(posedge clk) begin
-    cir_seen <= cir_ok;
-    eir_seen <= eir_ok;
-    port_seen <= port_ok;
-    cir_seen2 <= cir_seen;
-    eir_seen2 <= eir_seen;
-    port_seen2 <= port_seen;
-  end
 
   function automatic int random_length();
     int pick;
@@ -378,7 +385,7 @@ module tb_shaper
       int port;
       node = active_nodes[$urandom_range(0, active_nodes.size() - 1)];
       port = node / NUM_CLASSES;
-      if (node != quiet_node && eir_seen2[node] && port_seen2[port]) begin
+      if (node != quiet_node && eir_ok[node] && port_ok[port]) begin
         int length;
         int bytes;
         length = random_length();
@@ -387,19 +394,22 @@ module tb_shaper
         charge_valid <= 1'b1;
         charge_node <= node_t'(node);
         charge_len <= len_t'(length);
-        charge_committed <= cir_seen2[node];
+        charge_committed <= cir_ok[node];
         // The model takes the charge a few cycles before the engine can
-        if (model_all[node].shaped && cir_seen2[node]) begin
+        if (model_all[node].shaped && cir_ok[node]) begin
+          count_past_closing(node);
           model_charge(model_all[node], cycle, bytes);
           last_charge[node] = cycle;
           young[node].push_back('{when: cycle, bytes: bytes});
         end
         if (model_all[NUM_NODES+node].shaped) begin
+          count_past_closing(NUM_NODES + node);
           model_charge(model_all[NUM_NODES+node], cycle, bytes);
           last_charge[NUM_NODES+node] = cycle;
           young[NUM_NODES+node].push_back('{when: cycle, bytes: bytes});
         end
         if (model_all[2*NUM_NODES+port].shaped) begin
+          count_past_closing(2 * NUM_NODES + port);
           model_charge(model_all[2*NUM_NODES+port], cycle, bytes);
           last_charge[2*NUM_NODES+port] = cycle;
           young[2*NUM_NODES+port].push_back('{when: cycle, bytes: bytes});
@@ -432,6 +442,8 @@ module tb_shaper
     errors = 0;
     checks = 0;
     worst_debt = 0;
+    most_past_closing = 0;
+    closing_charges = 0;
     reads_done = 0;
     traffic_on = 1'b0;
     charge_percent = 0;
@@ -669,10 +681,13 @@ module tb_shaper
     $display("MEASURED shaper exact open cycle: %0d single charges checked", edges_checked);
 
     $display("MEASURED shaper open-flag checks: %0d", checks);
+    $display("MEASURED shaper charges past a closing charge: at most %0d in a row, %0d in all (bound 1)",
+             most_past_closing, closing_charges);
     $display("MEASURED shaper largest debt: %0d bytes", worst_debt / ONE);
     $display("MEASURED shaper level reads: %0d", reads_done);
     $display("MEASURED shaper cycles: %0d of the watchdog's %0d", cycle, watchdog_cycles);
     if (errors == 0 && checks > 100000 && reads_done > 2 * rounds + 10 && edges_checked > 10
+        && closing_charges > 0
         && recips_checked == 300) begin
       $display("TEST PASSED");
     end else begin
