@@ -231,3 +231,19 @@ part it needs is named.
        descriptor counts). Top-level test ``mcast_xoff``: lossless
        multicast to 16 stalled (not paused) ports raises XOFF at the fourth
        packet, on the descriptors alone.
+   * - R20
+     - A port is shaped to 50 Gb/s and its bucket pipeline takes 12 cycles.
+       The result of the first of five charges in flight sets the margin to
+       the level that charge alone left and the later charges are lost, so
+       seven more packets pass while the level is down to -315 bytes.
+     - high
+     - Each class and port bucket keeps the bytes of its charges still in
+       flight. A result sets the margin to its capped level less all of
+       them, every charge lowers the margin in the cycle after its decision,
+       and the open cycle is taken from the newest result only.
+     - Shaper unit test ``shaper`` (an exact bucket per node, at most one
+       charge past the closing one). Top-level tests ``shape_close25``,
+       ``shape_close50``, ``shape_close100`` and ``shape_close100_cir``
+       (port, EIR and CIR buckets under congestion with 64-byte packets,
+       at most one packet past a closing decision, long-run rate within
+       0.05 %).

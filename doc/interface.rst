@@ -904,15 +904,22 @@ picked, so its classes wait.
 Class and port buckets
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A class or port bucket does not see a charge at once. The charge reaches
-the level, and a level that crosses zero closes or opens the bucket for
-the pick, at most 24 cycles after the decision or the crossing. A class or
-port can therefore be picked for up to 24 cycles after the decision that
-closed its bucket. On a congested port this is at most 12 packets of one
-class (a class is picked at most every second cycle) or 24 packets of the
-port. The tests bound the over-service by that many packets at the largest
-length they send. A bucket is never opened before its level is back to
-zero, and at most 24 cycles after.
+A class or port bucket sees the charge of a decision in the next cycle, so
+the pick after the next decision already finds the bucket closed. A class
+or port can therefore send at most one packet after the decision that takes
+its level below zero, the one picked in the cycle between. For example, a
+port shaped to 100 Gb/s with two backlogged classes of 64-byte packets can
+be picked in every cycle. The decision that closes its bucket may be
+followed by one more, and the port is not picked again until the bucket
+opens. The tests bound the over-service by that one packet.
+
+The level itself is computed later, in a pipeline shared by the buckets of
+one kind. For the pick each bucket keeps a margin, which is the level of
+its newest result less the charges made since, and the bucket is open
+while the margin is zero or more. The margin leaves out the refill since
+that result. A bucket whose charges are all in its level opens instead at
+the cycle its level is back to zero. So a bucket is never opened before its
+level is back to zero, and at most 24 cycles after.
 
 The long-run rate of a class or port that is kept closed is ``R`` exactly,
 because every charge is made in full and no refill is lost, as long as
@@ -920,10 +927,10 @@ because every charge is made in full and no refill is lost, as long as
 smaller burst can fill up while the bucket waits to be opened, and the refill
 above it is lost. For example, 64-byte packets on a port shaped to 100 Gb/s
 need a burst of at least 84 + 24 x 29.4, that is 790 bytes. A charge that
-is delayed while the bucket is full loses the refill of those cycles (at
-most 24 cycles of ``R``), so the first packets after an idle time can leave
-up to 24 cycles later than an ideal bucket would send them. Once the level
-is below ``B``, nothing is lost.
+meets a full bucket loses the refill of the cycles until the pipeline takes
+it (at most 24 cycles of ``R``), so the first packets after an idle time can
+leave up to 24 cycles later than an ideal bucket would send them. Once the
+level is below ``B``, nothing is lost.
 
 Queue buckets
 ~~~~~~~~~~~~~

@@ -288,6 +288,21 @@ top_shape_idle_time16_FILES := dv/tb/tb_time16.f
 top_shape_idle_time16_ARGS := +TEST=shape_idle +watchdog=1500000
 top_shape_idle_time16_SIMS := sim
 
+# Class and port buckets kept closed by 64-byte packets, against an exact
+# bucket model over the decisions' charges. The mixed run adds lengths up to
+# 1,518 bytes, so that the level goes below zero.
+SHAPE_CLOSE_TESTS := shape_close25 shape_close50 shape_close100 shape_close100_cir shape_close50_mixed
+TESTS += $(SHAPE_CLOSE_TESTS:%=top_%)
+$(foreach test,$(SHAPE_CLOSE_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_SIMS := sim))
+top_shape_close25_ARGS := +TEST=shape_close +rate=25 +cir
+top_shape_close50_ARGS := +TEST=shape_close +rate=50 +cir
+top_shape_close100_ARGS := +TEST=shape_close +rate=100
+top_shape_close100_cir_ARGS := +TEST=shape_close +rate=100 +cir_only
+top_shape_close50_mixed_ARGS := +TEST=shape_close +rate=50 +cir +length_max=1518
+
 # Queue shapers and the timing wheel at the top level. shape_rates runs the
 # seven rates at once over the full 850,000 cycles, with 64-byte and with
 # mixed packets. On the 16-bit counter the buckets are refreshed every

@@ -5,7 +5,7 @@ localparam int SHAPER_CIR = 1;
 localparam int SHAPER_EIR = 2;
 localparam int SHAPER_PORT = 3;
 localparam int CHARGE_OVERHEAD = 20;
-localparam int MAX_DEPARTURES = 20000;
+localparam int MAX_DEPARTURES = 60000;
 
 function automatic int reg_port_level(int port);
   return 'h1C80 + 4 * port;
@@ -526,11 +526,11 @@ task automatic test_shape_port();
   for (int index = 0; index < 2; index++) begin
     real rate = reopened_rate(index, 2000, 48, bursts, longest);
     real error = rate / rates[index] - 1.0;
-    measured($sformatf("port %0d shaped to %.0f Gb/s: %.4f Gb/s over %0d openings, error %.4f %% (target 0.05 %%), at most %0d packets per opening (bound 24 plus one)",
+    measured($sformatf("port %0d shaped to %.0f Gb/s: %.4f Gb/s over %0d openings, error %.4f %% (target 0.05 %%), at most %0d packets per opening (bound one plus one past the closing)",
                        ports[index], rates[index] / 1.0e9, rate / 1.0e9, bursts, 100.0 * error, longest));
     if (bursts < 10 || error > 0.0005 || error < -0.0005)
       tb_error($sformatf("port %0d sent %.4f Gb/s against %.0f", ports[index], rate / 1.0e9, rates[index] / 1.0e9));
-    if (longest > 25) tb_error($sformatf("port %0d sent %0d packets per opening", ports[index], longest));
+    if (longest > 2) tb_error($sformatf("port %0d sent %0d packets per opening", ports[index], longest));
   end
   measured($sformatf("unshaped ports 12 and 13 sent %0d and %0d packets", port_packets[12], port_packets[13]));
 endtask
@@ -582,17 +582,243 @@ task automatic test_shape_classes();
   void'(reopened_rate(2, 2000, 48, bursts, longest));
   cir_rate = fitted_rate(2, 2000);
   cir_error = cir_rate / 10.0e9 - 1.0;
-  measured($sformatf("weighted class 2 with a committed rate of 10 Gb/s beside strict class 7 on a port of about 50 Gb/s, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), class 7 %.2f Gb/s, at most %0d packets per opening (bound 12 plus one)",
+  measured($sformatf("weighted class 2 with a committed rate of 10 Gb/s beside strict class 7 on a port of about 50 Gb/s, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), class 7 %.2f Gb/s, at most %0d packets per opening (bound one plus one past the closing)",
                      window, cir_rate / 1.0e9, 100.0 * cir_error, gbps(class_bytes[CIR_PORT][7], cycle), longest));
   if (bursts < 10 || cir_error > 0.0005 || cir_error < -0.0005) tb_error("the committed rate of class 2 was not held");
-  if (longest > 13) tb_error($sformatf("class 2 sent %0d packets per opening", longest));
+  if (longest > 2) tb_error($sformatf("class 2 sent %0d packets per opening", longest));
   void'(reopened_rate(3, 2000, 48, bursts, longest));
   eir_rate = fitted_rate(3, 2000);
   eir_error = eir_rate / 5.0e9 - 1.0;
-  measured($sformatf("strict class 4 with an excess rate of 5 Gb/s beside unshaped weighted class 3, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), class 3 %.2f Gb/s, at most %0d packets per opening (bound 12 plus one)",
+  measured($sformatf("strict class 4 with an excess rate of 5 Gb/s beside unshaped weighted class 3, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), class 3 %.2f Gb/s, at most %0d packets per opening (bound one plus one past the closing)",
                      window, eir_rate / 1.0e9, 100.0 * eir_error, gbps(class_bytes[EIR_PORT][3], cycle), longest));
   if (bursts < 10 || eir_error > 0.0005 || eir_error < -0.0005) tb_error("the excess rate of class 4 was not held");
-  if (longest > 13) tb_error($sformatf("class 4 sent %0d packets per opening", longest));
+  if (longest > 2) tb_error($sformatf("class 4 sent %0d packets per opening", longest));
+endtask
+
+// Exact class and port buckets over the decisions' charges, as the shaper
+// takes them, counting charges made while the level is below zero
+typedef struct {
+  int     lane;
+  int     index;
+  longint rate;
+  longint burst;
+  longint level;
+  longint since;
+  bit     started;
+  int     past;
+  int     most_past;
+  int     closings;
+  int     charges;
+  longint lowest;
+} close_bucket_t;
+
+close_bucket_t close_buckets[$];
+longint close_cycles[3][$];
+int close_bytes[3][$];
+
+function automatic void close_watch(int lane, int index, longint rate, int burst);
+  close_buckets.push_back('{lane: lane, index: index, rate: rate, burst: burst, level: 0, since: 0,
+                            started: 1'b0, past: 0, most_past: 0, closings: 0, charges: 0,
+                            lowest: longint'(burst) << 24});
+endfunction
+
+function automatic void close_charge(int slot, int bytes);
+  longint one = 64'd1 << 24;
+  close_buckets[slot].charges++;
+  close_cycles[slot].push_back(cycle);
+  close_bytes[slot].push_back(bytes);
+  if (!close_buckets[slot].started) begin
+    close_buckets[slot].level = close_buckets[slot].burst * one;
+    close_buckets[slot].started = 1'b1;
+  end else begin
+    close_buckets[slot].level += close_buckets[slot].rate * (cycle - close_buckets[slot].since);
+    if (close_buckets[slot].level > close_buckets[slot].burst * one)
+      close_buckets[slot].level = close_buckets[slot].burst * one;
+  end
+  close_buckets[slot].since = cycle;
+  if (close_buckets[slot].level < close_buckets[slot].lowest)
+    close_buckets[slot].lowest = close_buckets[slot].level;
+  if (close_buckets[slot].level < 0) begin
+    close_buckets[slot].past++;
+    if (close_buckets[slot].past > close_buckets[slot].most_past)
+      close_buckets[slot].most_past = close_buckets[slot].past;
+  end else begin
+    close_buckets[slot].past = 0;
+    if (close_buckets[slot].level < longint'(bytes) * one) close_buckets[slot].closings++;
+  end
+  close_buckets[slot].level -= longint'(bytes) * one;
+endfunction
+
+// The decision's charge as it enters the shaper, in the cycle after the
+// decision
+always @(posedge clk) begin
+  if (close_buckets.size() != 0 && dut.u_shaper.i_charge_valid) begin
+    int node;
+    int bytes;
+    node = int'(dut.u_shaper.i_charge_node);
+    bytes = int'(dut.u_shaper.i_charge_len) + CHARGE_OVERHEAD;
+    foreach (close_buckets[slot]) begin
+      case (close_buckets[slot].lane)
+        SHAPER_PORT: if (node / NUM_CLASSES == close_buckets[slot].index) close_charge(slot, bytes);
+        SHAPER_EIR: if (node == close_buckets[slot].index) close_charge(slot, bytes);
+        SHAPER_CIR:
+          if (node == close_buckets[slot].index && dut.u_shaper.i_charge_committed) close_charge(slot, bytes);
+        default: ;
+      endcase
+    end
+  end
+end
+
+// Long-run rate of one watched bucket's charges from a cycle on, as the
+// slope of the charged bytes over the charge cycles by least squares. Bits
+// per second.
+function automatic real charged_rate(int slot, longint from_cycle);
+  real count = 0.0;
+  real mean_cycle = 0.0;
+  real mean_bytes = 0.0;
+  real covariance = 0.0;
+  real variance = 0.0;
+  longint bytes;
+  for (int pass = 0; pass < 2; pass++) begin
+    bytes = 0;
+    foreach (close_cycles[slot][k]) begin
+      real x;
+      real y;
+      if (close_cycles[slot][k] < from_cycle) continue;
+      x = real'(close_cycles[slot][k] - from_cycle);
+      y = real'(bytes);
+      if (pass == 0) begin
+        count += 1.0;
+        mean_cycle += x;
+        mean_bytes += y;
+      end else begin
+        covariance += (x - mean_cycle) * (y - mean_bytes);
+        variance += (x - mean_cycle) * (x - mean_cycle);
+      end
+      bytes += close_bytes[slot][k];
+    end
+    if (pass == 0 && count > 0.0) begin
+      mean_cycle /= count;
+      mean_bytes /= count;
+    end
+  end
+  if (count < 3.0 || variance <= 0.0) return 0.0;
+  return 8.0 * CLOCK_HZ * covariance / variance;
+endfunction
+
+// Class and port buckets kept closed by 64-byte packets at 25, 50 or
+// 100 Gb/s (+rate), each with the burst the specification asks for, the
+// largest charge plus 24 cycles of the rate. A port bucket on a port with two
+// classes, an EIR bucket of a strict class beside an unshaped weighted class
+// and, with +cir, a CIR bucket of a weighted class beside an unshaped strict
+// class. The egress carries one beat per cycle, so at 100 Gb/s the CIR case
+// runs alone (+cir_only). With 64-byte packets the margin holds a bucket
+// before its exact level is below zero, so a run with lengths up to
+// +length_max makes the level go below zero and must see it do so.
+task automatic test_shape_close();
+  localparam int PORT_PORT = 8;
+  localparam int EIR_PORT = 9;
+  localparam int CIR_PORT = 10;
+  localparam int LENGTH = 64;
+  int gbits = 25;
+  bit with_cir = 1'b0;
+  bit cir_only = 1'b0;
+  int window;
+  real rate_bps;
+  longint rate;
+  int burst;
+  int length_max = LENGTH;
+  int streams = 0;
+  string names[3];
+  int slots[3];
+
+  void'($value$plusargs("rate=%d", gbits));
+  if ($test$plusargs("cir")) with_cir = 1'b1;
+  if ($test$plusargs("cir_only")) cir_only = 1'b1;
+  window = 4_000_000 / gbits;
+  void'($value$plusargs("window=%d", window));
+  rate_bps = real'(gbits) * 1.0e9;
+  rate = gm_shape_rate_code(rate_bps);
+  void'($value$plusargs("length_max=%d", length_max));
+  burst = length_max + CHARGE_OVERHEAD + int'((24 * rate + (64'd1 << 24) - 1) >> 24);
+
+  if (!cir_only) begin
+    enable_ports(1 << PORT_PORT | 1 << EIR_PORT | (with_cir ? 1 << CIR_PORT : 0));
+    create_queue(160, PORT_PORT, 0);
+    create_queue(161, PORT_PORT, 3);
+    set_shaper(SHAPER_PORT, 0, PORT_PORT, 0, rate, burst);
+    set_ready(PORT_PORT, READY_ALWAYS);
+    record_stream(streams, PORT_PORT, -1);
+    names[streams] = $sformatf("port %0d", PORT_PORT);
+    slots[streams++] = close_buckets.size();
+    close_watch(SHAPER_PORT, PORT_PORT, rate, burst);
+
+    reg_write(reg_node_cfg(EIR_PORT, 4), NODE_CFG_STRICT | MTU_BYTES);
+    create_queue(162, EIR_PORT, 4);
+    create_queue(163, EIR_PORT, 3);
+    set_shaper(SHAPER_EIR, 0, EIR_PORT, 4, rate, burst);
+    set_ready(EIR_PORT, READY_ALWAYS);
+    record_stream(streams, EIR_PORT, 4);
+    names[streams] = $sformatf("EIR of class 4 on port %0d", EIR_PORT);
+    slots[streams++] = close_buckets.size();
+    close_watch(SHAPER_EIR, EIR_PORT * NUM_CLASSES + 4, rate, burst);
+  end else begin
+    enable_ports(1 << CIR_PORT);
+  end
+  if (with_cir || cir_only) begin
+    reg_write(reg_node_cfg(CIR_PORT, 7), NODE_CFG_STRICT | MTU_BYTES);
+    create_queue(164, CIR_PORT, 7);
+    create_queue(165, CIR_PORT, 2);
+    set_shaper(SHAPER_CIR, 0, CIR_PORT, 2, rate, burst);
+    set_ready(CIR_PORT, READY_ALWAYS);
+    record_stream(streams, CIR_PORT, 2);
+    names[streams] = $sformatf("CIR of class 2 on port %0d", CIR_PORT);
+    slots[streams++] = close_buckets.size();
+    close_watch(SHAPER_CIR, CIR_PORT * NUM_CLASSES + 2, rate, burst);
+  end
+  cmd_collect(0);
+
+  fork
+    if (!cir_only) keep_backlogged(160, 0, 0, LENGTH, length_max, 48);
+    if (!cir_only) keep_backlogged(161, 1, 3, LENGTH, length_max, 48);
+    if (!cir_only) keep_backlogged(162, 2, 4, LENGTH, length_max, 48);
+    if (!cir_only) keep_backlogged(163, 3, 3, LENGTH, length_max, 48);
+    if (with_cir || cir_only) keep_backlogged(164, 4, 7, LENGTH, length_max, 48);
+    if (with_cir || cir_only) keep_backlogged(165, 5, 2, LENGTH, length_max, 48);
+    begin
+      phase = "buckets closing under congestion";
+      wait_cycles(window);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  // The departures of a class count its service in every tier, so the
+  // committed rate is taken from the charges of its CIR bucket
+  for (int index = 0; index < streams; index++) begin
+    close_bucket_t bucket = close_buckets[slots[index]];
+    real departed = fitted_rate(index, 5000);
+    real charged = charged_rate(slots[index], 5000);
+    real fitted = bucket.lane == SHAPER_CIR ? charged : departed;
+    real error = fitted / rate_bps - 1.0;
+    measured($sformatf("%s shaped to %0d Gb/s with a burst of %0d: %.4f Gb/s over %0d packets, error %.4f %% (target 0.05 %%), departures %.4f Gb/s, lowest level at a decision %.1f bytes, %0d closing decisions in %0d, at most %0d packets past a closing decision (bound 1)",
+                       names[index], gbits, burst, fitted / 1.0e9, bucket.charges, 100.0 * error,
+                       departed / 1.0e9, real'(bucket.lowest) / 16777216.0, bucket.closings,
+                       bucket.charges, bucket.most_past));
+    if (stream_count[index] >= MAX_DEPARTURES)
+      tb_error($sformatf("%s: more departures than the record holds", names[index]));
+    if (bucket.charges < 1000) tb_error($sformatf("%s: only %0d charges", names[index], bucket.charges));
+    if (error > 0.0005 || error < -0.0005)
+      tb_error($sformatf("%s sent %.4f Gb/s against %0d", names[index], fitted / 1.0e9, gbits));
+    if (length_max > LENGTH && bucket.closings < 100)
+      tb_error($sformatf("%s: only %0d closing decisions", names[index], bucket.closings));
+    if (bucket.most_past > 1)
+      tb_error($sformatf("%s passed %0d packets after a closing decision", names[index], bucket.most_past));
+  end
+  for (int slot = 0; slot < 3; slot++) begin
+    close_cycles[slot].delete();
+    close_bytes[slot].delete();
+  end
+  close_buckets.delete();
 endtask
 
 // A port bucket of 1 Mb/s, idle for several wraps of the cycle counter in the
@@ -769,6 +995,7 @@ task automatic run_flow_shaping_test(string name);
     "shape_move": test_shape_move();
     "shape_port": test_shape_port();
     "shape_classes": test_shape_classes();
+    "shape_close": test_shape_close();
     "shape_idle": test_shape_idle();
     "shape_fair": test_shape_fair();
     "shape_commands": test_shape_commands();

@@ -10,6 +10,8 @@ module tb_shaper
   // 24 less the three cycles of the decision pipeline around the engine
   localparam int LAG = 21;
   localparam int CAP_LOSS = 8;
+  // Cycles a bucket may stay closed once its level is back to zero
+  localparam int OPEN_LATE = 24;
   // The open flag follows the engine's open cycle by two registers, and the
   // engine's counter runs with the cycle count here, so the never-early check
   // looks at the exact level two cycles back.
@@ -92,6 +94,9 @@ module tb_shaper
   longint  hold_until[NUM_BUCKETS];
   longint  last_charge[NUM_BUCKETS];
   int      past_closing[NUM_BUCKETS];
+  int      late_run[NUM_BUCKETS];
+  int      most_late_run;
+  int      most_late_bucket;
   int      most_past_closing;
   longint  closing_charges;
   longint  cycle;
@@ -147,6 +152,7 @@ module tb_shaper
       end
     end else begin
       past_closing[b] = 0;
+    late_run[b] = 0;
     end
   endfunction
 
@@ -209,6 +215,22 @@ module tb_shaper
           continue;
         end
         checks++;
+        // Cycles closed at a level of zero or more, which the margin adds
+        // to the opening while it ignores the refill since its newest result
+        if (!dut_open(b) && level_at(model_all[b], cycle) >= 0) begin
+          late_run[b]++;
+          if (late_run[b] > most_late_run) begin
+            most_late_run = late_run[b];
+            most_late_bucket = b;
+          end
+          if (late_run[b] == OPEN_LATE + 1) begin
+            $display("ERROR cycle %0d: bucket %0d closed for %0d cycles at a level of zero or more",
+                     cycle, b, late_run[b]);
+            errors++;
+          end
+        end else begin
+          late_run[b] = 0;
+        end
         // Never open while charges it must have seen leave it negative
         if (dut_open(b) && level_at(model_old[b], cycle - OPEN_DELAY) < 0) begin
           $display("ERROR cycle %0d: bucket %0d open at level %0d/2^24 (seen charges)", cycle, b,
@@ -443,6 +465,8 @@ module tb_shaper
     checks = 0;
     worst_debt = 0;
     most_past_closing = 0;
+    most_late_run = 0;
+    most_late_bucket = -1;
     closing_charges = 0;
     reads_done = 0;
     traffic_on = 1'b0;
@@ -683,6 +707,8 @@ module tb_shaper
     $display("MEASURED shaper open-flag checks: %0d", checks);
     $display("MEASURED shaper charges past a closing charge: at most %0d in a row, %0d in all (bound 1)",
              most_past_closing, closing_charges);
+    $display("MEASURED shaper longest closing at a level of zero or more: %0d cycles (bucket %0d, bound %0d)",
+             most_late_run, most_late_bucket, OPEN_LATE);
     $display("MEASURED shaper largest debt: %0d bytes", worst_debt / ONE);
     $display("MEASURED shaper level reads: %0d", reads_done);
     $display("MEASURED shaper cycles: %0d of the watchdog's %0d", cycle, watchdog_cycles);
