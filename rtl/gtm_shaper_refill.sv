@@ -125,11 +125,13 @@ module gtm_shaper_refill
   logic         [ DEBT_W+FRAC_W-1:0] debt;
   logic                              wb_level;
 
-  // First stage. The time of this cycle becomes the bucket's refill
+  // Stages. The time of the first stage's cycle becomes the bucket's refill
   // reference.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_r[1] <= '0;
+      for (int stage = 1; stage <= LAST; stage++) begin
+        stage_r[stage] <= '0;
+      end
     end else begin
       stage_r[1] <= '{
           valid: i_issue_valid,
@@ -138,19 +140,6 @@ module gtm_shaper_refill
           idx: i_issue_idx,
           when: '0
       };
-    end
-  end
-
-  assign o_take_valid = stage_r[1].valid;
-  assign o_take_idx   = stage_r[1].idx;
-
-  // Later stages
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 2; stage <= LAST; stage++) begin
-        stage_r[stage] <= '0;
-      end
-    end else begin
       stage_r[2] <= stage_r[1];
       stage_r[2].when <= i_time;
       for (int stage = 3; stage <= LAST; stage++) begin
@@ -158,6 +147,9 @@ module gtm_shaper_refill
       end
     end
   end
+
+  assign o_take_valid = stage_r[1].valid;
+  assign o_take_idx   = stage_r[1].idx;
 
   always_ff @(posedge i_clk) begin
     rate_r     <= i_take_rate;
