@@ -105,8 +105,14 @@ module gtm_mul_pipe
   end
 
 `ifndef SYNTHESIS
+  // Checked on the operands, because the pipeline registers are not reset
+  // and may hold any value until the first operands have passed through
+  logic [PROD_W-1:0] operand_product;
+
+  assign operand_product = (PROD_W'(a) * PROD_W'(b)) >> SHIFT;
+
   a_fits :
-  assert property (@(posedge i_clk) (shifted >> OUT_W) == '0 || $isunknown(prod_r))
+  assert property (@(posedge i_clk) (operand_product >> OUT_W) == '0 || $isunknown({i_a, i_b}))
   else $error("gtm_mul_pipe: product does not fit OUT_W bits after the shift");
 `endif
 
