@@ -917,8 +917,8 @@ The level itself is computed later, in a pipeline shared by the buckets of
 one kind. For the pick each bucket keeps a margin, which is the level of
 its newest result less the charges made since, and the bucket is open
 while the margin is zero or more. The margin leaves out the refill since
-that result. A bucket whose charges are all in its level opens instead at
-the cycle its level is back to zero. So a bucket is never opened before its
+that result. A bucket whose charges are all in its level instead opens
+once its level is back to zero. So a bucket is never opened before its
 level is back to zero, and at most 24 cycles after.
 
 The long-run rate of a class or port that is kept closed is ``R`` exactly,
