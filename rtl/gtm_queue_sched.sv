@@ -16,7 +16,8 @@ module gtm_queue_sched
 #(
     parameter int NUM_QUEUES = 4096,
     parameter int ACT_FIFO_DEPTH = 4,
-    parameter int TIME_W = 32
+    parameter int TIME_W = 32,
+    parameter int SOON_WAIT_W = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -73,6 +74,7 @@ module gtm_queue_sched
     input  logic  i_shaped,
     input  logic  i_open,
     input  logic  i_soon,
+    input  logic  [SOON_WAIT_W-1:0] i_open_wait,
     input  logic  i_hot,
     input  logic  i_busy,
     input  logic  i_reply_due,
@@ -105,6 +107,10 @@ module gtm_queue_sched
     input  qid_t              i_expire_qid,
     output logic              o_expire_ready,
 
+    // Bucket of a queue back from the wheel, open from the next cycle on
+    output logic o_opened_valid,
+    output qid_t o_opened_qid,
+
     output logic o_pick_enable,
     output logic o_init_done
 );
@@ -120,6 +126,11 @@ module gtm_queue_sched
   localparam int REJOIN_LIMIT = 16;
   localparam int INSERT_DEPTH = 16;
   localparam int INSERT_LIMIT = 1;
+  // A queue is filed in the wheel this many cycles ahead of its open cycle,
+  // the time from an expiry to the first update that can serve it. Its
+  // bucket is marked open two cycles before that update.
+  localparam int REJOIN_LEAD = 6;
+  localparam int OPEN_MARK_DELAY = REJOIN_LEAD - 2;
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -187,6 +198,11 @@ module gtm_queue_sched
     qid_t qid;
     logic front;
   } rejoin_t;
+
+  typedef struct packed {
+    logic valid;
+    qid_t qid;
+  } open_mark_t;
 
   // Initialization
   logic                                init_busy_r;
@@ -356,6 +372,12 @@ module gtm_queue_sched
   insert_t                             insert_head;
   logic                                replies_backed_up;
   logic                                act_rejoin_append;
+  logic [TIME_W-1:0]                   insert_push_time;
+  open_mark_t                          open_mark_r        [1:OPEN_MARK_DELAY+1];
+  logic                                upd_opening;
+  logic                                upd_void_stay;
+  logic             [SOON_WAIT_W-1:0]  hold_left_r        [NUM_NODES];
+  logic             [SOON_WAIT_W-1:0]  hold_left_nxt      [NUM_NODES];
 
   // Update stage seen with a same-cycle append to its own list
   logic                                upd_alone;
@@ -544,7 +566,7 @@ module gtm_queue_sched
   // queue that is cold leaves while its refill is computed. A hot charge
   // that finds the refill stages taken by a cold one is voided the same way.
   assign upd_void = upd_base_serve && i_shaped && (!i_open || upd_slot_lost);
-  assign upd_void_leave = upd_base_serve && i_shaped && !i_open && !i_soon;
+  assign upd_void_leave = upd_base_serve && i_shaped && !i_open && !i_soon && !upd_opening;
   assign upd_sent = upd_deficit - deficit_t'(i_peek_len);
   assign upd_sent_pos = upd_sent > 0;
   assign upd_cold = upd_served && i_shaped && !i_hot && i_peek_more;
@@ -555,7 +577,10 @@ module gtm_queue_sched
   assign upd_after_rotate = upd_after_send + deficit_t'(upd_quantum);
   assign upd_leave = upd_served && !i_peek_more || upd_gone || upd_migrate || upd_void_leave
       || upd_cold;
-  assign upd_stay = upd_served && i_peek_more && upd_sent_pos && !upd_cold;
+  // A voided queue whose bucket opens soon keeps its place at the head, and
+  // its class is held out of the class stage until the open cycle
+  assign upd_void_stay = upd_void && !upd_void_leave;
+  assign upd_stay = upd_served && i_peek_more && upd_sent_pos && !upd_cold || upd_void_stay;
   assign upd_rotate = upd_valid_r && !upd_leave && !upd_stay;
 
   // A queue leaving its list keeps a debt and drops a positive remainder, and
@@ -981,6 +1006,27 @@ module gtm_queue_sched
     end
   end
 
+  // Class holds. The count is set so that the first pick after the hold
+  // has its update in the open cycle.
+  always_comb begin
+    for (int node = 0; node < NUM_NODES; node++) begin
+      hold_left_nxt[node] = hold_left_r[node] != '0 ? hold_left_r[node] - 1'b1 : '0;
+    end
+    if (upd_void_stay && i_soon && i_open_wait > SOON_WAIT_W'(1)) begin
+      hold_left_nxt[upd_node_r] = i_open_wait - SOON_WAIT_W'(2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int node = 0; node < NUM_NODES; node++) begin
+        hold_left_r[node] <= '0;
+      end
+    end else begin
+      hold_left_r <= hold_left_nxt;
+    end
+  end
+
   // Backlog flags kept beside the counts, for the start of the pick path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -988,7 +1034,8 @@ module gtm_queue_sched
     end else begin
       for (int node = 0; node < NUM_NODES; node++) begin
         o_backlog[node] <= count_nxt[node] != '0 && !(visit_pick && node_t'(node) == visit_node_r)
-            && !(front_hold_nxt && node_t'(node) == front_node_nxt);
+            && !(front_hold_nxt && node_t'(node) == front_node_nxt)
+            && hold_left_nxt[node] == '0;
       end
     end
   end
@@ -1023,6 +1070,34 @@ module gtm_queue_sched
   assign rejoin_push = open_take || expire_take && expire_rejoin;
   assign rejoin_push_data = open_take ? '{qid: i_open_qid, front: i_open_front}
       : '{qid: i_expire_qid, front: 1'b0};
+  // Queues back from the wheel, whose buckets open when the mark leaves.
+  // The update keeps such a queue listed, also one cycle after the mark
+  // left, while the bucket flag is written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= OPEN_MARK_DELAY + 1; stage++) begin
+        open_mark_r[stage] <= '0;
+      end
+    end else begin
+      open_mark_r[1] <= '{valid: expire_take && expire_rejoin, qid: i_expire_qid};
+      for (int stage = 2; stage <= OPEN_MARK_DELAY + 1; stage++) begin
+        open_mark_r[stage] <= open_mark_r[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    upd_opening = 1'b0;
+    for (int stage = 1; stage <= OPEN_MARK_DELAY + 1; stage++) begin
+      if (open_mark_r[stage].valid && open_mark_r[stage].qid == upd_qid_r) begin
+        upd_opening = 1'b1;
+      end
+    end
+  end
+
+  assign o_opened_valid = open_mark_r[OPEN_MARK_DELAY].valid;
+  assign o_opened_qid = open_mark_r[OPEN_MARK_DELAY].qid;
+
   assign replies_backed_up = rejoin_count > $bits(rejoin_count)'(REJOIN_LIMIT)
       || insert_count > $bits(insert_count)'(INSERT_LIMIT);
 
@@ -1079,13 +1154,17 @@ module gtm_queue_sched
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (closed_take),
-      .i_data ({i_closed_qid, i_closed_time}),
+      .i_data ({i_closed_qid, insert_push_time}),
       .o_full (insert_full),
       .i_pop  (o_insert_valid && i_insert_ready),
       .o_data (insert_head),
       .o_empty(insert_empty),
       .o_count(insert_count)
   );
+
+  // A cut wait is filed at the cut, where the refresh takes over
+  assign insert_push_time = i_closed_cut ? i_closed_time
+      : i_closed_time - (TIME_W)'(REJOIN_LEAD);
 
   assign o_insert_valid = !insert_empty;
   assign o_insert_qid = insert_head.qid;
@@ -1145,6 +1224,14 @@ module gtm_queue_sched
 
   assign member_set = append_tog_r ^ leave_tog_r;
 
+  logic [NUM_NODES-1:0] held_nodes;
+
+  always_comb begin
+    for (int node = 0; node < NUM_NODES; node++) begin
+      held_nodes[node] = hold_left_r[node] != '0;
+    end
+  end
+
   always_comb begin
     member_total = 0;
     for (int node = 0; node < NUM_NODES; node++) begin
@@ -1156,7 +1243,7 @@ module gtm_queue_sched
   a_backlog_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_backlog == (member_nodes & ~(NUM_NODES'(upd_visit_r) << upd_node_r)
-      & ~(NUM_NODES'(front_hold_r) << front_node_r)));
+      & ~(NUM_NODES'(front_hold_r) << front_node_r) & ~held_nodes));
 
   a_visit_only_in_held_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_pick |-> !i_pick_valid);

@@ -11,7 +11,9 @@ module gtm_queue_shaper
   import gtm_pkg::*;
 #(
     parameter int NUM_QUEUES = 4096,
-    parameter int TIME_W = 32
+    parameter int TIME_W = 32,
+    parameter int SOON = 15,
+    localparam int SOON_WAIT_W = $clog2(SOON + 1)
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -34,6 +36,7 @@ module gtm_queue_shaper
     output logic o_shaped,
     output logic o_open,
     output logic o_soon,
+    output logic [SOON_WAIT_W-1:0] o_open_wait,
     output logic o_hot,
     output logic o_busy,
     output logic o_reply_due,
@@ -45,6 +48,10 @@ module gtm_queue_shaper
     input logic  i_op_front,
     input len_t  i_op_len,
     input port_t i_op_port,
+
+    // Queue back from the wheel on time, whose bucket is open
+    input logic i_opened_valid,
+    input qid_t i_opened_qid,
 
     // Refresh of a queue whose wait in the wheel was cut short
     input  logic i_refresh_valid,
@@ -81,7 +88,6 @@ module gtm_queue_shaper
   // tells whether the bucket is open
   localparam int HIST = 15;
   localparam int AGE_W = $clog2(HIST + 1);
-  localparam int SOON = 8;
   localparam int HOT_Y_AGE = 2;
   localparam int COLD_Y_AGE = 6;
   // A hot operation's closed reply comes this many cycles after its issue
@@ -115,6 +121,13 @@ module gtm_queue_shaper
     level_t level;
     time_t  when;
   } bucket_t;
+
+  // A full record holds the burst after an operation that charged nothing,
+  // so the next charge needs no refill
+  typedef struct packed {
+    bucket_t bucket;
+    logic    full;
+  } record_t;
 
   // Operation travelling down the pipeline
   typedef struct packed {
@@ -192,10 +205,10 @@ module gtm_queue_shaper
 
   // RAMs
   params_t                   params_rdata;
-  bucket_t                   bucket_rdata;
+  record_t                   record_rdata;
   logic                      params_we;
   params_t                   params_wdata;
-  bucket_t                   bucket_wdata;
+  record_t                   record_wdata;
 
   // Issue
   bucket_t                   base;
@@ -249,6 +262,7 @@ module gtm_queue_shaper
   // Results
   op_t                       result_op_r;
   level_t                    result_level_r;
+  logic                      result_full_r;
   logic                      result_far_r;
   logic     [DEBT_W-1:0]     result_debt_r;
   logic [SHAPER_RECIP_W-1:0] result_recip_r;
@@ -415,6 +429,9 @@ module gtm_queue_shaper
       if (y_op_r.valid) begin
         late_open_r[y_op_r.qaddr] <= y_soon[SOON];
       end
+      if (i_opened_valid) begin
+        late_open_r[qaddr_t'(i_opened_qid)] <= 1'b1;
+      end
       if (o_set_ready) begin
         shaped_r[hold_qaddr_r]    <= i_set.shaped;
         late_open_r[hold_qaddr_r] <= 1'b1;
@@ -517,10 +534,22 @@ module gtm_queue_shaper
   assign o_shaped = look_shaped_r;
   assign o_open = !look_shaped_r || (gate_exact ? gate_vec[gate_idx] : look_late_open_r);
   assign o_soon = gate_exact && gate_vec[SOON];
+
+  // Cycles from the update to the open cycle of a bucket that opens soon.
+  // The open flags rise once and stay, so the first one set is the open
+  // cycle.
+  always_comb begin
+    o_open_wait = '0;
+    for (int cycles = SOON; cycles >= 1; cycles--) begin
+      if (gate_vec[cycles] && 4'(cycles) > gate_idx) begin
+        o_open_wait = SOON_WAIT_W'(cycles - int'(gate_idx));
+      end
+    end
+  end
   // A cold operation about to enter the level stages takes the slot that a
   // hot charge would need, and the scheduler then waits with that charge.
-  assign o_hot = look_hit_r && (look_hist_hot_r ? look_age_r >= age_t'(HOT_Y_AGE)
-      : look_age_r >= age_t'(COLD_Y_AGE));
+  assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= age_t'(HOT_Y_AGE)
+      : look_age_r >= age_t'(COLD_Y_AGE)) : record_rdata.full;
   assign o_busy = c_op_r[4].valid;
   assign o_reply_due = look_hit_r && look_hist_hot_r && look_age_r < age_t'(HOT_REPLY_AGE);
 
@@ -541,19 +570,19 @@ module gtm_queue_shaper
       .i_wdata(params_wdata)
   );
 
-  assign bucket_wdata = '{level: result_level_r, when: result_op_r.when};
+  assign record_wdata = '{bucket: '{level: result_level_r, when: result_op_r.when}, full: result_full_r};
 
   gtm_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
-      .WIDTH($bits(bucket_t))
+      .WIDTH($bits(record_t))
   ) u_bucket_ram (
       .i_clk  (i_clk),
       .i_re   (read_en),
       .i_raddr(read_addr),
-      .o_rdata(bucket_rdata),
+      .o_rdata(record_rdata),
       .i_we   (result_op_r.valid),
       .i_waddr(result_op_r.qaddr),
-      .i_wdata(bucket_wdata)
+      .i_wdata(record_wdata)
   );
 
   // Issue. The read missed the results of the last three cycles, which are
@@ -566,7 +595,7 @@ module gtm_queue_shaper
     end else if (written_op_r.valid && written_op_r.qaddr == read_qaddr_r) begin
       base = '{level: written_level_r, when: written_op_r.when};
     end else begin
-      base = bucket_rdata;
+      base = record_rdata.bucket;
     end
   end
 
@@ -733,6 +762,7 @@ module gtm_queue_shaper
 
   always_ff @(posedge i_clk) begin
     result_level_r  <= y_level;
+    result_full_r   <= y_capped_r && y_charge_r == '0;
     result_far_r    <= !y_soon[SOON];
     result_debt_r   <= DEBT_W'(-y_level);
     result_recip_r  <= y_recip_r;
@@ -848,10 +878,12 @@ module gtm_queue_shaper
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_op_valid && i_op_charge |-> i_op_len != '0 && i_op_len <= len_t'(MTU_BYTES));
 
-  // A hot charge refers to the latest operation, whose result is in reach
+  // A hot charge refers to the latest operation, whose result is in reach,
+  // or to a full record
   a_hot_elapsed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue.valid && issue.hot |-> issue_elapsed == time_t'(look_age_r));
+      issue.valid && issue.hot |-> issue_elapsed == time_t'(look_age_r)
+      || !look_hit_r && record_rdata.full && base.level == level_t'({issue_params.burst, FRAC_W'(0)}));
 
   a_hot_bypass_is_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

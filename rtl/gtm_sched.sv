@@ -66,6 +66,11 @@ module gtm_sched
     output logic o_init_done
 );
 
+  // A queue bucket that opens within this many cycles of its charge keeps its
+  // queue listed
+  localparam int QUEUE_SOON = 15;
+  localparam int SOON_WAIT_W = $clog2(QUEUE_SOON + 1);
+
   logic                               pick_valid;
   port_t                              pick_port;
   logic  [NUM_PORTS-1:0][CLASS_W-1:0] port_cls;
@@ -109,6 +114,9 @@ module gtm_sched
   logic                               expire_valid;
   qid_t                               expire_qid;
   logic                               expire_ready;
+  logic                               opened_valid;
+  logic  [SOON_WAIT_W-1:0]            open_wait;
+  qid_t                               opened_qid;
   logic                               shaper_init_done;
   logic                               wheel_init_done;
 
@@ -137,8 +145,9 @@ module gtm_sched
   );
 
   gtm_queue_sched #(
-      .NUM_QUEUES(NUM_QUEUES),
-      .TIME_W    (TIME_W)
+      .NUM_QUEUES (NUM_QUEUES),
+      .TIME_W     (TIME_W),
+      .SOON_WAIT_W(SOON_WAIT_W)
   ) u_queue_sched (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -175,6 +184,7 @@ module gtm_sched
       .i_shaped        (shaped),
       .i_open          (open),
       .i_soon          (soon),
+      .i_open_wait     (open_wait),
       .i_hot           (hot),
       .i_busy          (busy),
       .i_reply_due     (reply_due),
@@ -202,13 +212,16 @@ module gtm_sched
       .i_expire_valid  (expire_valid),
       .i_expire_qid    (expire_qid),
       .o_expire_ready  (expire_ready),
+      .o_opened_valid  (opened_valid),
+      .o_opened_qid    (opened_qid),
       .o_pick_enable   (pick_enable),
       .o_init_done     (init_done)
   );
 
   gtm_queue_shaper #(
       .NUM_QUEUES(NUM_QUEUES),
-      .TIME_W    (TIME_W)
+      .TIME_W    (TIME_W),
+      .SOON      (QUEUE_SOON)
   ) u_queue_shaper (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -222,6 +235,7 @@ module gtm_sched
       .o_shaped       (shaped),
       .o_open         (open),
       .o_soon         (soon),
+      .o_open_wait    (open_wait),
       .o_hot          (hot),
       .o_busy         (busy),
       .o_reply_due    (reply_due),
@@ -231,6 +245,8 @@ module gtm_sched
       .i_op_front     (op_front),
       .i_op_len       (op_len),
       .i_op_port      (op_port),
+      .i_opened_valid (opened_valid),
+      .i_opened_qid   (opened_qid),
       .i_refresh_valid(refresh_valid),
       .i_refresh_qid  (refresh_qid),
       .o_refresh_ready(refresh_ready),

@@ -8,7 +8,7 @@ module tb_queue_shaper
   localparam int NUM_QUEUES = 4096;
   localparam int NUM_TESTED = 24;
   localparam longint ONE = 64'd1 << RATE_FRAC_W;
-  localparam int SOON = 8;
+  localparam int SOON = 15;
   localparam longint CUT = 64'd1 << (TIME_W - 3);
   localparam longint WATCHDOG_CYCLES = 2000000;
   // Longest wait for a reply: the pipeline, a setting's hold and a scrub
@@ -89,6 +89,8 @@ module tb_queue_shaper
       .i_op_reply     (op_reply),
       .i_op_len       (op_len),
       .i_op_port      (op_port),
+      .i_opened_valid (1'b0),
+      .i_opened_qid   ('0),
       .i_refresh_valid(refresh_valid),
       .i_refresh_qid  (refresh_qid),
       .o_refresh_ready(refresh_ready),
