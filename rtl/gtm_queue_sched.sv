@@ -17,10 +17,12 @@ module gtm_queue_sched
     parameter int NUM_QUEUES = 4096,
     parameter int ACT_FIFO_DEPTH = 4,
     parameter int TIME_W = 32,
-    parameter int SOON_WAIT_W = 4
+    parameter int SOON_WAIT_W = 4,
+    parameter int NEXT_W = 5
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [TIME_W-1:0] i_time,
 
     // Activations from the queue manager
     input  logic i_act_valid,
@@ -75,6 +77,8 @@ module gtm_queue_sched
     input  logic  i_open,
     input  logic  i_soon,
     input  logic  [SOON_WAIT_W-1:0] i_open_wait,
+    input  logic                    i_next_valid,
+    input  logic  [NEXT_W-1:0]      i_next_wait,
     input  logic  i_hot,
     input  logic  i_busy,
     input  logic  i_reply_due,
@@ -131,6 +135,15 @@ module gtm_queue_sched
   // bucket is marked open two cycles before that update.
   localparam int REJOIN_LEAD = 6;
   localparam int OPEN_MARK_DELAY = REJOIN_LEAD - 2;
+  // A closed queue that has others behind it in its class waits in the wheel
+  // when its bucket opens this many cycles or more after the update, which
+  // leaves time to file it and bring it back to the front on time
+  localparam int PARK_MIN_WAIT = REJOIN_LEAD + 4;
+  localparam int PARK_DEPTH = 4;
+  // The foreseen open cycle assumes a next charge no larger than that of a
+  // packet of this length
+  localparam int FORESEE_LEN = 64;
+  localparam int PARK_LIMIT = 1;
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -337,11 +350,15 @@ module gtm_queue_sched
   logic                                act_joins;
 
   // Queues out of their lists: in flight or in the wheel, whether they hold
-  // packets, and whether their wheel wait was cut
+  // packets, whether their wheel wait was cut and whether they return to the
+  // front. These stay flip-flops because the replies, the expiry and the
+  // activation stage each read them for a different queue in one cycle.
   logic             [  NUM_QUEUES-1:0] away_r;
   logic             [  NUM_QUEUES-1:0] wheel_r;
   logic             [  NUM_QUEUES-1:0] pending_r;
   logic             [  NUM_QUEUES-1:0] cut_r;
+  logic             [  NUM_QUEUES-1:0] front_r;
+  logic                                upd_front;
   logic                                upd_base_serve;
   logic                                upd_slot_lost;
   logic                                upd_void;
@@ -376,8 +393,15 @@ module gtm_queue_sched
   open_mark_t                          open_mark_r        [1:OPEN_MARK_DELAY+1];
   logic                                upd_opening;
   logic                                upd_void_stay;
-  logic             [SOON_WAIT_W-1:0]  hold_left_r        [NUM_NODES];
-  logic             [SOON_WAIT_W-1:0]  hold_left_nxt      [NUM_NODES];
+  logic                                upd_park;
+  logic [TIME_W-1:0]                   park_time;
+  logic                                park_full;
+  logic                                park_empty;
+  logic [$clog2(PARK_DEPTH+1)-1:0]     park_count;
+  insert_t                             park_head;
+  logic             [NEXT_W-1:0]       hold_left_r        [NUM_NODES];
+  logic             [NEXT_W-1:0]       hold_left_nxt      [NUM_NODES];
+  logic                                upd_foresee;
 
   // Update stage seen with a same-cycle append to its own list
   logic                                upd_alone;
@@ -567,19 +591,24 @@ module gtm_queue_sched
   // that finds the refill stages taken by a cold one is voided the same way.
   assign upd_void = upd_base_serve && i_shaped && (!i_open || upd_slot_lost);
   assign upd_void_leave = upd_base_serve && i_shaped && !i_open && !i_soon && !upd_opening;
+  assign upd_park = upd_void && !upd_void_leave && i_soon && !upd_single
+      && i_open_wait >= SOON_WAIT_W'(PARK_MIN_WAIT);
   assign upd_sent = upd_deficit - deficit_t'(i_peek_len);
   assign upd_sent_pos = upd_sent > 0;
   assign upd_cold = upd_served && i_shaped && !i_hot && i_peek_more;
-  assign upd_away = upd_void_leave || upd_served && i_shaped && (!i_hot || !i_peek_more);
+  assign upd_away = upd_void_leave || upd_park
+      || upd_served && i_shaped && (!i_hot || !i_peek_more);
   assign upd_keep = (upd_frozen || upd_moved || upd_visit_r || upd_void) && !upd_gone;
   assign upd_after_send = upd_served ? upd_sent : upd_deficit;
   // This sum can wrap only when the queue stays, where it is not used
   assign upd_after_rotate = upd_after_send + deficit_t'(upd_quantum);
   assign upd_leave = upd_served && !i_peek_more || upd_gone || upd_migrate || upd_void_leave
-      || upd_cold;
+      || upd_park || upd_cold;
   // A voided queue whose bucket opens soon keeps its place at the head, and
-  // its class is held out of the class stage until the open cycle
-  assign upd_void_stay = upd_void && !upd_void_leave;
+  // its class is held out of the class stage until the open cycle. With
+  // other queues behind it and a longer wait, it goes to the wheel instead
+  // and comes back to the front.
+  assign upd_void_stay = upd_void && !upd_void_leave && !upd_park;
   assign upd_stay = upd_served && i_peek_more && upd_sent_pos && !upd_cold || upd_void_stay;
   assign upd_rotate = upd_valid_r && !upd_leave && !upd_stay;
 
@@ -603,7 +632,10 @@ module gtm_queue_sched
   assign o_op_valid = upd_served && i_shaped || upd_void_leave && !i_reply_due;
   assign o_op_charge = upd_served;
   assign o_op_reply = upd_away;
-  assign o_op_front = upd_cold && upd_sent_pos;
+  // A queue that goes out with deficit left keeps its turn, and comes back to
+  // the front of its class
+  assign upd_front = upd_void_leave || upd_park || upd_cold && upd_sent_pos;
+  assign o_op_front = upd_front;
   assign o_op_len = i_peek_len;
   assign o_op_port = upd_node_r[NODE_W-1-:PORT_W];
 
@@ -1007,13 +1039,22 @@ module gtm_queue_sched
   end
 
   // Class holds. The count is set so that the first pick after the hold
-  // has its update in the open cycle.
+  // has its update in the open cycle. A queue that stays at the head after
+  // its charge holds its class as its foreseen open cycle says, which saves
+  // the voided pick, unless the class has others to serve over a long wait.
+  assign upd_foresee = upd_served && upd_stay && i_shaped && i_next_valid
+      && i_next_wait > NEXT_W'(2) && i_peek_len >= len_t'(FORESEE_LEN)
+      && (upd_single || i_next_wait < NEXT_W'(PARK_MIN_WAIT));
+
   always_comb begin
     for (int node = 0; node < NUM_NODES; node++) begin
       hold_left_nxt[node] = hold_left_r[node] != '0 ? hold_left_r[node] - 1'b1 : '0;
     end
     if (upd_void_stay && i_soon && i_open_wait > SOON_WAIT_W'(1)) begin
-      hold_left_nxt[upd_node_r] = i_open_wait - SOON_WAIT_W'(2);
+      hold_left_nxt[upd_node_r] = NEXT_W'(i_open_wait) - NEXT_W'(2);
+    end
+    if (upd_foresee) begin
+      hold_left_nxt[upd_node_r] = i_next_wait - NEXT_W'(2);
     end
   end
 
@@ -1069,7 +1110,7 @@ module gtm_queue_sched
   assign o_refresh_qid = i_expire_qid;
   assign rejoin_push = open_take || expire_take && expire_rejoin;
   assign rejoin_push_data = open_take ? '{qid: i_open_qid, front: i_open_front}
-      : '{qid: i_expire_qid, front: 1'b0};
+      : '{qid: i_expire_qid, front: front_r[qaddr_t'(i_expire_qid)]};
   // Queues back from the wheel, whose buckets open when the mark leaves.
   // The update keeps such a queue listed, also one cycle after the mark
   // left, while the bucket flag is written.
@@ -1099,7 +1140,8 @@ module gtm_queue_sched
   assign o_opened_qid = open_mark_r[OPEN_MARK_DELAY].qid;
 
   assign replies_backed_up = rejoin_count > $bits(rejoin_count)'(REJOIN_LIMIT)
-      || insert_count > $bits(insert_count)'(INSERT_LIMIT);
+      || insert_count > $bits(insert_count)'(INSERT_LIMIT)
+      || park_count > $bits(park_count)'(PARK_LIMIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1107,10 +1149,16 @@ module gtm_queue_sched
       wheel_r   <= '0;
       pending_r <= '0;
       cut_r     <= '0;
+      front_r   <= '0;
     end else begin
       if (upd_away) begin
         away_r[upd_addr]    <= 1'b1;
-        pending_r[upd_addr] <= i_peek_more || upd_void_leave;
+        pending_r[upd_addr] <= i_peek_more || upd_void_leave || upd_park;
+        front_r[upd_addr]   <= upd_front;
+      end
+      if (upd_park) begin
+        wheel_r[upd_addr] <= 1'b1;
+        cut_r[upd_addr]   <= 1'b0;
       end
       if (closed_take) begin
         wheel_r[qaddr_t'(i_closed_qid)] <= 1'b1;
@@ -1156,7 +1204,7 @@ module gtm_queue_sched
       .i_push (closed_take),
       .i_data ({i_closed_qid, insert_push_time}),
       .o_full (insert_full),
-      .i_pop  (o_insert_valid && i_insert_ready),
+      .i_pop  (o_insert_valid && i_insert_ready && park_empty),
       .o_data (insert_head),
       .o_empty(insert_empty),
       .o_count(insert_count)
@@ -1166,9 +1214,27 @@ module gtm_queue_sched
   assign insert_push_time = i_closed_cut ? i_closed_time
       : i_closed_time - (TIME_W)'(REJOIN_LEAD);
 
-  assign o_insert_valid = !insert_empty;
-  assign o_insert_qid = insert_head.qid;
-  assign o_insert_time = insert_head.time_at;
+  // Parked queues, filed ahead of the closed replies
+  assign park_time = i_time + TIME_W'(i_open_wait) - TIME_W'(REJOIN_LEAD);
+
+  gtm_fifo #(
+      .DEPTH(PARK_DEPTH),
+      .WIDTH($bits(insert_t))
+  ) u_park_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (upd_park),
+      .i_data ({upd_qid_r, park_time}),
+      .o_full (park_full),
+      .i_pop  (i_insert_ready && !park_empty),
+      .o_data (park_head),
+      .o_empty(park_empty),
+      .o_count(park_count)
+  );
+
+  assign o_insert_valid = !park_empty || !insert_empty;
+  assign o_insert_qid = park_empty ? insert_head.qid : park_head.qid;
+  assign o_insert_time = park_empty ? insert_head.time_at : park_head.time_at;
 
   // Link write port. A rotation was registered in the cycle before, so it
   // goes ahead of the activation decided now.
@@ -1319,7 +1385,8 @@ module gtm_queue_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin_push |-> !rejoin_full);
 
   a_insert_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_take |-> !insert_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (closed_take |-> !insert_full) and (upd_park |-> !park_full));
 
   a_one_reply_each :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

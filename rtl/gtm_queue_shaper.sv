@@ -13,7 +13,8 @@ module gtm_queue_shaper
     parameter int NUM_QUEUES = 4096,
     parameter int TIME_W = 32,
     parameter int SOON = 15,
-    localparam int SOON_WAIT_W = $clog2(SOON + 1)
+    localparam int SOON_WAIT_W = $clog2(SOON + 1),
+    localparam int NEXT_W = $clog2(2 * SOON + 1)
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -37,6 +38,10 @@ module gtm_queue_shaper
     output logic o_open,
     output logic o_soon,
     output logic [SOON_WAIT_W-1:0] o_open_wait,
+    // Open cycle after the charge of this update, foreseen by the charge
+    // before it, in cycles from the update
+    output logic              o_next_valid,
+    output logic [NEXT_W-1:0] o_next_wait,
     output logic o_hot,
     output logic o_busy,
     output logic o_reply_due,
@@ -86,9 +91,13 @@ module gtm_queue_shaper
   localparam int RECIP_SHIFT = 43;
   // Operations of the last HIST cycles, and the cycles in which a result
   // tells whether the bucket is open
-  localparam int HIST = 15;
+  localparam int HIST = 31;
   localparam int AGE_W = $clog2(HIST + 1);
   localparam int HOT_Y_AGE = 2;
+  // Span of the open cycle foreseen for the next charge
+  localparam int NEXT_SPAN = 2 * SOON;
+  // Length of packet whose charge the foresight assumes at most
+  localparam int FORESEE_LEN = 64;
   localparam int COLD_Y_AGE = 6;
   // A hot operation's closed reply comes this many cycles after its issue
   localparam int HOT_REPLY_AGE = 10;
@@ -110,6 +119,12 @@ module gtm_queue_shaper
   typedef logic [SHAPER_CHARGE_W-1:0] charge_t;
   typedef logic [AGE_W-1:0] age_t;
   typedef logic [SOON:0] soon_t;
+  typedef logic [NEXT_SPAN:0] next_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [NEXT_W-1:0] cycle;
+  } next_open_t;
 
   typedef struct packed {
     logic [RATE_W-1:0]         rate;
@@ -220,7 +235,7 @@ module gtm_queue_shaper
   op_t                       issue;
   logic                      issue_set;
   logic                      issue_cold;
-  logic     [RATE_W+3:0]     hot_prod;
+  logic     [RATE_W+AGE_W-1:0] hot_prod;
 
   // Cold stages
   op_t                       c_op_r      [1:4];
@@ -243,6 +258,17 @@ module gtm_queue_shaper
   level_t                    x_level_r;
   prod_t                     x_prod_r;
   charge_t                   x_charge_r;
+  charge_t                   x_foresee_r;
+  sum_t                      x_key_next  [NEXT_SPAN+1];
+  next_t                     y_next_sum_r;
+  next_t                     y_next_burst_r;
+  logic                      y_foresee_r;
+  next_t                     y_next;
+  next_open_t                y_next_open;
+  next_open_t                next_hist_r [1:NEXT_SPAN];
+  next_open_t                gate_next;
+  charge_t                   issue_foresee;
+  logic signed [SHAPER_CHARGE_W+1:0] foresee_sum;
   op_t                       y_op_r;
   logic     [BURST_W-1:0]    y_burst_r;
   logic [SHAPER_RECIP_W-1:0] y_recip_r;
@@ -491,6 +517,21 @@ module gtm_queue_shaper
     end
   end
 
+  // Open cycles foreseen by hot charges, by age
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int age = 1; age <= NEXT_SPAN; age++) begin
+        next_hist_r[age] <= '0;
+      end
+    end else begin
+      for (int age = 2; age <= NEXT_SPAN; age++) begin
+        next_hist_r[age] <= next_hist_r[age-1];
+      end
+      next_hist_r[1] <= '0;
+      next_hist_r[HOT_Y_AGE+1] <= y_op_r.valid && y_op_r.hot ? y_next_open : '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int age = 2; age <= SOON; age++) begin
       soon_hist_r[age] <= soon_hist_r[age-1];
@@ -546,6 +587,19 @@ module gtm_queue_shaper
       end
     end
   end
+  // Foresight for the charge of this update, from the hot charge before it
+  always_comb begin
+    gate_next = '0;
+    if (look_hit_r && look_hist_hot_r && look_age_r >= age_t'(HOT_Y_AGE)
+        && look_age_r <= age_t'(NEXT_SPAN)) begin
+      gate_next = look_age_r == age_t'(HOT_Y_AGE) ? y_next_open : next_hist_r[look_age_r];
+    end
+  end
+
+  assign o_next_valid = gate_next.valid;
+  assign o_next_wait = gate_next.cycle > NEXT_W'(look_age_r) ? gate_next.cycle - NEXT_W'(look_age_r)
+      : '0;
+
   // A cold operation about to enter the level stages takes the slot that a
   // hot charge would need, and the scheduler then waits with that charge.
   assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= age_t'(HOT_Y_AGE)
@@ -626,12 +680,23 @@ module gtm_queue_shaper
   assign issue_elapsed = issue_set ? '0 : i_time - base.when;
   assign issue_charge = i_op_valid && i_op_charge && charge_sum > 0 ? charge_t'(charge_sum) : '0;
 
-  // Hot refill: rate times at most 15 cycles, from four shifted copies
+  // The next charge is foreseen as the smaller of this one and the charge of
+  // a short packet, so that a longer next packet only makes the foreseen
+  // open cycle early
+  assign foresee_sum = (SHAPER_CHARGE_W + 2)'(FORESEE_LEN)
+      + (SHAPER_CHARGE_W + 2)'($signed(i_cfg.port[i_op_port].overhead));
+  assign issue_foresee = foresee_sum <= 0 ? '0
+      : charge_t'(foresee_sum) < issue_charge ? charge_t'(foresee_sum) : issue_charge;
+
+  // Hot refill: rate times at most 31 cycles, from five shifted copies. The
+  // elapsed time of a hot charge is the age of the latest operation, known
+  // from the look-up, which keeps the forwarded record off this path. A
+  // full record has no age and gets no refill.
   always_comb begin
     hot_prod = '0;
-    for (int bit_index = 0; bit_index < 4; bit_index++) begin
-      if (issue_elapsed[bit_index]) begin
-        hot_prod = hot_prod + ((RATE_W + 4)'(issue_params.rate) << bit_index);
+    for (int bit_index = 0; bit_index < AGE_W; bit_index++) begin
+      if (look_age_r[bit_index]) begin
+        hot_prod = hot_prod + ((RATE_W + AGE_W)'(issue_params.rate) << bit_index);
       end
     end
   end
@@ -699,11 +764,13 @@ module gtm_queue_shaper
       x_level_r  <= c_level_r[4];
       x_prod_r   <= c4_prod;
       x_charge_r <= c_charge_r[4];
+      x_foresee_r <= '0;
     end else begin
       x_params_r <= issue_params;
       x_level_r  <= issue_level;
       x_prod_r   <= prod_t'(hot_prod);
       x_charge_r <= issue_charge;
+      x_foresee_r <= issue_foresee;
     end
   end
 
@@ -717,6 +784,15 @@ module gtm_queue_shaper
   always_comb begin
     for (int cycles = 0; cycles <= SOON; cycles++) begin
       x_key[cycles] = sum_t'({x_charge_r, FRAC_W'(0)}) - sum_t'(x_params_r.rate) * sum_t'(cycles);
+    end
+  end
+
+  // The same after a second, foreseen charge, which refill makes exact for
+  // any cycle of that charge at or after this one's open cycle
+  always_comb begin
+    for (int cycles = 0; cycles <= NEXT_SPAN; cycles++) begin
+      x_key_next[cycles] = sum_t'({x_charge_r, FRAC_W'(0)}) + sum_t'({x_foresee_r, FRAC_W'(0)})
+          - sum_t'(x_params_r.rate) * sum_t'(cycles);
     end
   end
 
@@ -737,6 +813,22 @@ module gtm_queue_shaper
     for (int cycles = 0; cycles <= SOON; cycles++) begin
       y_open_sum_r[cycles]   <= x_sum >= x_key[cycles];
       y_open_burst_r[cycles] <= x_burst >= x_key[cycles];
+    end
+    y_foresee_r <= x_foresee_r != '0;
+    for (int cycles = 0; cycles <= NEXT_SPAN; cycles++) begin
+      y_next_sum_r[cycles]   <= x_sum >= x_key_next[cycles];
+      y_next_burst_r[cycles] <= x_burst >= x_key_next[cycles];
+    end
+  end
+
+  assign y_next = y_capped_r ? y_next_burst_r : y_next_sum_r;
+
+  always_comb begin
+    y_next_open = '0;
+    for (int cycles = NEXT_SPAN; cycles >= 0; cycles--) begin
+      if (y_next[cycles]) begin
+        y_next_open = '{valid: y_foresee_r, cycle: NEXT_W'(cycles)};
+      end
     end
   end
 

@@ -70,6 +70,7 @@ module gtm_sched
   // queue listed
   localparam int QUEUE_SOON = 15;
   localparam int SOON_WAIT_W = $clog2(QUEUE_SOON + 1);
+  localparam int NEXT_W = $clog2(2 * QUEUE_SOON + 1);
 
   logic                               pick_valid;
   port_t                              pick_port;
@@ -116,6 +117,8 @@ module gtm_sched
   logic                               expire_ready;
   logic                               opened_valid;
   logic  [SOON_WAIT_W-1:0]            open_wait;
+  logic                               next_valid;
+  logic  [NEXT_W-1:0]                 next_wait;
   qid_t                               opened_qid;
   logic                               shaper_init_done;
   logic                               wheel_init_done;
@@ -147,10 +150,12 @@ module gtm_sched
   gtm_queue_sched #(
       .NUM_QUEUES (NUM_QUEUES),
       .TIME_W     (TIME_W),
-      .SOON_WAIT_W(SOON_WAIT_W)
+      .SOON_WAIT_W(SOON_WAIT_W),
+      .NEXT_W     (NEXT_W)
   ) u_queue_sched (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_time          (i_time),
       .i_act_valid     (i_act_valid),
       .i_act           (i_act),
       .o_act_ready     (o_act_ready),
@@ -185,6 +190,8 @@ module gtm_sched
       .i_open          (open),
       .i_soon          (soon),
       .i_open_wait     (open_wait),
+      .i_next_valid    (next_valid),
+      .i_next_wait     (next_wait),
       .i_hot           (hot),
       .i_busy          (busy),
       .i_reply_due     (reply_due),
@@ -236,6 +243,8 @@ module gtm_sched
       .o_open         (open),
       .o_soon         (soon),
       .o_open_wait    (open_wait),
+      .o_next_valid   (next_valid),
+      .o_next_wait    (next_wait),
       .o_hot          (hot),
       .o_busy         (busy),
       .o_reply_due    (reply_due),

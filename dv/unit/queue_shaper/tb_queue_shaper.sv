@@ -81,6 +81,11 @@ module tb_queue_shaper
       .o_shaped       (shaped),
       .o_open         (open),
       .o_soon         (soon),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_open_wait    (),
+      .o_next_valid   (),
+      .o_next_wait    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_hot          (hot),
       .o_busy         (busy),
       .o_reply_due    (reply_due),

@@ -1412,25 +1412,31 @@ module tb_sched;
     drain("congested port");
     slow_port = -1;
 
-    // Queue buckets, run with +shape. A lone shaped queue on each of four
-    // ports at 100, 25 and 1 Gb/s and 10 Mb/s with 64-byte packets and a
-    // burst of one charge, next to two shaped and two unshaped queues in one
+    // Queue buckets, run with +shape. A lone shaped queue on each of six
+    // ports at 100, 25, 17.3, 13 and 1 Gb/s and 10 Mb/s with 64-byte packets
+    // and a burst of one charge, next to two shaped and two unshaped queues in one
     // class, and a queue whose packets come more often than its rate allows
     // but never pile up.
     if ($test$plusargs("shape")) begin
       gen_queues.delete();
       @(negedge clk);
       set_default_cfg();
-      for (int port = 3; port <= 8; port++) cfg.port[port].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      for (int port = 3; port <= 10; port++) cfg.port[port].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
       free_min = 2;
       free_max = 2;
       for (int index = 0; index < 4; index++) create(2900 + index, 3 + index, 0, 9216, LEN_SHORT);
       for (int index = 0; index < 4; index++) create(2910 + index, 7, 2, 3000, LEN_MEDIUM);
       create(2920, 8, 5, 9216, LEN_SHORT);
+      // Waits of 16.5 and 22 cycles, just past the soon window of the queue
+      // buckets, go through the wheel
+      create(2904, 9, 0, 9216, LEN_SHORT);
+      create(2905, 10, 0, 9216, LEN_SHORT);
       shape(2900, 493447529, 84, 1'b1);
       shape(2901, 123361882, 84, 1'b1);
       shape(2902, 4934475, 84, 1'b1);
       shape(2903, 49345, 84, 1'b1);
+      shape(2904, 85370000, 84, 1'b1);
+      shape(2905, 64148000, 84, 1'b1);
       shape(2910, 12000000, 1600, 1'b0);
       shape(2911, 80000000, 20000, 1'b0);
       shape(2920, 8388608, 84, 1'b0);
@@ -1441,7 +1447,7 @@ module tb_sched;
       // packet every 60 cycles against 84 of its rate when it holds none
       for (int step = 0; step < 60000; step++) begin
         @(negedge clk);
-        for (int qid = 2900; qid < 2904; qid++) begin
+        for (int qid = 2900; qid < 2906; qid++) begin
           int waiting;
           waiting = qm_q[qid].size();
           foreach (sched_enq[index]) if (sched_enq[index].qid == qid) waiting++;
@@ -1451,7 +1457,7 @@ module tb_sched;
         if (step % 60 == 0 && qm_q[2920].size() == 0)
           sched_enq.push_back('{cycle: cyc + 1, qid: 2920, len: 64});
       end
-      for (int qid = 2900; qid < 2904; qid++) begin
+      for (int qid = 2900; qid < 2906; qid++) begin
         real rate;
         rate = sh_pops[qid] > 1 ? real'(sh_bytes[qid]) / real'(cyc - sh_first[qid]) : 0.0;
         $display("MEASURED shaped queue %0d alone: %0.4f bytes per cycle against %0.4f, decisions 0 to %0d cycles after the ideal (bound %0d), %0d early",
