@@ -81,6 +81,7 @@ module gtm_queue_sched
     input  logic  [NEXT_W-1:0]      i_next_wait,
     input  logic  i_hot,
     input  logic  i_busy,
+    input  logic  i_defer,
     input  logic  i_reply_due,
     output logic  o_op_valid,
     output logic  o_op_charge,
@@ -1039,7 +1040,8 @@ module gtm_queue_sched
   end
 
   // Class holds. The count is set so that the first pick after the hold
-  // has its update in the open cycle. A queue that stays at the head after
+  // has its update in the open cycle. A deferred charge holds its class for
+  // one cycle, so the next update of its queue finds its result. A queue that stays at the head after
   // its charge holds its class as its foreseen open cycle says, which saves
   // the voided pick, unless the class has others to serve over a long wait.
   assign upd_foresee = upd_served && upd_stay && i_shaped && i_next_valid
@@ -1055,6 +1057,8 @@ module gtm_queue_sched
     end
     if (upd_foresee) begin
       hold_left_nxt[upd_node_r] = i_next_wait - NEXT_W'(2);
+    end else if (upd_served && i_shaped && i_hot && i_defer) begin
+      hold_left_nxt[upd_node_r] = NEXT_W'(1);
     end
   end
 

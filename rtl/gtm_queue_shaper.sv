@@ -44,6 +44,7 @@ module gtm_queue_shaper
     output logic [NEXT_W-1:0] o_next_wait,
     output logic o_hot,
     output logic o_busy,
+    output logic o_defer,
     output logic o_reply_due,
 
     // Operation of the update: a charge of the packet taken, or a refresh
@@ -96,6 +97,10 @@ module gtm_queue_shaper
   localparam int HOT_Y_AGE = 2;
   // Span of the open cycle foreseen for the next charge
   localparam int NEXT_SPAN = 2 * SOON;
+  // Cycles after an operation in which its result tells exactly whether the
+  // bucket is open, which covers the foreseen open cycles
+  localparam int OPEN_SPAN = NEXT_SPAN;
+  localparam int SPAN_W = $clog2(OPEN_SPAN + 1);
   // Length of packet whose charge the foresight assumes at most
   localparam int FORESEE_LEN = 64;
   localparam int COLD_Y_AGE = 6;
@@ -118,7 +123,7 @@ module gtm_queue_shaper
   typedef logic [PROD_W-1:0] prod_t;
   typedef logic [SHAPER_CHARGE_W-1:0] charge_t;
   typedef logic [AGE_W-1:0] age_t;
-  typedef logic [SOON:0] soon_t;
+  typedef logic [OPEN_SPAN:0] soon_t;
   typedef logic [NEXT_SPAN:0] next_t;
 
   typedef struct packed {
@@ -148,6 +153,7 @@ module gtm_queue_shaper
   typedef struct packed {
     logic   valid;
     logic   hot;
+    logic   deferred;
     logic   early;
     logic   late;
     logic   front;
@@ -159,6 +165,7 @@ module gtm_queue_shaper
     logic   valid;
     qaddr_t qaddr;
     logic   hot;
+    logic   deferred;
   } hist_t;
 
   // Level written in the cycle before, which a read of that cycle missed
@@ -208,15 +215,18 @@ module gtm_queue_shaper
   logic                      look_hit_r;
   age_t                      look_age_r;
   logic                      look_hist_hot_r;
+  logic                      look_deferred_r;
+  logic                      look_deferred;
+  age_t                      look_y_age;
   logic                      look_hit;
   age_t                      look_age;
   logic                      look_hist_hot;
   hist_t                     hist_r      [1:HIST];
-  soon_t                     soon_hist_r [1:SOON];
+  soon_t                     soon_hist_r [1:OPEN_SPAN];
   logic                      gate_exact;
   soon_t                     gate_hist;
   soon_t                     gate_vec;
-  logic     [3:0]            gate_idx;
+  logic     [SPAN_W-1:0]     gate_idx;
 
   // RAMs
   params_t                   params_rdata;
@@ -252,8 +262,16 @@ module gtm_queue_shaper
   logic     [30:0]           c4_high_sum;
   prod_t                     c4_prod;
 
-  // Level stages
+  // Level stages, and the slot of a deferred hot charge
   op_t                       x_op_r;
+  logic                      defer_take;
+  logic                      defer_valid_r;
+  op_t                       defer_op_r;
+  params_t                   defer_params_r;
+  level_t                    defer_level_r;
+  prod_t                     defer_prod_r;
+  charge_t                   defer_charge_r;
+  charge_t                   defer_foresee_r;
   params_t                   x_params_r;
   level_t                    x_level_r;
   prod_t                     x_prod_r;
@@ -279,7 +297,7 @@ module gtm_queue_shaper
   soon_t                     y_open_burst_r;
   sum_t                      x_sum;
   sum_t                      x_burst;
-  sum_t                      x_key       [SOON+1];
+  sum_t                      x_key       [OPEN_SPAN+1];
   sum_t                      y_burst;
   sum_t                      y_charge;
   level_t                    y_level;
@@ -453,7 +471,7 @@ module gtm_queue_shaper
         touched_r[issue.qaddr] <= 1'b1;
       end
       if (y_op_r.valid) begin
-        late_open_r[y_op_r.qaddr] <= y_soon[SOON];
+        late_open_r[y_op_r.qaddr] <= y_soon[OPEN_SPAN];
       end
       if (i_opened_valid) begin
         late_open_r[qaddr_t'(i_opened_qid)] <= 1'b1;
@@ -475,11 +493,13 @@ module gtm_queue_shaper
     look_hit = 1'b0;
     look_age = '0;
     look_hist_hot = 1'b0;
+    look_deferred = 1'b0;
     for (int age = HIST - 1; age >= 1; age--) begin
       if (hist_r[age].valid && hist_r[age].qaddr == qaddr_t'(i_look_qid)) begin
         look_hit = 1'b1;
         look_age = age_t'(age + 1);
         look_hist_hot = hist_r[age].hot;
+        look_deferred = hist_r[age].deferred;
       end
     end
   end
@@ -501,6 +521,7 @@ module gtm_queue_shaper
     look_hit_r       <= look_hit;
     look_age_r       <= look_age;
     look_hist_hot_r  <= look_hist_hot;
+    look_deferred_r  <= look_deferred;
   end
 
   // Operations by age, and the open cycles of their results
@@ -510,7 +531,12 @@ module gtm_queue_shaper
         hist_r[age] <= '0;
       end
     end else begin
-      hist_r[1] <= '{valid: issue.valid, qaddr: issue.qaddr, hot: issue.hot};
+      hist_r[1] <= '{
+          valid: issue.valid,
+          qaddr: issue.qaddr,
+          hot: issue.hot,
+          deferred: issue.hot && defer_take
+      };
       for (int age = 2; age <= HIST; age++) begin
         hist_r[age] <= hist_r[age-1];
       end
@@ -528,17 +554,20 @@ module gtm_queue_shaper
         next_hist_r[age] <= next_hist_r[age-1];
       end
       next_hist_r[1] <= '0;
-      next_hist_r[HOT_Y_AGE+1] <= y_op_r.valid && y_op_r.hot ? y_next_open : '0;
+      next_hist_r[HOT_Y_AGE+1] <= y_op_r.valid && y_op_r.hot && !y_op_r.deferred ? y_next_open
+          : '0;
+      next_hist_r[HOT_Y_AGE+2] <= y_op_r.valid && y_op_r.hot && y_op_r.deferred ? y_next_open
+          : next_hist_r[HOT_Y_AGE+1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int age = 2; age <= SOON; age++) begin
+    for (int age = 2; age <= OPEN_SPAN; age++) begin
       soon_hist_r[age] <= soon_hist_r[age-1];
     end
     soon_hist_r[1] <= '0;
     if (y_op_r.valid && y_op_r.hot) begin
-      soon_hist_r[HOT_Y_AGE+1] <= y_soon;
+      soon_hist_r[HOT_Y_AGE+1+int'(y_op_r.deferred)] <= y_soon;
     end
     if (y_op_r.valid && !y_op_r.hot) begin
       soon_hist_r[COLD_Y_AGE+1] <= y_soon;
@@ -550,22 +579,25 @@ module gtm_queue_shaper
   // Soon cycles of a result already in the history, by its age
   always_comb begin
     gate_hist = '0;
-    for (int age = HOT_Y_AGE + 1; age <= SOON; age++) begin
+    for (int age = HOT_Y_AGE + 1; age <= OPEN_SPAN; age++) begin
       if (look_age_r == age_t'(age)) begin
         gate_hist = soon_hist_r[age];
       end
     end
   end
 
+  // A deferred hot charge reaches the level stage one cycle late
+  assign look_y_age = look_deferred_r ? age_t'(HOT_Y_AGE + 1) : age_t'(HOT_Y_AGE);
+
   always_comb begin
     gate_exact = 1'b0;
     gate_vec = '0;
-    gate_idx = look_age_r > age_t'(SOON) ? 4'(SOON) : 4'(look_age_r);
-    if (look_hit_r && look_age_r <= age_t'(SOON)) begin
-      if (look_hist_hot_r) begin
+    gate_idx = look_age_r > age_t'(OPEN_SPAN) ? SPAN_W'(OPEN_SPAN) : SPAN_W'(look_age_r);
+    if (look_hit_r && look_age_r <= age_t'(OPEN_SPAN)) begin
+      if (look_hist_hot_r && look_age_r >= look_y_age) begin
         gate_exact = 1'b1;
-        gate_vec = look_age_r == age_t'(HOT_Y_AGE) ? y_soon : gate_hist;
-      end else if (look_age_r >= age_t'(COLD_Y_AGE)) begin
+        gate_vec = look_age_r == look_y_age ? y_soon : gate_hist;
+      end else if (!look_hist_hot_r && look_age_r >= age_t'(COLD_Y_AGE)) begin
         gate_exact = 1'b1;
         gate_vec = look_age_r == age_t'(COLD_Y_AGE) ? y_soon : gate_hist;
       end
@@ -582,7 +614,7 @@ module gtm_queue_shaper
   always_comb begin
     o_open_wait = '0;
     for (int cycles = SOON; cycles >= 1; cycles--) begin
-      if (gate_vec[cycles] && 4'(cycles) > gate_idx) begin
+      if (gate_vec[cycles] && SPAN_W'(cycles) > gate_idx) begin
         o_open_wait = SOON_WAIT_W'(cycles - int'(gate_idx));
       end
     end
@@ -590,9 +622,9 @@ module gtm_queue_shaper
   // Foresight for the charge of this update, from the hot charge before it
   always_comb begin
     gate_next = '0;
-    if (look_hit_r && look_hist_hot_r && look_age_r >= age_t'(HOT_Y_AGE)
+    if (look_hit_r && look_hist_hot_r && look_age_r >= look_y_age
         && look_age_r <= age_t'(NEXT_SPAN)) begin
-      gate_next = look_age_r == age_t'(HOT_Y_AGE) ? y_next_open : next_hist_r[look_age_r];
+      gate_next = look_age_r == look_y_age ? y_next_open : next_hist_r[look_age_r];
     end
   end
 
@@ -600,12 +632,16 @@ module gtm_queue_shaper
   assign o_next_wait = gate_next.cycle > NEXT_W'(look_age_r) ? gate_next.cycle - NEXT_W'(look_age_r)
       : '0;
 
-  // A cold operation about to enter the level stages takes the slot that a
-  // hot charge would need, and the scheduler then waits with that charge.
-  assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= age_t'(HOT_Y_AGE)
+  // A hot charge that finds the level stage taken, by a cold operation or a
+  // deferred charge, waits one cycle in the deferred slot. When a cold
+  // operation follows in the next cycle too, there is no room, and the
+  // scheduler voids the charge.
+  assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= look_y_age
       : look_age_r >= age_t'(COLD_Y_AGE)) : record_rdata.full;
-  assign o_busy = c_op_r[4].valid;
-  assign o_reply_due = look_hit_r && look_hist_hot_r && look_age_r < age_t'(HOT_REPLY_AGE);
+  assign o_defer = c_op_r[4].valid || defer_valid_r;
+  assign o_busy = o_defer && c_op_r[3].valid;
+  assign o_reply_due = look_hit_r && look_hist_hot_r
+      && look_age_r < age_t'(HOT_REPLY_AGE + int'(look_deferred_r));
 
   // RAMs: settings, and level with the cycle it refers to
   assign params_we = o_set_ready;
@@ -749,27 +785,56 @@ module gtm_queue_shaper
   assign c4_prod = c4_high_sum >= 31'(2 ** (PROD_SAT_LOG2 - 32)) ? prod_t'(2 ** PROD_SAT_LOG2)
       : prod_t'({c4_high_sum[PROD_SAT_LOG2-33:0], c4_low_r[31:0]});
 
-  // Level stages: a hot issue and the last cold stage never meet
+  // Level stages. The last cold stage goes first, then a deferred hot
+  // charge, then the hot issue of this cycle.
+  assign defer_take = o_defer;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      x_op_r <= '0;
+      x_op_r        <= '0;
+      defer_valid_r <= 1'b0;
     end else begin
-      x_op_r <= c_op_r[4].valid ? c_op_r[4] : (issue.hot ? issue : '0);
+      if (c_op_r[4].valid) begin
+        x_op_r <= c_op_r[4];
+      end else if (defer_valid_r) begin
+        x_op_r <= defer_op_r;
+      end else begin
+        x_op_r <= issue.hot ? issue : '0;
+      end
+      defer_valid_r <= issue.hot && defer_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue.hot && defer_take) begin
+      defer_op_r          <= issue;
+      defer_op_r.deferred <= 1'b1;
+      defer_params_r      <= issue_params;
+      defer_level_r       <= issue_level;
+      defer_prod_r        <= prod_t'(hot_prod);
+      defer_charge_r      <= issue_charge;
+      defer_foresee_r     <= issue_foresee;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (c_op_r[4].valid) begin
-      x_params_r <= c_params_r[4];
-      x_level_r  <= c_level_r[4];
-      x_prod_r   <= c4_prod;
-      x_charge_r <= c_charge_r[4];
+      x_params_r  <= c_params_r[4];
+      x_level_r   <= c_level_r[4];
+      x_prod_r    <= c4_prod;
+      x_charge_r  <= c_charge_r[4];
       x_foresee_r <= '0;
+    end else if (defer_valid_r) begin
+      x_params_r  <= defer_params_r;
+      x_level_r   <= defer_level_r;
+      x_prod_r    <= defer_prod_r;
+      x_charge_r  <= defer_charge_r;
+      x_foresee_r <= defer_foresee_r;
     end else begin
-      x_params_r <= issue_params;
-      x_level_r  <= issue_level;
-      x_prod_r   <= prod_t'(hot_prod);
-      x_charge_r <= issue_charge;
+      x_params_r  <= issue_params;
+      x_level_r   <= issue_level;
+      x_prod_r    <= prod_t'(hot_prod);
+      x_charge_r  <= issue_charge;
       x_foresee_r <= issue_foresee;
     end
   end
@@ -782,7 +847,7 @@ module gtm_queue_shaper
   assign x_burst = sum_t'({x_params_r.burst, FRAC_W'(0)});
 
   always_comb begin
-    for (int cycles = 0; cycles <= SOON; cycles++) begin
+    for (int cycles = 0; cycles <= OPEN_SPAN; cycles++) begin
       x_key[cycles] = sum_t'({x_charge_r, FRAC_W'(0)}) - sum_t'(x_params_r.rate) * sum_t'(cycles);
     end
   end
@@ -810,7 +875,7 @@ module gtm_queue_shaper
     y_burst_r  <= x_params_r.burst;
     y_recip_r  <= x_params_r.recip;
     y_charge_r <= x_charge_r;
-    for (int cycles = 0; cycles <= SOON; cycles++) begin
+    for (int cycles = 0; cycles <= OPEN_SPAN; cycles++) begin
       y_open_sum_r[cycles]   <= x_sum >= x_key[cycles];
       y_open_burst_r[cycles] <= x_burst >= x_key[cycles];
     end
@@ -979,11 +1044,13 @@ module gtm_queue_shaper
 
   a_hot_bypass_is_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      look_valid_r && look_hit_r && look_hist_hot_r && look_age_r == age_t'(HOT_Y_AGE)
+      look_valid_r && look_hit_r && look_hist_hot_r && look_age_r == look_y_age
       |-> y_op_r.valid && y_op_r.hot && y_op_r.qaddr == read_qaddr_r);
 
+  // A deferred charge always enters the level stage in the next cycle
   a_level_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_op_r[4].valid && issue.hot));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(issue.hot && o_busy) && !(c_op_r[4].valid && defer_valid_r));
 
   a_level_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

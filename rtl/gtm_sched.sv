@@ -118,6 +118,7 @@ module gtm_sched
   logic                               opened_valid;
   logic  [SOON_WAIT_W-1:0]            open_wait;
   logic                               next_valid;
+  logic                               defer;
   logic  [NEXT_W-1:0]                 next_wait;
   qid_t                               opened_qid;
   logic                               shaper_init_done;
@@ -194,6 +195,7 @@ module gtm_sched
       .i_next_wait     (next_wait),
       .i_hot           (hot),
       .i_busy          (busy),
+      .i_defer         (defer),
       .i_reply_due     (reply_due),
       .o_op_valid      (op_valid),
       .o_op_charge     (op_charge),
@@ -247,6 +249,7 @@ module gtm_sched
       .o_next_wait    (next_wait),
       .o_hot          (hot),
       .o_busy         (busy),
+      .o_defer        (defer),
       .o_reply_due    (reply_due),
       .i_op_valid     (op_valid),
       .i_op_charge    (op_charge),

@@ -31,6 +31,7 @@ module tb_queue_shaper
     bit     cut;
     longint last_op;
     longint wait_since;
+    longint held_until;
   } queue_t;
 
   logic              clk;
@@ -47,6 +48,7 @@ module tb_queue_shaper
   logic              soon;
   logic              hot;
   logic              busy;
+  logic              defer;
   logic              reply_due;
   logic              op_valid;
   logic              op_charge;
@@ -83,11 +85,13 @@ module tb_queue_shaper
       .o_soon         (soon),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_open_wait    (),
+
       .o_next_valid   (),
       .o_next_wait    (),
       /* verilator lint_on PINCONNECTEMPTY */
       .o_hot          (hot),
       .o_busy         (busy),
+      .o_defer        (defer),
       .o_reply_due    (reply_due),
       .i_op_valid     (op_valid),
       .i_op_charge    (op_charge),
@@ -135,6 +139,7 @@ module tb_queue_shaper
   int     count_gates;
   int     count_quiet;
   int     count_busy;
+  int     count_deferred;
 
   initial begin
     clk = 1'b0;
@@ -278,6 +283,12 @@ module tb_queue_shaper
       op_port = port_t'($urandom_range(0, NUM_PORTS - 1));
       if (hot) count_hot++;
       else count_cold++;
+      // A deferred hot charge keeps its queue from the next pick, as the
+      // scheduler holds its class
+      if (hot && defer) begin
+        queue.held_until = cycle + 1;
+        count_deferred++;
+      end
       queue.level = level_at(queue, cycle) - longint'(length + overhead[op_port] > 0 ?
           length + overhead[op_port] : 0) * ONE;
       queue.since = cycle;
@@ -320,7 +331,8 @@ module tb_queue_shaper
     end else begin
       choice = $urandom_range(0, NUM_TESTED - 1);
     end
-    if (choice == prev_look || queues[choice].away || set_valid && set_index == choice) return;
+    if (choice == prev_look || queues[choice].away || set_valid && set_index == choice
+        || queues[choice].held_until >= cycle) return;
     look_valid = 1'b1;
     look_qid = qid_t'(queues[choice].qid);
     look_index = choice;
@@ -459,11 +471,11 @@ module tb_queue_shaper
       dut_time <= dut_time + 1'b1;
     end
 
-    $display("MEASURED queue buckets: %0d hot and %0d cold charges, %0d hot charges put off, %0d voids waiting, %0d voids refreshed, %0d voids with a reply due",
-             count_hot, count_cold, count_busy, count_void_soon, count_void_refresh, count_void_due);
+    $display("MEASURED queue buckets: %0d hot and %0d cold charges, %0d hot charges deferred, %0d put off, %0d voids waiting, %0d voids refreshed, %0d voids with a reply due",
+             count_hot, count_cold, count_deferred, count_busy, count_void_soon, count_void_refresh, count_void_due);
     $display("MEASURED queue buckets: %0d open and %0d closed replies, %0d cut, %0d settings, %0d gates checked, %0d quiet stretches",
              count_open_reply, count_closed_reply, count_cut, count_sets, count_gates, count_quiet);
-    if (count_hot == 0 || count_cold == 0 || count_void_soon == 0 || count_void_refresh == 0
+    if (count_hot == 0 || count_cold == 0 || count_deferred == 0 || count_void_soon == 0 || count_void_refresh == 0
         || count_void_due == 0 || count_open_reply == 0 || count_closed_reply == 0
         || count_sets == 0 || (TIME_W < 20 && count_cut == 0))
       error("a case was never reached");
