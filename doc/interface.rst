@@ -928,31 +928,67 @@ is below ``B``, nothing is lost.
 Queue buckets
 ~~~~~~~~~~~~~
 
-A shaped queue is sent only while its bucket is open. When a charge closes
-the bucket, what happens depends on how soon it opens again. If it opens
-within 8 cycles of the charge, the queue stays in its class list: a pick
-that finds the bucket still closed sends nothing, and the queue rotates to
-the tail with its deficit kept. Otherwise the queue leaves its class list,
-keeps its deficit and waits out of it. After the cycle its bucket opens, it
-rejoins the tail of its class list if it holds packets. A shaped-out queue
-that has emptied does not rejoin when its next packet arrives: it rejoins
-when its bucket opens, so a queue with sparse arrivals is held to its rate
-as well.
+A shaped queue is sent only while its bucket is open. After every charge
+the bucket pipeline works out, for each of the next 30 cycles, whether the
+bucket is open, so the scheduler knows the open cycle exactly whenever it
+comes within 30 cycles of the charge. What happens to a queue whose charge
+closes its bucket depends on how soon it opens again.
 
-A queue whose bucket stays open after a charge stays at the head while it
-has deficit, as without a shaper. When its previous charge was more than 15
-cycles before (the bucket is cold), the queue leaves its list for about 10
-cycles while its refill is computed, and the class goes on with the queues
-behind it. It then returns to the front of its class list with its deficit
-kept, not to the tail. A cold queue whose deficit is spent by the charge
-returns to the tail with its quantum added, as it would rotate. So the order of queues within a class is free within the fairness
-bound of Queues and scheduling, which holds for a shaped queue beside
-unshaped queues in one class as long as the shaped queue is backlogged and
-its bucket open.
+* It opens within 15 cycles (the soon window). The queue stays at the head
+  of its class list and keeps its deficit, and its class is held out of the
+  class stage until the open cycle, so the next decision of the class is
+  this queue's, in that cycle. A class that has other queues behind it and
+  a wait of 13 cycles or more sends the queue to the wheel instead (see
+  below), and serves the queues behind it meanwhile.
+* It opens later. The queue leaves its list and waits in the timing wheel.
+  It is filed at its open cycle minus the rejoin lead of 9 cycles, which is
+  the time from the wheel's expiry to the first decision the queue can get
+  when its class has nothing else to do (the wheel returns an entry at
+  least 3 cycles after its time, and the expiry takes 6 more cycles to
+  reach a decision). Its bucket is marked open in the cycle before that
+  decision, never earlier.
+
+A queue that waited with deficit left comes back to the front of its class
+list, so it keeps its turn. A queue whose deficit was spent comes back to
+the tail with its quantum added, as it would rotate. A shaped-out queue that
+has emptied does not rejoin when its next packet arrives: it rejoins when
+its bucket opens, so a queue with sparse arrivals is held to its rate as
+well.
+
+The scheduler does not wait for the result of a charge before it holds the
+class. The bucket pipeline also works out, for every charge, the open cycle
+that follows a second charge of the same queue, taking that second charge
+as the smaller of this one and the charge of a 64-byte packet. Because the
+refill is linear, that open cycle does not depend on when the second charge
+comes, as long as it comes at or after the first open cycle and the bucket
+does not fill up in between. So when the next packet is 64 bytes or longer,
+the class is held from its decision on, and a queue at any rate is picked in
+its open cycle without a decision in between. When the foreseen open cycle
+is early (a longer packet, or a bucket that filled up), the first pick
+finds the bucket closed and is voided: it sends and charges nothing, and the
+queue waits as above. A closing costs at most one voided decision.
+
+A charge is hot when the queue's bucket was charged, refreshed or set in
+the last 31 cycles, or when the last operation found it full. A hot charge
+takes its refill from shifts and adds and stays in the list. Any other
+charge is cold: the queue leaves its list for about 10 cycles while the
+refill multiply runs, and the class goes on with the queues behind it. It
+then returns to the front of its class list with its deficit kept, or to
+the tail with its quantum added when the charge spent its deficit. Two
+charges can meet in the level stage of the bucket pipeline, a cold one and
+a hot one. The hot one then waits one cycle, and its class is held for that
+cycle. When the cold pipeline holds two operations back to back, the hot
+charge is voided instead. So the order of queues within a class is free
+within the fairness bound of Queues and scheduling, which holds for a shaped
+queue beside unshaped queues in one class as long as the shaped queue is
+backlogged and its bucket open.
 
 Setting a queue bucket (``SET_SHAPER`` with ``TARGET`` 0) holds all
 decisions for 6 cycles, and every decision after its completion is charged
-to the new setting.
+to the new setting. A queue that waits in the wheel or for its bucket's
+result when its bucket is set comes back at once, since the setting fills
+the bucket. Its entry in the wheel gets a new generation tag, so the older
+entry is dropped when it returns, and the queue never comes back twice.
 
 The departure of a shaped packet is its dequeue decision. For a lone
 backlogged queue on its port (every other bucket unshaped or open, the

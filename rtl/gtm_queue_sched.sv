@@ -103,14 +103,20 @@ module gtm_queue_sched
     output qid_t              o_refresh_qid,
     input  logic              i_refresh_ready,
 
+    // Setting of a queue bucket, as it completes
+    input logic i_set_done,
+    input qid_t i_set_qid,
+
     // Timing wheel
-    output logic              o_insert_valid,
-    output qid_t              o_insert_qid,
-    output logic [TIME_W-1:0] o_insert_time,
-    input  logic              i_insert_ready,
-    input  logic              i_expire_valid,
-    input  qid_t              i_expire_qid,
-    output logic              o_expire_ready,
+    output logic                   o_insert_valid,
+    output qid_t                   o_insert_qid,
+    output logic [WHEEL_TAG_W-1:0] o_insert_tag,
+    output logic [     TIME_W-1:0] o_insert_time,
+    input  logic                   i_insert_ready,
+    input  logic                   i_expire_valid,
+    input  qid_t                   i_expire_qid,
+    input  logic [WHEEL_TAG_W-1:0] i_expire_tag,
+    output logic                   o_expire_ready,
 
     // Bucket of a queue back from the wheel, open from the next cycle on
     output logic o_opened_valid,
@@ -131,11 +137,13 @@ module gtm_queue_sched
   localparam int REJOIN_LIMIT = 16;
   localparam int INSERT_DEPTH = 16;
   localparam int INSERT_LIMIT = 1;
-  // A queue is filed in the wheel this many cycles ahead of its open cycle,
-  // the time from an expiry to the first update that can serve it. Its
-  // bucket is marked open two cycles before that update.
-  localparam int REJOIN_LEAD = 6;
-  localparam int OPEN_MARK_DELAY = REJOIN_LEAD - 2;
+  // A queue is filed in the wheel this many cycles ahead of its open cycle:
+  // the wheel returns an entry at least 3 cycles after its time, and the
+  // first update that can serve a returned queue comes 6 cycles after its
+  // expiry. Its bucket is marked open two cycles before that update.
+  localparam int WHEEL_RETURN = 3;
+  localparam int REJOIN_LEAD = WHEEL_RETURN + 6;
+  localparam int OPEN_MARK_DELAY = REJOIN_LEAD - WHEEL_RETURN - 2;
   // A closed queue that has others behind it in its class waits in the wheel
   // when its bucket opens this many cycles or more after the update, which
   // leaves time to file it and bring it back to the front on time
@@ -204,8 +212,9 @@ module gtm_queue_sched
   } act_stage_t;
 
   typedef struct packed {
-    qid_t              qid;
-    logic [TIME_W-1:0] time_at;
+    qid_t                   qid;
+    logic [WHEEL_TAG_W-1:0] tag;
+    logic [TIME_W-1:0]      time_at;
   } insert_t;
 
   typedef struct packed {
@@ -359,6 +368,12 @@ module gtm_queue_sched
   logic             [  NUM_QUEUES-1:0] pending_r;
   logic             [  NUM_QUEUES-1:0] cut_r;
   logic             [  NUM_QUEUES-1:0] front_r;
+  logic [WHEEL_TAG_W-1:0]              tag_r              [NUM_QUEUES];
+  logic                                expire_current;
+  logic                                set_refile;
+  logic                                set_rejoin_valid_r;
+  qid_t                                set_rejoin_qid_r;
+  logic                                set_push;
   logic                                upd_front;
   logic                                upd_base_serve;
   logic                                upd_slot_lost;
@@ -1107,14 +1122,55 @@ module gtm_queue_sched
       && !wheel_r[qaddr_t'(i_open_qid)];
   assign closed_take = i_closed_valid && away_r[qaddr_t'(i_closed_qid)]
       && !wheel_r[qaddr_t'(i_closed_qid)];
+  // An expiry whose tag is not its queue's current one is stale, left by a
+  // setting that brought the queue back early, and is dropped.
+  assign expire_current = i_expire_tag == tag_r[qaddr_t'(i_expire_qid)];
   assign expire_rejoin = !cut_r[qaddr_t'(i_expire_qid)];
-  assign o_expire_ready = expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready;
-  assign expire_take = i_expire_valid && o_expire_ready;
-  assign o_refresh_valid = i_expire_valid && !expire_rejoin;
+  assign o_expire_ready = !expire_current
+      || !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready);
+  assign expire_take = i_expire_valid && o_expire_ready && expire_current;
+  assign o_refresh_valid = i_expire_valid && expire_current && !expire_rejoin && !set_rejoin_valid_r;
   assign o_refresh_qid = i_expire_qid;
-  assign rejoin_push = open_take || expire_take && expire_rejoin;
-  assign rejoin_push_data = open_take ? '{qid: i_open_qid, front: i_open_front}
-      : '{qid: i_expire_qid, front: front_r[qaddr_t'(i_expire_qid)]};
+  assign set_push = set_rejoin_valid_r && !open_take;
+  assign rejoin_push = open_take || expire_take && expire_rejoin || set_push;
+  always_comb begin
+    if (open_take) begin
+      rejoin_push_data = '{qid: i_open_qid, front: i_open_front};
+    end else if (set_push) begin
+      rejoin_push_data = '{qid: set_rejoin_qid_r, front: front_r[qaddr_t'(set_rejoin_qid_r)]};
+    end else begin
+      rejoin_push_data = '{qid: i_expire_qid, front: front_r[qaddr_t'(i_expire_qid)]};
+    end
+  end
+
+  // A setting of a queue that waits in the wheel brings it back at once: the
+  // bucket is full again. Its tag changes, so that its entry in the wheel
+  // is dropped when it returns. A queue in flight meets the setting through
+  // its closed reply, which then names a past cycle.
+  assign set_refile = i_set_done && wheel_r[qaddr_t'(i_set_qid)]
+      && !(expire_take && i_expire_qid == i_set_qid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_rejoin_valid_r <= 1'b0;
+      set_rejoin_qid_r   <= '0;
+    end else if (set_refile) begin
+      set_rejoin_valid_r <= 1'b1;
+      set_rejoin_qid_r   <= i_set_qid;
+    end else if (set_push) begin
+      set_rejoin_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        tag_r[queue] <= '0;
+      end
+    end else if (set_refile) begin
+      tag_r[qaddr_t'(i_set_qid)] <= tag_r[qaddr_t'(i_set_qid)] + 1'b1;
+    end
+  end
   // Queues back from the wheel, whose buckets open when the mark leaves.
   // The update keeps such a queue listed, also one cycle after the mark
   // left, while the bucket flag is written.
@@ -1171,6 +1227,10 @@ module gtm_queue_sched
       if (expire_take) begin
         wheel_r[qaddr_t'(i_expire_qid)] <= 1'b0;
       end
+      if (set_refile) begin
+        wheel_r[qaddr_t'(i_set_qid)] <= 1'b0;
+        cut_r[qaddr_t'(i_set_qid)]   <= 1'b0;
+      end
       if (act_pop && act_r.rejoin) begin
         away_r[act_addr]    <= 1'b0;
         pending_r[act_addr] <= 1'b0;
@@ -1206,7 +1266,7 @@ module gtm_queue_sched
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (closed_take),
-      .i_data ({i_closed_qid, insert_push_time}),
+      .i_data ({i_closed_qid, tag_r[qaddr_t'(i_closed_qid)], insert_push_time}),
       .o_full (insert_full),
       .i_pop  (o_insert_valid && i_insert_ready && park_empty),
       .o_data (insert_head),
@@ -1228,7 +1288,7 @@ module gtm_queue_sched
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (upd_park),
-      .i_data ({upd_qid_r, park_time}),
+      .i_data ({upd_qid_r, tag_r[upd_addr], park_time}),
       .o_full (park_full),
       .i_pop  (i_insert_ready && !park_empty),
       .o_data (park_head),
@@ -1238,6 +1298,7 @@ module gtm_queue_sched
 
   assign o_insert_valid = !park_empty || !insert_empty;
   assign o_insert_qid = park_empty ? insert_head.qid : park_head.qid;
+  assign o_insert_tag = park_empty ? insert_head.tag : park_head.tag;
   assign o_insert_time = park_empty ? insert_head.time_at : park_head.time_at;
 
   // Link write port. A rotation was registered in the cycle before, so it
@@ -1383,7 +1444,10 @@ module gtm_queue_sched
 
   a_expire_from_wheel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_expire_valid |-> wheel_r[qaddr_t'(i_expire_qid)]);
+      i_expire_valid && expire_current |-> wheel_r[qaddr_t'(i_expire_qid)]);
+
+  a_one_set_rejoin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_refile |-> !set_rejoin_valid_r);
 
   a_rejoin_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin_push |-> !rejoin_full);

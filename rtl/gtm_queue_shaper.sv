@@ -109,6 +109,10 @@ module gtm_queue_shaper
   // Picks are held while a new setting passes the cold stages
   localparam int SET_HOLD = COLD_Y_AGE;
   localparam int SET_HOLD_W = $clog2(SET_HOLD + 1);
+  // Settings of the last few cycles, against which a closed reply of an
+  // operation issued before its queue's setting is sent back at once
+  localparam int SET_LOG = 4;
+  localparam int SET_REACH = 32;
   // A closed bucket waits at most a quarter of the horizon in the wheel
   localparam int CUT_LOG2 = TIME_W - 3;
   // The scrubber visits one queue per 2^SCRUB_SHIFT cycles, two rounds in
@@ -331,6 +335,10 @@ module gtm_queue_shaper
   logic                      w6_sticky_r;
   logic     [WAIT_W-1:0]     w7_wait_r;
   logic                      w7_cut;
+  logic                      set_log_valid_r [SET_LOG];
+  qaddr_t                    set_log_qaddr_r [SET_LOG];
+  time_t                     set_log_when_r  [SET_LOG];
+  logic                      w7_refile;
 
   logic                      init_done_r;
 
@@ -988,8 +996,44 @@ module gtm_queue_shaper
   end
 
   // Closed reply. A wait beyond the cut is shortened to it, and the queue is
-  // refreshed when the wheel gives it back.
+  // refreshed when the wheel gives it back. The reply of an operation made
+  // before a setting of its queue names a cycle already past, so the queue
+  // comes back at once and meets the new setting.
   assign w7_cut = w7_wait_r >= WAIT_W'(2 ** CUT_LOG2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int entry = 0; entry < SET_LOG; entry++) begin
+        set_log_valid_r[entry] <= 1'b0;
+      end
+    end else if (o_set_ready) begin
+      set_log_valid_r[0] <= 1'b1;
+      for (int entry = 1; entry < SET_LOG; entry++) begin
+        set_log_valid_r[entry] <= set_log_valid_r[entry-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_set_ready) begin
+      set_log_qaddr_r[0] <= hold_qaddr_r;
+      set_log_when_r[0]  <= i_time;
+      for (int entry = 1; entry < SET_LOG; entry++) begin
+        set_log_qaddr_r[entry] <= set_log_qaddr_r[entry-1];
+        set_log_when_r[entry]  <= set_log_when_r[entry-1];
+      end
+    end
+  end
+
+  always_comb begin
+    w7_refile = 1'b0;
+    for (int entry = 0; entry < SET_LOG; entry++) begin
+      if (set_log_valid_r[entry] && set_log_qaddr_r[entry] == w_op_r[7].qaddr
+          && time_t'(set_log_when_r[entry] - w_op_r[7].when) <= time_t'(SET_REACH)) begin
+        w7_refile = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1001,8 +1045,9 @@ module gtm_queue_shaper
 
   always_ff @(posedge i_clk) begin
     o_closed_qid  <= qid_t'(w_op_r[7].qaddr);
-    o_closed_time <= w_op_r[7].when + (w7_cut ? time_t'(2 ** CUT_LOG2) : time_t'(w7_wait_r));
-    o_closed_cut  <= w7_cut;
+    o_closed_time <= w7_refile ? w_op_r[7].when
+        : w_op_r[7].when + (w7_cut ? time_t'(2 ** CUT_LOG2) : time_t'(w7_wait_r));
+    o_closed_cut  <= w7_cut && !w7_refile;
   end
 
 `ifndef SYNTHESIS

@@ -114,7 +114,8 @@ module gtm_sched
   logic                               insert_ready;
   logic                               expire_valid;
   qid_t                               expire_qid;
-  logic  [WHEEL_TAG_W-1:0]            unused_expire_tag;
+  logic  [WHEEL_TAG_W-1:0]            insert_tag;
+  logic  [WHEEL_TAG_W-1:0]            expire_tag;
   logic                               expire_ready;
   logic                               opened_valid;
   logic  [SOON_WAIT_W-1:0]            open_wait;
@@ -215,12 +216,16 @@ module gtm_sched
       .o_refresh_valid (refresh_valid),
       .o_refresh_qid   (refresh_qid),
       .i_refresh_ready (refresh_ready),
+      .i_set_done      (i_queue_set_valid && o_queue_set_ready),
+      .i_set_qid       (i_queue_set.qid),
       .o_insert_valid  (insert_valid),
       .o_insert_qid    (insert_qid),
+      .o_insert_tag    (insert_tag),
       .o_insert_time   (insert_time),
       .i_insert_ready  (insert_ready),
       .i_expire_valid  (expire_valid),
       .i_expire_qid    (expire_qid),
+      .i_expire_tag    (expire_tag),
       .o_expire_ready  (expire_ready),
       .o_opened_valid  (opened_valid),
       .o_opened_qid    (opened_qid),
@@ -283,12 +288,12 @@ module gtm_sched
       .i_time        (i_time),
       .i_insert_valid(insert_valid),
       .i_insert_qid  (insert_qid),
-      .i_insert_tag  ('0),
+      .i_insert_tag  (insert_tag),
       .i_insert_time (insert_time),
       .o_insert_ready(insert_ready),
       .o_expire_valid(expire_valid),
       .o_expire_qid  (expire_qid),
-      .o_expire_tag  (unused_expire_tag),
+      .o_expire_tag  (expire_tag),
       .i_expire_ready(expire_ready),
       .o_init_done   (wheel_init_done)
   );
