@@ -931,15 +931,17 @@ Queue buckets
 A shaped queue is sent only while its bucket is open. After every charge
 the bucket pipeline works out, for each of the next 30 cycles, whether the
 bucket is open, so the scheduler knows the open cycle exactly whenever it
-comes within 30 cycles of the charge. What happens to a queue whose charge
+comes within 30 cycles of the charge. A bucket never reads open before its
+level is back to zero. What happens to a queue whose charge
 closes its bucket depends on how soon it opens again.
 
-* It opens within 15 cycles (the soon window). The queue stays at the head
-  of its class list and keeps its deficit, and its class is held out of the
-  class stage until the open cycle, so the next decision of the class is
-  this queue's, in that cycle. A class that has other queues behind it and
-  a wait of 13 cycles or more sends the queue to the wheel instead (see
-  below), and serves the queues behind it meanwhile.
+* It opens within 15 cycles (the soon window). When the queue is alone in
+  its class list, it stays at the head with its deficit, and its class is
+  held out of the class stage until the open cycle, so the next decision of
+  the class is this queue's, in that cycle. When other queues are behind
+  it, it waits in the wheel as below, so that the class serves them
+  meanwhile, and it comes back to the front. A wait shorter than the rejoin
+  lead then ends up to 9 cycles late.
 * It opens later. The queue leaves its list and waits in the timing wheel.
   It is filed at its open cycle minus the rejoin lead of 9 cycles, which is
   the time from the wheel's expiry to the first decision the queue can get
@@ -962,8 +964,9 @@ as the smaller of this one and the charge of a 64-byte packet. Because the
 refill is linear, that open cycle does not depend on when the second charge
 comes, as long as it comes at or after the first open cycle and the bucket
 does not fill up in between. So when the next packet is 64 bytes or longer,
-the class is held from its decision on, and a queue at any rate is picked in
-its open cycle without a decision in between. When the foreseen open cycle
+the class is held (or the queue sent to the wheel) from its decision on, and
+a queue at any rate is picked in its open cycle without a voided decision in
+between. When the foreseen open cycle
 is early (a longer packet, or a bucket that filled up), the first pick
 finds the bucket closed and is voided: it sends and charges nothing, and the
 queue waits as above. A closing costs at most one voided decision.
@@ -972,7 +975,8 @@ A charge is hot when the queue's bucket was charged, refreshed or set in
 the last 31 cycles, or when the last operation found it full. A hot charge
 takes its refill from shifts and adds and stays in the list. Any other
 charge is cold: the queue leaves its list for about 10 cycles while the
-refill multiply runs, and the class goes on with the queues behind it. It
+refill multiply runs (about 13 cycles), and the class goes on with the
+queues behind it. It
 then returns to the front of its class list with its deficit kept, or to
 the tail with its quantum added when the charge spent its deficit. Two
 charges can meet in the level stage of the bucket pipeline, a cold one and
@@ -984,11 +988,11 @@ queue beside unshaped queues in one class as long as the shaped queue is
 backlogged and its bucket open.
 
 Setting a queue bucket (``SET_SHAPER`` with ``TARGET`` 0) holds all
-decisions for 6 cycles, and every decision after its completion is charged
+decisions for 9 cycles, and every decision after its completion is charged
 to the new setting. A queue that waits in the wheel or for its bucket's
 result when its bucket is set comes back at once, since the setting fills
-the bucket. Its entry in the wheel gets a new generation tag, so the older
-entry is dropped when it returns, and the queue never comes back twice.
+the bucket. The queue's generation tag changes, so its older entry in the
+wheel is dropped when it returns, and the queue never comes back twice.
 
 The departure of a shaped packet is its dequeue decision. For a lone
 backlogged queue on its port (every other bucket unshaped or open, the

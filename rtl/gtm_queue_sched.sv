@@ -8,9 +8,11 @@
 // leaves that list and is activated again on its new node, and a class that
 // holds moved queues gets a visit of our own every 16 cycles, so it migrates
 // even when the class stage cannot pick it. A shaped queue is served only
-// while its bucket is open. It leaves its list while a cold refill is
-// computed, when it empties and when its bucket stays closed, and waits in
-// flight or in the wheel until its bucket reply or expiry brings it back.
+// while its bucket is open. A queue whose bucket opens soon stays at the
+// head and its class is held until the open cycle; it leaves its list while
+// a cold refill is computed, when it empties and when its bucket stays closed
+// longer, and waits in flight or in the wheel until its bucket reply or
+// expiry brings it back, to the front when it left with deficit.
 module gtm_queue_sched
   import gtm_pkg::*;
 #(
@@ -144,10 +146,6 @@ module gtm_queue_sched
   localparam int WHEEL_RETURN = 3;
   localparam int REJOIN_LEAD = WHEEL_RETURN + 6;
   localparam int OPEN_MARK_DELAY = REJOIN_LEAD - WHEEL_RETURN - 2;
-  // A closed queue that has others behind it in its class waits in the wheel
-  // when its bucket opens this many cycles or more after the update, which
-  // leaves time to file it and bring it back to the front on time
-  localparam int PARK_MIN_WAIT = REJOIN_LEAD + 4;
   localparam int PARK_DEPTH = 4;
   // The foreseen open cycle assumes a next charge no larger than that of a
   // packet of this length
@@ -418,6 +416,12 @@ module gtm_queue_sched
   logic             [NEXT_W-1:0]       hold_left_r        [NUM_NODES];
   logic             [NEXT_W-1:0]       hold_left_nxt      [NUM_NODES];
   logic                                upd_foresee;
+  logic             [   NUM_NODES-1:0] backlog_r;
+  logic             [   NUM_NODES-1:0] held_r;
+  logic                                upd_foresee_ok;
+  logic                                upd_serve_stays;
+  logic                                upd_serve_park;
+  logic                                upd_parks;
 
   // Update stage seen with a same-cycle append to its own list
   logic                                upd_alone;
@@ -608,31 +612,32 @@ module gtm_queue_sched
   assign upd_void = upd_base_serve && i_shaped && (!i_open || upd_slot_lost);
   assign upd_void_leave = upd_base_serve && i_shaped && !i_open && !i_soon && !upd_opening;
   assign upd_park = upd_void && !upd_void_leave && i_soon && !upd_single
-      && i_open_wait >= SOON_WAIT_W'(PARK_MIN_WAIT);
+      && i_open_wait > SOON_WAIT_W'(2);
   assign upd_sent = upd_deficit - deficit_t'(i_peek_len);
   assign upd_sent_pos = upd_sent > 0;
   assign upd_cold = upd_served && i_shaped && !i_hot && i_peek_more;
-  assign upd_away = upd_void_leave || upd_park
+  assign upd_away = upd_void_leave || upd_parks
       || upd_served && i_shaped && (!i_hot || !i_peek_more);
   assign upd_keep = (upd_frozen || upd_moved || upd_visit_r || upd_void) && !upd_gone;
   assign upd_after_send = upd_served ? upd_sent : upd_deficit;
   // This sum can wrap only when the queue stays, where it is not used
   assign upd_after_rotate = upd_after_send + deficit_t'(upd_quantum);
   assign upd_leave = upd_served && !i_peek_more || upd_gone || upd_migrate || upd_void_leave
-      || upd_park || upd_cold;
+      || upd_parks || upd_cold;
   // A voided queue whose bucket opens soon keeps its place at the head, and
-  // its class is held out of the class stage until the open cycle. With
-  // other queues behind it and a longer wait, it goes to the wheel instead
-  // and comes back to the front.
+  // its class is held out of the class stage until the open cycle. In a
+  // class with other queues it goes to the wheel instead, so that the class
+  // serves the others meanwhile, and comes back to the front.
   assign upd_void_stay = upd_void && !upd_void_leave && !upd_park;
-  assign upd_stay = upd_served && i_peek_more && upd_sent_pos && !upd_cold || upd_void_stay;
+  assign upd_serve_stays = upd_served && i_peek_more && upd_sent_pos && !upd_cold;
+  assign upd_stay = upd_serve_stays && !upd_serve_park || upd_void_stay;
   assign upd_rotate = upd_valid_r && !upd_leave && !upd_stay;
 
   // A queue leaving its list keeps a debt and drops a positive remainder, and
   // the quantum of its next visit is added now, so an activation never writes
   // the deficit.
   always_comb begin
-    if (upd_stay || upd_cold && upd_sent_pos) begin
+    if (upd_stay || upd_cold && upd_sent_pos || upd_serve_park) begin
       upd_store = upd_after_send;
     end else if (upd_keep) begin
       upd_store = upd_deficit;
@@ -647,10 +652,10 @@ module gtm_queue_sched
   // refresh for a queue going out whose last charge has no reply coming
   assign o_op_valid = upd_served && i_shaped || upd_void_leave && !i_reply_due;
   assign o_op_charge = upd_served;
-  assign o_op_reply = upd_away;
+  assign o_op_reply = upd_away && !upd_serve_park;
   // A queue that goes out with deficit left keeps its turn, and comes back to
   // the front of its class
-  assign upd_front = upd_void_leave || upd_park || upd_cold && upd_sent_pos;
+  assign upd_front = upd_void_leave || upd_parks || upd_cold && upd_sent_pos;
   assign o_op_front = upd_front;
   assign o_op_len = i_peek_len;
   assign o_op_port = upd_node_r[NODE_W-1-:PORT_W];
@@ -819,7 +824,7 @@ module gtm_queue_sched
   // is kept from being picked while it waits here, and it waits while that
   // node is being updated, so no head taken by a pick is moved.
   assign act_front = act_r.rejoin && act_r.front;
-  assign act_needs_link = act_front ? count_r[act_node] != '0 : o_backlog[act_node];
+  assign act_needs_link = act_front ? count_r[act_node] != '0 : backlog_r[act_node];
 
   // An append waits while a rotation holds the link write port. An append to
   // an empty list writes no link.
@@ -1056,12 +1061,15 @@ module gtm_queue_sched
 
   // Class holds. The count is set so that the first pick after the hold
   // has its update in the open cycle. A deferred charge holds its class for
-  // one cycle, so the next update of its queue finds its result. A queue that stays at the head after
-  // its charge holds its class as its foreseen open cycle says, which saves
-  // the voided pick, unless the class has others to serve over a long wait.
-  assign upd_foresee = upd_served && upd_stay && i_shaped && i_next_valid
-      && i_next_wait > NEXT_W'(2) && i_peek_len >= len_t'(FORESEE_LEN)
-      && (upd_single || i_next_wait < NEXT_W'(PARK_MIN_WAIT));
+  // one cycle, so the next update of its queue finds its result. A queue
+  // that would stay at the head after its charge holds its class as its
+  // foreseen open cycle says, which saves the voided pick, or with other
+  // queues in its class goes to the wheel at once.
+  assign upd_foresee_ok = upd_serve_stays && i_shaped && i_next_valid
+      && i_next_wait > NEXT_W'(2) && i_peek_len >= len_t'(FORESEE_LEN);
+  assign upd_foresee = upd_foresee_ok && upd_single;
+  assign upd_serve_park = upd_foresee_ok && !upd_single;
+  assign upd_parks = upd_park || upd_serve_park;
 
   always_comb begin
     for (int node = 0; node < NUM_NODES; node++) begin
@@ -1087,18 +1095,23 @@ module gtm_queue_sched
     end
   end
 
-  // Backlog flags kept beside the counts, for the start of the pick path
+  // Backlog flags kept beside the counts, for the start of the pick path.
+  // A held class is masked only on the way out, since appends read the
+  // flags as they are.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_backlog <= '0;
+      backlog_r <= '0;
+      held_r    <= '0;
     end else begin
       for (int node = 0; node < NUM_NODES; node++) begin
-        o_backlog[node] <= count_nxt[node] != '0 && !(visit_pick && node_t'(node) == visit_node_r)
-            && !(front_hold_nxt && node_t'(node) == front_node_nxt)
-            && hold_left_nxt[node] == '0;
+        backlog_r[node] <= count_nxt[node] != '0 && !(visit_pick && node_t'(node) == visit_node_r)
+            && !(front_hold_nxt && node_t'(node) == front_node_nxt);
+        held_r[node] <= hold_left_nxt[node] != '0;
       end
     end
   end
+
+  assign o_backlog = backlog_r & ~held_r;
 
   // Membership
   always_ff @(posedge i_clk) begin
@@ -1216,7 +1229,7 @@ module gtm_queue_sched
         pending_r[upd_addr] <= i_peek_more || upd_void_leave || upd_park;
         front_r[upd_addr]   <= upd_front;
       end
-      if (upd_park) begin
+      if (upd_parks) begin
         wheel_r[upd_addr] <= 1'b1;
         cut_r[upd_addr]   <= 1'b0;
       end
@@ -1279,7 +1292,8 @@ module gtm_queue_sched
       : i_closed_time - (TIME_W)'(REJOIN_LEAD);
 
   // Parked queues, filed ahead of the closed replies
-  assign park_time = i_time + TIME_W'(i_open_wait) - TIME_W'(REJOIN_LEAD);
+  assign park_time = i_time - TIME_W'(REJOIN_LEAD)
+      + (upd_serve_park ? TIME_W'(i_next_wait) : TIME_W'(i_open_wait));
 
   gtm_fifo #(
       .DEPTH(PARK_DEPTH),
@@ -1287,7 +1301,7 @@ module gtm_queue_sched
   ) u_park_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (upd_park),
+      .i_push (upd_parks),
       .i_data ({upd_qid_r, tag_r[upd_addr], park_time}),
       .o_full (park_full),
       .i_pop  (i_insert_ready && !park_empty),
@@ -1454,7 +1468,7 @@ module gtm_queue_sched
 
   a_insert_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (closed_take |-> !insert_full) and (upd_park |-> !park_full));
+      (closed_take |-> !insert_full) and (upd_parks |-> !park_full));
 
   a_one_reply_each :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,12 +1,12 @@
 // Maximum-rate buckets of the queues. Every charge, refresh and scrub of a
-// shaped queue is one operation down a single pipeline. A queue whose last
-// operation was at most 15 cycles ago (hot) gets its refill from shifts and
-// adds and reaches the level stages in the next cycle; any other operation
-// (cold) first goes through a multiply in 16-bit partial products. The level
-// stages cap, charge and find in which of the next eight cycles the bucket is
-// open, and a bucket closed beyond that gets its open cycle from the
-// reciprocal of its rate. The scheduler looks up its picked queue one cycle
-// ahead and sees the result of a hot charge by bypass in its update cycle.
+// shaped queue is one operation down a single pipeline. A charge within 31
+// cycles of the queue's last operation, or on a full record, is hot and gets
+// its refill from shifts and adds; any other operation goes through the
+// shared multiplier first. The level stages cap and charge, and tell for each
+// of the next 30 cycles whether the bucket is open, also after a second,
+// foreseen charge, which lets the scheduler hold the class until the open
+// cycle. A bucket closed beyond the soon window gets its open cycle from the
+// reciprocal of its rate.
 module gtm_queue_shaper
   import gtm_pkg::*;
 #(
@@ -103,7 +103,9 @@ module gtm_queue_shaper
   localparam int SPAN_W = $clog2(OPEN_SPAN + 1);
   // Length of packet whose charge the foresight assumes at most
   localparam int FORESEE_LEN = 64;
-  localparam int COLD_Y_AGE = 6;
+  // Cold stages: the operands, then the refill multiply
+  localparam int COLD_LAST = 1 + SHAPER_MUL_LATENCY;
+  localparam int COLD_Y_AGE = COLD_LAST + 2;
   // A hot operation's closed reply comes this many cycles after its issue
   localparam int HOT_REPLY_AGE = 10;
   // Picks are held while a new setting passes the cold stages
@@ -252,19 +254,13 @@ module gtm_queue_shaper
   logic     [RATE_W+AGE_W-1:0] hot_prod;
 
   // Cold stages
-  op_t                       c_op_r      [1:4];
-  params_t                   c_params_r  [1:4];
-  level_t                    c_level_r   [1:4];
-  charge_t                   c_charge_r  [1:4];
+  op_t                       c_op_r      [1:COLD_LAST];
+  params_t                   c_params_r  [1:COLD_LAST];
+  level_t                    c_level_r   [1:COLD_LAST];
+  charge_t                   c_charge_r  [1:COLD_LAST];
   logic     [31:0]           c1_elapsed_r;
-  logic     [31:0]           c2_pp_r     [4];
-  logic     [32:0]           c3_mid_r;
-  logic     [31:0]           c3_low_r;
-  logic     [29:0]           c3_high_r;
-  logic     [32:0]           c4_low_r;
-  logic     [30:0]           c4_high_r;
-  logic     [30:0]           c4_high_sum;
-  prod_t                     c4_prod;
+  logic     [RATE_W+31:0]    cold_product;
+  prod_t                     cold_prod;
 
   // Level stages, and the slot of a deferred hot charge
   op_t                       x_op_r;
@@ -319,21 +315,7 @@ module gtm_queue_shaper
 
   // Open cycle of a closed bucket
   op_t                       w_op_r      [2:7];
-  logic     [31:0]           w2_prod_r   [6];
-  logic     [31:0]           w3_a_r;
-  logic     [32:0]           w3_b_r;
-  logic     [32:0]           w3_c_r;
-  logic     [31:0]           w3_e_r;
-  logic     [32:0]           w4_low_r;
-  logic     [33:0]           w4_mid_r;
-  logic     [31:0]           w4_e_r;
-  logic     [16:0]           w5_mid_low_r;
-  logic     [34:0]           w5_mid_high_r;
-  logic                      w5_sticky_r;
-  logic     [50:0]           w5_high;
-  logic     [WAIT_W-1:0]     w6_wait_r;
-  logic                      w6_sticky_r;
-  logic     [WAIT_W-1:0]     w7_wait_r;
+  logic     [WAIT_W-1:0]     w7_wait;
   logic                      w7_cut;
   logic                      set_log_valid_r [SET_LOG];
   qaddr_t                    set_log_qaddr_r [SET_LOG];
@@ -646,8 +628,8 @@ module gtm_queue_shaper
   // scheduler voids the charge.
   assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= look_y_age
       : look_age_r >= age_t'(COLD_Y_AGE)) : record_rdata.full;
-  assign o_defer = c_op_r[4].valid || defer_valid_r;
-  assign o_busy = o_defer && c_op_r[3].valid;
+  assign o_defer = c_op_r[COLD_LAST].valid || defer_valid_r;
+  assign o_busy = o_defer && c_op_r[COLD_LAST-1].valid;
   assign o_reply_due = look_hit_r && look_hist_hot_r
       && look_age_r < age_t'(HOT_REPLY_AGE + int'(look_deferred_r));
 
@@ -745,15 +727,15 @@ module gtm_queue_shaper
     end
   end
 
-  // Cold stages: rate times elapsed in four 16-bit partial products
+  // Cold stages: rate times elapsed in the shared multiplier
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 1; stage <= 4; stage++) begin
+      for (int stage = 1; stage <= COLD_LAST; stage++) begin
         c_op_r[stage] <= '0;
       end
     end else begin
       c_op_r[1] <= issue_cold ? issue : '0;
-      for (int stage = 2; stage <= 4; stage++) begin
+      for (int stage = 2; stage <= COLD_LAST; stage++) begin
         c_op_r[stage] <= c_op_r[stage-1];
       end
     end
@@ -764,34 +746,26 @@ module gtm_queue_shaper
     c_level_r[1]  <= issue_level;
     c_charge_r[1] <= issue_charge;
     c1_elapsed_r  <= 32'(issue_elapsed);
-    for (int stage = 2; stage <= 4; stage++) begin
+    for (int stage = 2; stage <= COLD_LAST; stage++) begin
       c_params_r[stage] <= c_params_r[stage-1];
       c_level_r[stage]  <= c_level_r[stage-1];
       c_charge_r[stage] <= c_charge_r[stage-1];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    c2_pp_r[0] <= 32'(c_params_r[1].rate[15:0]) * 32'(c1_elapsed_r[15:0]);
-    c2_pp_r[1] <= 32'(c_params_r[1].rate[15:0]) * 32'(c1_elapsed_r[31:16]);
-    c2_pp_r[2] <= 32'(c_params_r[1].rate[29:16]) * 32'(c1_elapsed_r[15:0]);
-    c2_pp_r[3] <= 32'(c_params_r[1].rate[29:16]) * 32'(c1_elapsed_r[31:16]);
-  end
+  gtm_mul_pipe #(
+      .A_W  (RATE_W),
+      .B_W  (32),
+      .OUT_W(RATE_W + 32)
+  ) u_refill_mul (
+      .i_clk    (i_clk),
+      .i_a      (c_params_r[1].rate),
+      .i_b      (c1_elapsed_r),
+      .o_product(cold_product)
+  );
 
-  always_ff @(posedge i_clk) begin
-    c3_mid_r  <= 33'(c2_pp_r[1]) + 33'(c2_pp_r[2]);
-    c3_low_r  <= c2_pp_r[0];
-    c3_high_r <= c2_pp_r[3][29:0];
-  end
-
-  always_ff @(posedge i_clk) begin
-    c4_low_r  <= 33'(c3_low_r) + {1'b0, c3_mid_r[15:0], 16'h0000};
-    c4_high_r <= 31'(c3_high_r) + 31'(c3_mid_r[32:16]);
-  end
-
-  assign c4_high_sum = c4_high_r + 31'(c4_low_r[32]);
-  assign c4_prod = c4_high_sum >= 31'(2 ** (PROD_SAT_LOG2 - 32)) ? prod_t'(2 ** PROD_SAT_LOG2)
-      : prod_t'({c4_high_sum[PROD_SAT_LOG2-33:0], c4_low_r[31:0]});
+  assign cold_prod = cold_product >= (RATE_W + 32)'(2 ** PROD_SAT_LOG2) ? prod_t'(2 ** PROD_SAT_LOG2)
+      : prod_t'(cold_product);
 
   // Level stages. The last cold stage goes first, then a deferred hot
   // charge, then the hot issue of this cycle.
@@ -802,8 +776,8 @@ module gtm_queue_shaper
       x_op_r        <= '0;
       defer_valid_r <= 1'b0;
     end else begin
-      if (c_op_r[4].valid) begin
-        x_op_r <= c_op_r[4];
+      if (c_op_r[COLD_LAST].valid) begin
+        x_op_r <= c_op_r[COLD_LAST];
       end else if (defer_valid_r) begin
         x_op_r <= defer_op_r;
       end else begin
@@ -826,11 +800,11 @@ module gtm_queue_shaper
   end
 
   always_ff @(posedge i_clk) begin
-    if (c_op_r[4].valid) begin
-      x_params_r  <= c_params_r[4];
-      x_level_r   <= c_level_r[4];
-      x_prod_r    <= c4_prod;
-      x_charge_r  <= c_charge_r[4];
+    if (c_op_r[COLD_LAST].valid) begin
+      x_params_r  <= c_params_r[COLD_LAST];
+      x_level_r   <= c_level_r[COLD_LAST];
+      x_prod_r    <= cold_prod;
+      x_charge_r  <= c_charge_r[COLD_LAST];
       x_foresee_r <= '0;
     end else if (defer_valid_r) begin
       x_params_r  <= defer_params_r;
@@ -929,7 +903,7 @@ module gtm_queue_shaper
     result_level_r  <= y_level;
     result_full_r   <= y_capped_r && y_charge_r == '0;
     result_far_r    <= !y_soon[SOON];
-    result_debt_r   <= DEBT_W'(-y_level);
+    result_debt_r   <= y_op_r.valid && !y_soon[SOON] ? DEBT_W'(-y_level) : '0;
     result_recip_r  <= y_recip_r;
     written_level_r <= result_level_r;
   end
@@ -939,8 +913,9 @@ module gtm_queue_shaper
   assign o_open_qid = qid_t'(result_op_r.qaddr);
   assign o_open_front = result_op_r.front;
 
-  // Open cycle: debt times the reciprocal in six 16-bit partial products,
-  // shifted down by 43 and rounded up, so a bucket is never opened early
+  // Open cycle: debt times the reciprocal, shifted down by 43 and rounded
+  // up, so a bucket is never opened early. Only a closed bucket beyond the
+  // soon window has a debt, so the product always fits.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 2; stage <= 7; stage++) begin
@@ -955,51 +930,24 @@ module gtm_queue_shaper
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    w2_prod_r[0] <= 32'(result_debt_r[15:0]) * 32'(result_recip_r[15:0]);
-    w2_prod_r[1] <= 32'(result_debt_r[15:0]) * 32'(result_recip_r[31:16]);
-    w2_prod_r[2] <= 32'(result_debt_r[31:16]) * 32'(result_recip_r[15:0]);
-    w2_prod_r[3] <= 32'(result_debt_r[31:16]) * 32'(result_recip_r[31:16]);
-    w2_prod_r[4] <= 32'(result_debt_r[43:32]) * 32'(result_recip_r[15:0]);
-    w2_prod_r[5] <= 32'(result_debt_r[43:32]) * 32'(result_recip_r[31:16]);
-  end
-
-  // Weights 0, 16, 32 and 48
-  always_ff @(posedge i_clk) begin
-    w3_a_r <= w2_prod_r[0];
-    w3_b_r <= 33'(w2_prod_r[1]) + 33'(w2_prod_r[2]);
-    w3_c_r <= 33'(w2_prod_r[3]) + 33'(w2_prod_r[4]);
-    w3_e_r <= w2_prod_r[5];
-  end
-
-  always_ff @(posedge i_clk) begin
-    w4_low_r <= 33'(w3_a_r) + {1'b0, w3_b_r[15:0], 16'h0000};
-    w4_mid_r <= 34'(w3_c_r) + 34'(w3_b_r[32:16]);
-    w4_e_r   <= w3_e_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    w5_mid_low_r  <= 17'(w4_mid_r[15:0]) + 17'(w4_low_r[32]);
-    w5_mid_high_r <= 35'(w4_mid_r[33:16]) + 35'(w4_e_r);
-    w5_sticky_r   <= w4_low_r[31:0] != '0;
-  end
-
-  assign w5_high = {w5_mid_high_r + 35'(w5_mid_low_r[16]), w5_mid_low_r[15:0]};
-
-  always_ff @(posedge i_clk) begin
-    w6_wait_r   <= WAIT_W'(w5_high[50:RECIP_SHIFT-32]);
-    w6_sticky_r <= w5_sticky_r || w5_high[RECIP_SHIFT-33:0] != '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    w7_wait_r <= w6_wait_r + WAIT_W'(w6_sticky_r);
-  end
+  gtm_mul_pipe #(
+      .A_W     (DEBT_W),
+      .B_W     (SHAPER_RECIP_W),
+      .SHIFT   (RECIP_SHIFT),
+      .ROUND_UP(1'b1),
+      .OUT_W   (WAIT_W)
+  ) u_wait_mul (
+      .i_clk    (i_clk),
+      .i_a      (result_debt_r),
+      .i_b      (result_recip_r),
+      .o_product(w7_wait)
+  );
 
   // Closed reply. A wait beyond the cut is shortened to it, and the queue is
   // refreshed when the wheel gives it back. The reply of an operation made
   // before a setting of its queue names a cycle already past, so the queue
   // comes back at once and meets the new setting.
-  assign w7_cut = w7_wait_r >= WAIT_W'(2 ** CUT_LOG2);
+  assign w7_cut = w7_wait >= WAIT_W'(2 ** CUT_LOG2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1046,7 +994,7 @@ module gtm_queue_shaper
   always_ff @(posedge i_clk) begin
     o_closed_qid  <= qid_t'(w_op_r[7].qaddr);
     o_closed_time <= w7_refile ? w_op_r[7].when
-        : w_op_r[7].when + (w7_cut ? time_t'(2 ** CUT_LOG2) : time_t'(w7_wait_r));
+        : w_op_r[7].when + (w7_cut ? time_t'(2 ** CUT_LOG2) : time_t'(w7_wait));
     o_closed_cut  <= w7_cut && !w7_refile;
   end
 
@@ -1095,7 +1043,7 @@ module gtm_queue_shaper
   // A deferred charge always enters the level stage in the next cycle
   a_level_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(issue.hot && o_busy) && !(c_op_r[4].valid && defer_valid_r));
+      !(issue.hot && o_busy) && !(c_op_r[COLD_LAST].valid && defer_valid_r));
 
   a_level_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1108,10 +1056,6 @@ module gtm_queue_shaper
   a_elapsed_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue.valid && !issue_set |-> !issue_elapsed[TIME_W-1]);
-
-  a_wait_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_op_r[5].valid |-> w5_high[50:RECIP_SHIFT-32+WAIT_W-1] == '0);
 
   a_time_wide_enough :
   assert property (@(posedge i_clk) TIME_W >= 16 && TIME_W <= 32);
