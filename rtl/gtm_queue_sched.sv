@@ -154,6 +154,7 @@ module gtm_queue_sched
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [TIME_W-1:0] time_t;
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
   // Queue settings entry, written by commands only
@@ -654,7 +655,9 @@ module gtm_queue_sched
   assign o_op_charge = upd_served;
   assign o_op_reply = upd_away && !upd_serve_park;
   // A queue that goes out with deficit left keeps its turn, and comes back to
-  // the front of its class
+  // the front of its class. From the wheel only a queue that closed with
+  // deficit left does so, because a front append holds its class for a
+  // cycle, which a class of many cold queues coming back cannot afford.
   assign upd_front = upd_void_leave || upd_parks || upd_cold && upd_sent_pos;
   assign o_op_front = upd_front;
   assign o_op_len = i_peek_len;
@@ -1227,7 +1230,7 @@ module gtm_queue_sched
       if (upd_away) begin
         away_r[upd_addr]    <= 1'b1;
         pending_r[upd_addr] <= i_peek_more || upd_void_leave || upd_park;
-        front_r[upd_addr]   <= upd_front;
+        front_r[upd_addr]   <= upd_void_leave || upd_parks;
       end
       if (upd_parks) begin
         wheel_r[upd_addr] <= 1'b1;
@@ -1289,11 +1292,11 @@ module gtm_queue_sched
 
   // A cut wait is filed at the cut, where the refresh takes over
   assign insert_push_time = i_closed_cut ? i_closed_time
-      : i_closed_time - (TIME_W)'(REJOIN_LEAD);
+      : i_closed_time - time_t'(REJOIN_LEAD);
 
   // Parked queues, filed ahead of the closed replies
-  assign park_time = i_time - TIME_W'(REJOIN_LEAD)
-      + (upd_serve_park ? TIME_W'(i_next_wait) : TIME_W'(i_open_wait));
+  assign park_time = i_time - time_t'(REJOIN_LEAD)
+      + (upd_serve_park ? time_t'(i_next_wait) : time_t'(i_open_wait));
 
   gtm_fifo #(
       .DEPTH(PARK_DEPTH),
@@ -1459,6 +1462,11 @@ module gtm_queue_sched
   a_expire_from_wheel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_expire_valid && expire_current |-> wheel_r[qaddr_t'(i_expire_qid)]);
+
+  a_opened_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_set_done |-> int'(i_set_qid) < NUM_QUEUES)
+      and (i_expire_valid |-> int'(i_expire_qid) < NUM_QUEUES));
 
   a_one_set_rejoin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) set_refile |-> !set_rejoin_valid_r);

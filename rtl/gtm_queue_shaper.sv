@@ -1,8 +1,8 @@
 // Maximum-rate buckets of the queues. Every charge, refresh and scrub of a
 // shaped queue is one operation down a single pipeline. A charge within 31
 // cycles of the queue's last operation, or on a full record, is hot and gets
-// its refill from shifts and adds; any other operation goes through the
-// shared multiplier first. The level stages cap and charge, and tell for each
+// its refill from shifts and adds; any other operation goes through a
+// multiply in 16-bit partial products first. The level stages cap and charge, and tell for each
 // of the next 30 cycles whether the bucket is open, also after a second,
 // foreseen charge, which lets the scheduler hold the class until the open
 // cycle. A bucket closed beyond the soon window gets its open cycle from the
@@ -103,8 +103,10 @@ module gtm_queue_shaper
   localparam int SPAN_W = $clog2(OPEN_SPAN + 1);
   // Length of packet whose charge the foresight assumes at most
   localparam int FORESEE_LEN = 64;
-  // Cold stages: the operands, then the refill multiply
-  localparam int COLD_LAST = 1 + SHAPER_MUL_LATENCY;
+  // Cold stages. The refill multiply keeps its own three stages of 16-bit
+  // partial products, because the shared multiplier would add three cycles
+  // to every cold charge.
+  localparam int COLD_LAST = 4;
   localparam int COLD_Y_AGE = COLD_LAST + 2;
   // A hot operation's closed reply comes this many cycles after its issue
   localparam int HOT_REPLY_AGE = 10;
@@ -259,7 +261,13 @@ module gtm_queue_shaper
   level_t                    c_level_r   [1:COLD_LAST];
   charge_t                   c_charge_r  [1:COLD_LAST];
   logic     [31:0]           c1_elapsed_r;
-  logic     [RATE_W+31:0]    cold_product;
+  logic     [31:0]           c2_pp_r     [4];
+  logic     [32:0]           c3_mid_r;
+  logic     [31:0]           c3_low_r;
+  logic     [29:0]           c3_high_r;
+  logic     [32:0]           c4_low_r;
+  logic     [30:0]           c4_high_r;
+  logic     [30:0]           c4_high_sum;
   prod_t                     cold_prod;
 
   // Level stages, and the slot of a deferred hot charge
@@ -727,7 +735,7 @@ module gtm_queue_shaper
     end
   end
 
-  // Cold stages: rate times elapsed in the shared multiplier
+  // Cold stages: rate times elapsed in four 16-bit partial products
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 1; stage <= COLD_LAST; stage++) begin
@@ -753,19 +761,27 @@ module gtm_queue_shaper
     end
   end
 
-  gtm_mul_pipe #(
-      .A_W  (RATE_W),
-      .B_W  (32),
-      .OUT_W(RATE_W + 32)
-  ) u_refill_mul (
-      .i_clk    (i_clk),
-      .i_a      (c_params_r[1].rate),
-      .i_b      (c1_elapsed_r),
-      .o_product(cold_product)
-  );
+  always_ff @(posedge i_clk) begin
+    c2_pp_r[0] <= 32'(c_params_r[1].rate[15:0]) * 32'(c1_elapsed_r[15:0]);
+    c2_pp_r[1] <= 32'(c_params_r[1].rate[15:0]) * 32'(c1_elapsed_r[31:16]);
+    c2_pp_r[2] <= 32'(c_params_r[1].rate[29:16]) * 32'(c1_elapsed_r[15:0]);
+    c2_pp_r[3] <= 32'(c_params_r[1].rate[29:16]) * 32'(c1_elapsed_r[31:16]);
+  end
 
-  assign cold_prod = cold_product >= (RATE_W + 32)'(2 ** PROD_SAT_LOG2) ? prod_t'(2 ** PROD_SAT_LOG2)
-      : prod_t'(cold_product);
+  always_ff @(posedge i_clk) begin
+    c3_mid_r  <= 33'(c2_pp_r[1]) + 33'(c2_pp_r[2]);
+    c3_low_r  <= c2_pp_r[0];
+    c3_high_r <= c2_pp_r[3][29:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    c4_low_r  <= 33'(c3_low_r) + {1'b0, c3_mid_r[15:0], 16'h0000};
+    c4_high_r <= 31'(c3_high_r) + 31'(c3_mid_r[32:16]);
+  end
+
+  assign c4_high_sum = c4_high_r + 31'(c4_low_r[32]);
+  assign cold_prod = c4_high_sum >= 31'(2 ** (PROD_SAT_LOG2 - 32)) ? prod_t'(2 ** PROD_SAT_LOG2)
+      : prod_t'({c4_high_sum[PROD_SAT_LOG2-33:0], c4_low_r[31:0]});
 
   // Level stages. The last cold stage goes first, then a deferred hot
   // charge, then the hot issue of this cycle.
@@ -977,7 +993,7 @@ module gtm_queue_shaper
     w7_refile = 1'b0;
     for (int entry = 0; entry < SET_LOG; entry++) begin
       if (set_log_valid_r[entry] && set_log_qaddr_r[entry] == w_op_r[7].qaddr
-          && time_t'(set_log_when_r[entry] - w_op_r[7].when) <= time_t'(SET_REACH)) begin
+          && set_log_when_r[entry] - w_op_r[7].when <= time_t'(SET_REACH)) begin
         w7_refile = 1'b1;
       end
     end
@@ -1056,6 +1072,10 @@ module gtm_queue_shaper
   a_elapsed_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue.valid && !issue_set |-> !issue_elapsed[TIME_W-1]);
+
+  a_opened_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_opened_valid |-> int'(i_opened_qid) < NUM_QUEUES);
 
   a_time_wide_enough :
   assert property (@(posedge i_clk) TIME_W >= 16 && TIME_W <= 32);

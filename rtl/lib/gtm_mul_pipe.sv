@@ -47,8 +47,14 @@ module gtm_mul_pipe
   logic [PROD_W-1:0] shifted;
   logic            sticky;
 
-  assign a = 48'(i_a);
-  assign b = 32'(i_b);
+  // Operands widened by assignment, since a cast of a full-width operand is
+  // refused by lint
+  always_comb begin
+    a = '0;
+    a[A_W-1:0] = i_a;
+    b = '0;
+    b[B_W-1:0] = i_b;
+  end
 
   // Partial products
   always_ff @(posedge i_clk) begin
