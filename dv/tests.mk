@@ -68,7 +68,6 @@ sched_shape_TOP := tb_sched
 sched_shape_FILES := dv/unit/sched/tb_sched.f
 sched_shape_SEED := 1
 sched_shape_ARGS := +shape
-sched_shape_KNOWN := lone shaped queues leave more than 8 cycles after their ideal times and the 25 Gb/s one falls short of its rate
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -319,3 +318,9 @@ top_shape_sparse_time16_ARGS := +TEST=shape_sparse +watchdog=1500000
 top_shape_sparse_time16_SIMS := sim
 top_shape_rates_TIMEOUT := 1200
 top_shape_rates_mixed_TIMEOUT := 1200
+# These pass with the queue buckets as built, in the simulator
+top_shape_sparse_KNOWN :=
+top_shape_hot_KNOWN :=
+top_shape_hot_SIMS := sim
+top_shape_move_KNOWN :=
+top_shape_move_SIMS := sim

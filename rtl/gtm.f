@@ -22,6 +22,7 @@ rtl/gtm_egress_gate.sv
 rtl/gtm_ingress.sv
 rtl/gtm_mcast.sv
 rtl/gtm_queue_manager.sv
+rtl/gtm_queue_shaper_wait.sv
 rtl/gtm_queue_shaper.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_stats_rmw.sv

@@ -1075,8 +1075,11 @@ module gtm_queue_sched
   assign upd_parks = upd_park || upd_serve_park;
 
   always_comb begin
+    // A setting fills its bucket, so every hold ends at once rather than
+    // look up the class of the queue
     for (int node = 0; node < NUM_NODES; node++) begin
-      hold_left_nxt[node] = hold_left_r[node] != '0 ? hold_left_r[node] - 1'b1 : '0;
+      hold_left_nxt[node] = hold_left_r[node] != '0 && !i_set_done ? hold_left_r[node] - 1'b1
+          : '0;
     end
     if (upd_void_stay && i_soon && i_open_wait > SOON_WAIT_W'(1)) begin
       hold_left_nxt[upd_node_r] = NEXT_W'(i_open_wait) - NEXT_W'(2);

@@ -88,8 +88,6 @@ module gtm_queue_shaper
   localparam int PROD_W = 50;
   localparam int PROD_SAT_LOG2 = 49;
   localparam int DEBT_W = 44;
-  localparam int WAIT_W = 34;
-  localparam int RECIP_SHIFT = 43;
   // Operations of the last HIST cycles, and the cycles in which a result
   // tells whether the bucket is open
   localparam int HIST = 31;
@@ -113,12 +111,6 @@ module gtm_queue_shaper
   // Picks are held while a new setting passes the cold stages
   localparam int SET_HOLD = COLD_Y_AGE;
   localparam int SET_HOLD_W = $clog2(SET_HOLD + 1);
-  // Settings of the last few cycles, against which a closed reply of an
-  // operation issued before its queue's setting is sent back at once
-  localparam int SET_LOG = 4;
-  localparam int SET_REACH = 32;
-  // A closed bucket waits at most a quarter of the horizon in the wheel
-  localparam int CUT_LOG2 = TIME_W - 3;
   // The scrubber visits one queue per 2^SCRUB_SHIFT cycles, two rounds in
   // 2^(TIME_W-3) cycles
   localparam int SCRUB_SHIFT = TIME_W - 4 - QADDR_W > 0 ? TIME_W - 4 - QADDR_W : 0;
@@ -322,13 +314,7 @@ module gtm_queue_shaper
   level_t                    written_level_r;
 
   // Open cycle of a closed bucket
-  op_t                       w_op_r      [2:7];
-  logic     [WAIT_W-1:0]     w7_wait;
-  logic                      w7_cut;
-  logic                      set_log_valid_r [SET_LOG];
-  qaddr_t                    set_log_qaddr_r [SET_LOG];
-  time_t                     set_log_when_r  [SET_LOG];
-  logic                      w7_refile;
+
 
   logic                      init_done_r;
 
@@ -929,90 +915,32 @@ module gtm_queue_shaper
   assign o_open_qid = qid_t'(result_op_r.qaddr);
   assign o_open_front = result_op_r.front;
 
-  // Open cycle: debt times the reciprocal, shifted down by 43 and rounded
-  // up, so a bucket is never opened early. Only a closed bucket beyond the
-  // soon window has a debt, so the product always fits.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 2; stage <= 7; stage++) begin
-        w_op_r[stage] <= '0;
-      end
-    end else begin
-      w_op_r[2] <= result_op_r;
-      w_op_r[2].valid <= result_op_r.valid && result_op_r.late && result_far_r;
-      for (int stage = 3; stage <= 7; stage++) begin
-        w_op_r[stage] <= w_op_r[stage-1];
-      end
-    end
-  end
+  // The result stage is read for its replies only
+  logic unused_result_kind;
 
-  gtm_mul_pipe #(
-      .A_W     (DEBT_W),
-      .B_W     (SHAPER_RECIP_W),
-      .SHIFT   (RECIP_SHIFT),
-      .ROUND_UP(1'b1),
-      .OUT_W   (WAIT_W)
-  ) u_wait_mul (
-      .i_clk    (i_clk),
-      .i_a      (result_debt_r),
-      .i_b      (result_recip_r),
-      .o_product(w7_wait)
+  assign unused_result_kind = ^{result_op_r.hot, result_op_r.deferred};
+
+  // Open cycle of a bucket closed beyond the soon window. Only such a
+  // bucket has a debt, so the product always fits.
+  gtm_queue_shaper_wait #(
+      .TIME_W(TIME_W),
+      .DEBT_W(DEBT_W)
+  ) u_wait (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_time        (i_time),
+      .i_valid       (result_op_r.valid && result_op_r.late && result_far_r),
+      .i_qid         (qid_t'(result_op_r.qaddr)),
+      .i_when        (result_op_r.when),
+      .i_debt        (result_debt_r),
+      .i_recip       (result_recip_r),
+      .i_set_valid   (o_set_ready),
+      .i_set_qid     (qid_t'(hold_qaddr_r)),
+      .o_closed_valid(o_closed_valid),
+      .o_closed_qid  (o_closed_qid),
+      .o_closed_time (o_closed_time),
+      .o_closed_cut  (o_closed_cut)
   );
-
-  // Closed reply. A wait beyond the cut is shortened to it, and the queue is
-  // refreshed when the wheel gives it back. The reply of an operation made
-  // before a setting of its queue names a cycle already past, so the queue
-  // comes back at once and meets the new setting.
-  assign w7_cut = w7_wait >= WAIT_W'(2 ** CUT_LOG2);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int entry = 0; entry < SET_LOG; entry++) begin
-        set_log_valid_r[entry] <= 1'b0;
-      end
-    end else if (o_set_ready) begin
-      set_log_valid_r[0] <= 1'b1;
-      for (int entry = 1; entry < SET_LOG; entry++) begin
-        set_log_valid_r[entry] <= set_log_valid_r[entry-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_set_ready) begin
-      set_log_qaddr_r[0] <= hold_qaddr_r;
-      set_log_when_r[0]  <= i_time;
-      for (int entry = 1; entry < SET_LOG; entry++) begin
-        set_log_qaddr_r[entry] <= set_log_qaddr_r[entry-1];
-        set_log_when_r[entry]  <= set_log_when_r[entry-1];
-      end
-    end
-  end
-
-  always_comb begin
-    w7_refile = 1'b0;
-    for (int entry = 0; entry < SET_LOG; entry++) begin
-      if (set_log_valid_r[entry] && set_log_qaddr_r[entry] == w_op_r[7].qaddr
-          && set_log_when_r[entry] - w_op_r[7].when <= time_t'(SET_REACH)) begin
-        w7_refile = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_closed_valid <= 1'b0;
-    end else begin
-      o_closed_valid <= w_op_r[7].valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_closed_qid  <= qid_t'(w_op_r[7].qaddr);
-    o_closed_time <= w7_refile ? w_op_r[7].when
-        : w_op_r[7].when + (w7_cut ? time_t'(2 ** CUT_LOG2) : time_t'(w7_wait));
-    o_closed_cut  <= w7_cut && !w7_refile;
-  end
 
 `ifndef SYNTHESIS
   // Checks

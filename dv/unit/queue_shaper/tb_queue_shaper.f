@@ -1,5 +1,6 @@
 rtl/gtm_pkg.sv
 rtl/lib/gtm_ram_1r1w.sv
 rtl/lib/gtm_mul_pipe.sv
+rtl/gtm_queue_shaper_wait.sv
 rtl/gtm_queue_shaper.sv
 dv/unit/queue_shaper/tb_queue_shaper.sv

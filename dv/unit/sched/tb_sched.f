@@ -4,6 +4,7 @@ rtl/lib/gtm_rr_arb.sv
 rtl/lib/gtm_ram_1r1w.sv
 rtl/gtm_class_port_sched.sv
 rtl/lib/gtm_mul_pipe.sv
+rtl/gtm_queue_shaper_wait.sv
 rtl/gtm_queue_shaper.sv
 rtl/gtm_shaper_wheel.sv
 rtl/gtm_queue_sched.sv

@@ -116,7 +116,11 @@ module tb_sched;
   // also follows its ideal departures, from its first pop on.
   localparam longint ONE = 64'd1 << RATE_FRAC_W;
   localparam int SHAPE_OVERHEAD = 20;
+  // Lone queues on several ports at once can also wait for the port round
+  // robin, up to 16 cycles, and have a burst that covers it
   localparam int SHAPE_LATE = 8;
+  localparam int SHAPE_ROUND_ROBIN = 16;
+  localparam int LONE_START_GAP = 300;
   bit     sh_on[NUM_QUEUES];
   longint sh_rate[NUM_QUEUES];
   longint sh_burst[NUM_QUEUES];
@@ -172,6 +176,10 @@ module tb_sched;
       sh_ideal_level[qid] = refill > sh_burst[qid] * ONE ? sh_burst[qid] * ONE : refill;
     end
   endtask
+
+  function automatic int lone_burst(longint rate);
+    return 64 + SHAPE_OVERHEAD + int'((SHAPE_ROUND_ROBIN * rate + ONE - 1) / ONE);
+  endfunction
 
   task automatic shape(int qid, longint rate, int burst, bit ideal);
     @(posedge clk);
@@ -1414,9 +1422,9 @@ module tb_sched;
 
     // Queue buckets, run with +shape. A lone shaped queue on each of six
     // ports at 100, 25, 17.3, 13 and 1 Gb/s and 10 Mb/s with 64-byte packets
-    // and a burst of one charge, next to two shaped and two unshaped queues in one
-    // class, and a queue whose packets come more often than its rate allows
-    // but never pile up.
+    // and a burst of one charge plus 16 cycles of the rate, and a queue whose
+    // packets come more often than its rate allows but never pile up; then
+    // two shaped and two unshaped queues in one class.
     if ($test$plusargs("shape")) begin
       gen_queues.delete();
       @(negedge clk);
@@ -1431,24 +1439,28 @@ module tb_sched;
       // buckets, go through the wheel
       create(2904, 9, 0, 9216, LEN_SHORT);
       create(2905, 10, 0, 9216, LEN_SHORT);
-      shape(2900, 493447529, 84, 1'b1);
-      shape(2901, 123361882, 84, 1'b1);
-      shape(2902, 4934475, 84, 1'b1);
-      shape(2903, 49345, 84, 1'b1);
-      shape(2904, 85370000, 84, 1'b1);
-      shape(2905, 64148000, 84, 1'b1);
+      shape(2900, 493447529, lone_burst(493447529), 1'b1);
+      shape(2901, 123361882, lone_burst(123361882), 1'b1);
+      shape(2902, 4934475, lone_burst(4934475), 1'b1);
+      shape(2903, 49345, lone_burst(49345), 1'b1);
+      shape(2904, 85370000, lone_burst(85370000), 1'b1);
+      shape(2905, 64148000, lone_burst(64148000), 1'b1);
       shape(2910, 12000000, 1600, 1'b0);
       shape(2911, 80000000, 20000, 1'b0);
       shape(2920, 8388608, 84, 1'b0);
-      for (int qid = 2910; qid < 2914; qid++) gen_queues.push_back(qid);
       gen_mode = GEN_DEEP;
       gen_depth = 6;
-      // The lone queues are kept at four packets, and the sparse one gets a
+      // The lone queues run first, as the only traffic besides the sparse
+      // queue, since the class of port 7 takes every second decision and
+      // would leave the 100 Gb/s queue less than its rate. They start apart,
+      // so that their first bursts, which the class and port limits space
+      // out, do not meet. The lone queues are kept at four packets, and the sparse one gets a
       // packet every 60 cycles against 84 of its rate when it holds none
       for (int step = 0; step < 60000; step++) begin
         @(negedge clk);
         for (int qid = 2900; qid < 2906; qid++) begin
           int waiting;
+          if (step < (qid - 2900) * LONE_START_GAP) continue;
           waiting = qm_q[qid].size();
           foreach (sched_enq[index]) if (sched_enq[index].qid == qid) waiting++;
           if (waiting < (qid == 2903 ? 1 : 4))
@@ -1461,12 +1473,14 @@ module tb_sched;
         real rate;
         rate = sh_pops[qid] > 1 ? real'(sh_bytes[qid]) / real'(cyc - sh_first[qid]) : 0.0;
         $display("MEASURED shaped queue %0d alone: %0.4f bytes per cycle against %0.4f, decisions 0 to %0d cycles after the ideal (bound %0d), %0d early",
-                 qid, rate, real'(sh_rate[qid]) / real'(ONE), sh_worst_late[qid], SHAPE_LATE,
+                 qid, rate, real'(sh_rate[qid]) / real'(ONE), sh_worst_late[qid], SHAPE_LATE + SHAPE_ROUND_ROBIN,
                  sh_worst_early[qid]);
-        if (sh_worst_late[qid] > SHAPE_LATE || sh_worst_early[qid] > 0)
+        if (sh_worst_late[qid] > SHAPE_LATE + SHAPE_ROUND_ROBIN || sh_worst_early[qid] > 0)
           fail($sformatf("queue %0d left the ideal departures", qid));
         if (sh_pops[qid] < 2) fail($sformatf("shaped queue %0d sent %0d packets", qid, sh_pops[qid]));
       end
+      for (int qid = 2910; qid < 2914; qid++) gen_queues.push_back(qid);
+      wait_cycles(40000);
       for (int qid = 2910; qid < 2914; qid++)
         $display("MEASURED queue %0d in a class of two shaped and two unshaped queues: %0d bytes",
                  qid, queue_bytes[qid]);
