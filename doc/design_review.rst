@@ -232,3 +232,54 @@ part it needs is named.
        descriptor counts). Top-level test ``mcast_xoff``: lossless
        multicast to 16 stalled (not paused) ports raises XOFF at the fourth
        packet, on the descriptors alone.
+   * - R21
+     - A lone 25 Gb/s queue of 64-byte packets is picked in its open cycle
+       and its charge closes the bucket for 11 cycles. Its next picks come 2
+       and 4 cycles later, before the level stage has a result, and are
+       served from a closed bucket.
+     - high
+     - Every update sees the queue's previous charge through the level
+       stage, and a pick that finds the bucket closed is voided. The charge
+       also foresees the open cycle after the next charge, so the class is
+       held until then and the voided pick is saved in the common case.
+     - Scheduler unit test ``sched_shape`` (lone queues at 100, 25, 17.3,
+       13 and 1 Gb/s and 10 Mb/s checked against exact levels at every pop,
+       an error for any pop from a closed bucket), queue bucket unit tests
+       ``queue_shaper`` and ``queue_shaper_narrow`` (every gate against the
+       exact level, deferred charges and voids counted) and top-level test
+       ``shape_hot``. The top-level tests of lone queues at 25, 50 and
+       100 Gb/s one at a time are not registered yet.
+   * - R22
+     - A 1 Mb/s queue with a 1 MiB burst stores a full cycle 3.57e9 cycles
+       ahead, which a 32-bit counter reads as past, so 1 MiB leaves at line
+       rate.
+     - high
+     - No record holds a future cycle. A record is full only when an
+       operation found it at the burst, which stays true until a charge,
+       and a wait in the wheel is cut at a quarter of the counter.
+     - Unit test ``queue_shaper_narrow`` (16-bit counter, cut waits, every
+       level against the exact one) and top-level test ``shape_sparse`` (a
+       1 Mb/s bucket after 330,000 idle cycles). The largest burst at
+       1 Mb/s across many wraps has no test yet.
+   * - R23
+     - A queue shaped to 25 Gb/s with a burst of one charge beside an
+       unshaped queue with a quantum of 9,216 sends one packet per round of
+       144 packets of the other.
+     - medium
+     - A closed queue with deficit left keeps its turn. Alone in its class
+       it stays at the head and the class is held, with others it waits in
+       the wheel and comes back to the front.
+     - Unit test ``sched_shape`` (a class of two shaped and two unshaped
+       queues). The top-level test of a shaped queue beside a large quantum
+       is not registered yet.
+   * - R24
+     - A ``SET_SHAPER`` of a 1 Mb/s queue waiting after a jumbo packet has
+       no effect for 74 ms, and a closed 100 Gb/s queue set to 1 Mb/s later
+       releases a whole burst.
+     - medium
+     - A setting fills the bucket, and a queue waiting in the wheel or in
+       flight comes back at once. Its generation tag changes, so its older
+       wheel entry is dropped when it returns.
+     - Top-level test ``shape_move`` (moves of a queue that waits in the
+       wheel). The top-level tests of settings of waiting queues are not
+       registered yet.

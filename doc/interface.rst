@@ -932,8 +932,8 @@ A shaped queue is sent only while its bucket is open. After every charge
 the bucket pipeline works out, for each of the next 30 cycles, whether the
 bucket is open, so the scheduler knows the open cycle exactly whenever it
 comes within 30 cycles of the charge. A bucket never reads open before its
-level is back to zero. What happens to a queue whose charge
-closes its bucket depends on how soon it opens again.
+level is back to zero. What happens to a queue whose charge closes its
+bucket depends on how soon it opens again.
 
 * It opens within 15 cycles (the soon window). When the queue is alone in
   its class list, it stays at the head with its deficit, and its class is
@@ -950,10 +950,11 @@ closes its bucket depends on how soon it opens again.
   reach a decision). Its bucket is marked open in the cycle before that
   decision, never earlier.
 
-A queue that waited with deficit left comes back to the front of its class
-list, so it keeps its turn. A queue whose deficit was spent comes back to
-the tail with its quantum added, as it would rotate. A shaped-out queue that
-has emptied does not rejoin when its next packet arrives: it rejoins when
+A queue that left because its bucket was closed at a pick, with deficit
+left, comes back to the front of its class list, so it keeps its turn. A
+queue that left after a cold charge (see below) or with its deficit spent
+comes back to the tail, with its quantum added when the deficit was spent,
+as it would rotate. A shaped-out queue that has emptied does not rejoin when its next packet arrives: it rejoins when
 its bucket opens, so a queue with sparse arrivals is held to its rate as
 well.
 
@@ -966,8 +967,8 @@ comes, as long as it comes at or after the first open cycle and the bucket
 does not fill up in between. So when the next packet is 64 bytes or longer,
 the class is held (or the queue sent to the wheel) from its decision on, and
 a queue at any rate is picked in its open cycle without a voided decision in
-between. When the foreseen open cycle
-is early (a longer packet, or a bucket that filled up), the first pick
+between. When the foreseen open cycle is early (a longer packet, or a
+bucket that filled up), the first pick
 finds the bucket closed and is voided: it sends and charges nothing, and the
 queue waits as above. A closing costs at most one voided decision.
 
@@ -975,10 +976,11 @@ A charge is hot when the queue's bucket was charged, refreshed or set in
 the last 31 cycles, or when the last operation found it full. A hot charge
 takes its refill from shifts and adds and stays in the list. Any other
 charge is cold: the queue leaves its list for about 10 cycles while the
-refill multiply runs (about 13 cycles), and the class goes on with the
-queues behind it. It
-then returns to the front of its class list with its deficit kept, or to
-the tail with its quantum added when the charge spent its deficit. Two
+refill multiply runs, and the class goes on with the queues behind it. When
+its bucket opens within the soon window, it then returns to the front of its
+class list with its deficit kept, or to the tail with its quantum added when
+the charge spent its deficit. When it stays closed longer, the queue waits
+in the wheel and comes back to the tail. Two
 charges can meet in the level stage of the bucket pipeline, a cold one and
 a hot one. The hot one then waits one cycle, and its class is held for that
 cycle. When the cold pipeline holds two operations back to back, the hot
@@ -988,7 +990,7 @@ queue beside unshaped queues in one class as long as the shaped queue is
 backlogged and its bucket open.
 
 Setting a queue bucket (``SET_SHAPER`` with ``TARGET`` 0) holds all
-decisions for 9 cycles, and every decision after its completion is charged
+decisions for 6 cycles, and every decision after its completion is charged
 to the new setting. A queue that waits in the wheel or for its bucket's
 result when its bucket is set comes back at once, since the setting fills
 the bucket. The queue's generation tag changes, so its older entry in the
@@ -1008,6 +1010,26 @@ varies by up to 4 cycles either way, so it checks ``F(k) - F(0)`` against
 the packets are spaced by the shaper rather than by the port, so a test
 sets a burst no larger than one packet charge and a rate below what the
 port carries for that packet size.
+
+A lone queue is the only backlogged queue in the block. When other ports
+send at the same time, a queue's pick can also wait for the port round
+robin, up to 16 cycles. Its decisions are then at most 8 + 16 cycles after
+their ideal times, and its long-run rate holds when its burst is at least
+its largest charge plus 16 cycles of its rate, so that the bucket does not
+fill up while the queue waits for its port. For 64-byte packets at 100 Gb/s
+that is 84 + 16 x 29.4, or 555 bytes.
+
+A shaped queue that shares its class with backlogged queues waits, once its
+deficit is spent, while the others send their quanta at one decision of the
+class every second cycle. Its long-run rate holds when its burst is at
+least its largest charge plus its rate times that time. For example, a
+queue shaped to 25 Gb/s beside one queue with a quantum of 9,216 bytes of
+64-byte packets (144 packets, 290 cycles) needs 84 + 290 x 7.35, or 2,217
+bytes.
+
+After a ``SET_SHAPER`` of a queue completes, the bound starts again: the
+completion takes the place of ``I(0)``, and a backlogged queue whose new
+bucket is full is decided at most 8 cycles after it.
 
 A queue that waits out of its list waits in a timing wheel. The wheel has a
 fine level of 512 one-cycle lists and a coarse level of 256 windows of 256
