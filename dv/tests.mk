@@ -321,6 +321,7 @@ top_shape_rates_mixed_TIMEOUT := 1200
 # These pass with the queue buckets as built, in the simulator
 top_shape_sparse_KNOWN :=
 top_shape_sparse_time16_KNOWN :=
+top_shape_rates_time16_KNOWN :=
 top_shape_hot_KNOWN :=
 top_shape_hot_SIMS := sim
 top_shape_move_KNOWN :=

@@ -32,6 +32,10 @@ module gtm_queue_shaper_wait
 
   localparam int WAIT_W = 34;
   localparam int RECIP_SHIFT = 43;
+  // The multiplier gives every bit above the shift, so that its own check
+  // never sees the unset registers of its first cycles; the wait is checked
+  // here, on valid operations only
+  localparam int PRODUCT_W = 80 - RECIP_SHIFT;
   // A closed bucket waits at most a quarter of the horizon in the wheel
   localparam int CUT_LOG2 = TIME_W - 3;
   // Settings of the last few cycles, enough to cover every operation still
@@ -49,6 +53,7 @@ module gtm_queue_shaper_wait
   } wait_op_t;
 
   wait_op_t            op_r          [1:STAGES];
+  logic   [PRODUCT_W-1:0] wait_product;
   logic   [WAIT_W-1:0] wait_cycles;
   logic                cut;
   logic                refile;
@@ -75,13 +80,15 @@ module gtm_queue_shaper_wait
       .B_W     (SHAPER_RECIP_W),
       .SHIFT   (RECIP_SHIFT),
       .ROUND_UP(1'b1),
-      .OUT_W   (WAIT_W)
+      .OUT_W   (PRODUCT_W)
   ) u_wait_mul (
       .i_clk    (i_clk),
       .i_a      (i_debt),
       .i_b      (i_recip),
-      .o_product(wait_cycles)
+      .o_product(wait_product)
   );
+
+  assign wait_cycles = wait_product[WAIT_W-1:0];
 
   // Settings log
   always_ff @(posedge i_clk) begin
@@ -141,7 +148,7 @@ module gtm_queue_shaper_wait
   // A bucket closed beyond the soon window waits at least that long
   a_wait_beyond_soon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      op_r[STAGES].valid |-> wait_cycles > WAIT_W'(1));
+      op_r[STAGES].valid |-> wait_cycles > WAIT_W'(1) && wait_product[PRODUCT_W-1:WAIT_W] == '0);
 `endif
 
 endmodule

@@ -437,7 +437,7 @@ module tb_queue_shaper
       while (find(qid) >= 0);
       queues[index] = '{qid: qid, shaped: 0, rate: 0, burst: 0, level: 0, since: 0, away: 0,
                         wait_reply: 0, op_cycle: 0, op_charged: 0, in_wheel: 0, expire: 0, cut: 0,
-                        last_op: -100, wait_since: 0};
+                        last_op: -100, wait_since: 0, held_until: -1};
     end
     prev_look = -1;
     prev_prev_look = -1;
