@@ -105,11 +105,19 @@ module gtm_shaper_wheel
   logic                          take_insert;
   logic                          take_migrate;
 
-  // Level zero, one set of heads and one link RAM per writer
+  // Level zero, one set of heads and one link RAM per writer. Each set of
+  // heads is kept in two halves by the list's upper bit, so that no array
+  // passes the 4,096 bits that synthesis leaves in flip-flops.
   logic     [     NUM_LISTS-1:0] head0_insert_valid_r;
-  index_t                        head0_insert_r        [   NUM_LISTS];
+  index_t                        head0_insert_low_r    [ NUM_LISTS/2];
+  index_t                        head0_insert_high_r   [ NUM_LISTS/2];
   logic     [     NUM_LISTS-1:0] head0_migrate_valid_r;
-  index_t                        head0_migrate_r       [   NUM_LISTS];
+  index_t                        head0_migrate_low_r   [ NUM_LISTS/2];
+  index_t                        head0_migrate_high_r  [ NUM_LISTS/2];
+  index_t                        head0_insert_expire;
+  index_t                        head0_insert_placed;
+  index_t                        head0_migrate_expire;
+  index_t                        head0_migrate_placed;
   logic                          write0_insert;
   logic                          write0_migrate;
   link0_t                        link0_insert;
@@ -243,28 +251,33 @@ module gtm_shaper_wheel
   assign write0_insert = take_insert && insert_place.zero;
   assign write0_migrate = take_migrate && migrate_place.zero;
 
+  // Head reads
+  assign head0_insert_expire = expire_list[LIST_W-1]
+      ? head0_insert_high_r[expire_list[LIST_W-2:0]]
+      : head0_insert_low_r[expire_list[LIST_W-2:0]];
+  assign head0_insert_placed = insert_place.list[LIST_W-1]
+      ? head0_insert_high_r[insert_place.list[LIST_W-2:0]]
+      : head0_insert_low_r[insert_place.list[LIST_W-2:0]];
+  assign head0_migrate_expire = expire_list[LIST_W-1]
+      ? head0_migrate_high_r[expire_list[LIST_W-2:0]]
+      : head0_migrate_low_r[expire_list[LIST_W-2:0]];
+  assign head0_migrate_placed = migrate_place.list[LIST_W-1]
+      ? head0_migrate_high_r[migrate_place.list[LIST_W-2:0]]
+      : head0_migrate_low_r[migrate_place.list[LIST_W-2:0]];
+
   // A due node is linked ahead of the list that expires in this cycle
   always_comb begin
     if (insert_place.due) begin
-      link0_insert = '{
-          last: !head0_insert_valid_r[expire_list],
-          next: head0_insert_r[expire_list]
-      };
+      link0_insert = '{last: !head0_insert_valid_r[expire_list], next: head0_insert_expire};
     end else begin
-      link0_insert = '{
-          last: !head0_insert_valid_r[insert_place.list],
-          next: head0_insert_r[insert_place.list]
-      };
+      link0_insert = '{last: !head0_insert_valid_r[insert_place.list], next: head0_insert_placed};
     end
     if (migrate_place.due) begin
-      link0_migrate = '{
-          last: !head0_migrate_valid_r[expire_list],
-          next: head0_migrate_r[expire_list]
-      };
+      link0_migrate = '{last: !head0_migrate_valid_r[expire_list], next: head0_migrate_expire};
     end else begin
       link0_migrate = '{
           last: !head0_migrate_valid_r[migrate_place.list],
-          next: head0_migrate_r[migrate_place.list]
+          next: head0_migrate_placed
       };
     end
   end
@@ -284,11 +297,11 @@ module gtm_shaper_wheel
   always_comb begin
     expire_lists.inserted = '{
         valid: head0_insert_valid_r[expire_list],
-        index: head0_insert_r[expire_list]
+        index: head0_insert_expire
     };
     expire_lists.migrated = '{
         valid: head0_migrate_valid_r[expire_list],
-        index: head0_migrate_r[expire_list]
+        index: head0_migrate_expire
     };
     if (write0_insert && insert_place.due) begin
       expire_lists.inserted = '{valid: 1'b1, index: insert_r.index};
@@ -333,10 +346,18 @@ module gtm_shaper_wheel
 
   always_ff @(posedge i_clk) begin
     if (write0_insert && !insert_place.due) begin
-      head0_insert_r[insert_place.list] <= insert_r.index;
+      if (insert_place.list[LIST_W-1]) begin
+        head0_insert_high_r[insert_place.list[LIST_W-2:0]] <= insert_r.index;
+      end else begin
+        head0_insert_low_r[insert_place.list[LIST_W-2:0]] <= insert_r.index;
+      end
     end
     if (write0_migrate && !migrate_place.due) begin
-      head0_migrate_r[migrate_place.list] <= migrate_r.index;
+      if (migrate_place.list[LIST_W-1]) begin
+        head0_migrate_high_r[migrate_place.list[LIST_W-2:0]] <= migrate_r.index;
+      end else begin
+        head0_migrate_low_r[migrate_place.list[LIST_W-2:0]] <= migrate_r.index;
+      end
     end
     if (write1) begin
       head1_r[one_slot] <= one_index;
