@@ -99,7 +99,7 @@ task automatic monitor_flow_control();
       first_beat_cycle[port][queue_class[qid]] = cycle;
       first_beats[port][queue_class[qid]]++;
       void'(gm_shape_departure(cycle, qid, length));
-      record_departure(port, queue_class[qid], length);
+      record_departure(qid, port, queue_class[qid], length);
     end
   end
   if (m_tvalid === 1'b1 && m_tlast === 1'b1 && !$isunknown(m_tdest)) last_tlast_cycle[m_tdest] = cycle;

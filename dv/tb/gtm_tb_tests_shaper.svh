@@ -5,29 +5,44 @@ localparam int SHAPER_CIR = 1;
 localparam int SHAPER_EIR = 2;
 localparam int SHAPER_PORT = 3;
 localparam int CHARGE_OVERHEAD = 20;
-localparam int MAX_DEPARTURES = 20000;
+localparam int MAX_DEPARTURES = 100000;
 
 function automatic int reg_port_level(int port);
   return 'h1C80 + 4 * port;
 endfunction
 
-// Departures of up to four streams (a port, or one class of a port) at the
-// egress, with the bytes each charges
+// Departures of up to four streams (a port, one class of a port, or one
+// queue on whatever port it leaves by) at the egress, with the bytes each
+// charges
 longint stream_cycles[4][MAX_DEPARTURES];
 int stream_charges[4][MAX_DEPARTURES];
 int stream_count[4];
 int stream_port[4] = '{-1, -1, -1, -1};
 int stream_class[4];
+int stream_queue[4] = '{-1, -1, -1, -1};
 
 function automatic void record_stream(int index, int port, int cls);
   stream_count[index] = 0;
   stream_port[index] = port;
   stream_class[index] = cls;
+  stream_queue[index] = -1;
 endfunction
 
-function automatic void record_departure(int port, int cls, int length);
+function automatic void record_queue_stream(int index, int qid);
+  stream_count[index] = 0;
+  stream_port[index] = -1;
+  stream_queue[index] = qid;
+endfunction
+
+function automatic void stop_stream(int index);
+  stream_port[index] = -1;
+  stream_queue[index] = -1;
+endfunction
+
+function automatic void record_departure(int qid, int port, int cls, int length);
   for (int index = 0; index < 4; index++)
-    if (stream_port[index] == port && (stream_class[index] < 0 || stream_class[index] == cls)
+    if ((stream_queue[index] >= 0 ? stream_queue[index] == qid
+         : stream_port[index] == port && (stream_class[index] < 0 || stream_class[index] == cls))
         && stream_count[index] < MAX_DEPARTURES) begin
       stream_cycles[index][stream_count[index]] = cycle;
       stream_charges[index][stream_count[index]] = length + CHARGE_OVERHEAD;
@@ -112,65 +127,44 @@ function automatic real fitted_rate(int index, longint from_cycle);
   return 8.0 * CLOCK_HZ * covariance / variance;
 endfunction
 
-// A lone shaped queue on each of seven ports at 1 Mb/s to 100 Gb/s, each
-// kept backlogged, against the model's ideal departure times
-task automatic test_shape_rates();
-  real rates[7] = '{1.0e6, 10.0e6, 100.0e6, 1.0e9, 10.0e9, 25.0e9, 100.0e9};
-  int depth[7] = '{4, 4, 4, 8, 16, 32, 32};
-  longint codes[7];
-  int highest[7];
-  int window = 850000;
+// Lone shaped queues, one per port from port 0 and each kept backlogged,
+// against the model's ideal departure times and their long-run rates. The
+// burst is one 64-byte charge, and longest[i] above 64 mixes lengths.
+task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int window, int first);
   int variation = 4;
-  int first = 0;
-  bit mixed;
+  longint codes[$];
 
-  // +first=N leaves out the N lowest rates, for a window too short for them
-  void'($value$plusargs("window=%d", window));
-  void'($value$plusargs("first=%d", first));
   void'($value$plusargs("variation=%d", variation));
-  mixed = $test$plusargs("mixed");
-  enable_ports(16'h007F);
-  for (int index = first; index < 7; index++) begin
-    real bytes_per_cycle = rates[index] / 8.0 / CLOCK_HZ;
-    codes[index] = gm_shape_rate_code(rates[index]);
-    // Mixed lengths are kept short enough at the low rates for a few
-    // departures in the window
-    highest[index] = 64;
-    if (mixed) begin
-      highest[index] = int'(bytes_per_cycle * window / 4.0) - CHARGE_OVERHEAD;
-      if (highest[index] > 1500) highest[index] = 1500;
-      if (highest[index] < 100) highest[index] = 100;
-    end
+  enable_ports(16'hFFFF >> (16 - rates.size()));
+  foreach (rates[index]) begin
+    codes.push_back(gm_shape_rate_code(rates[index]));
+    if (index < first) continue;
     create_queue(130 + index, index, 0);
     set_shaper(SHAPER_QUEUE, 130 + index, 0, 0, codes[index], 64 + CHARGE_OVERHEAD);
   end
   cmd_collect(0);
-  for (int index = first; index < 7; index++)
+  for (int index = first; index < rates.size(); index++)
     gm_shape_track(130 + index, codes[index], 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
                    longint'(64 + CHARGE_OVERHEAD) << 24, variation);
 
-  fork
-    if (first <= 0) keep_backlogged(130, 0, 0, 64, highest[0], depth[0]);
-    if (first <= 1) keep_backlogged(131, 1, 0, 64, highest[1], depth[1]);
-    if (first <= 2) keep_backlogged(132, 2, 0, 64, highest[2], depth[2]);
-    if (first <= 3) keep_backlogged(133, 3, 0, 64, highest[3], depth[3]);
-    if (first <= 4) keep_backlogged(134, 4, 0, 64, highest[4], depth[4]);
-    if (first <= 5) keep_backlogged(135, 5, 0, 64, highest[5], depth[5]);
-    if (first <= 6) keep_backlogged(136, 6, 0, 64, highest[6], depth[6]);
-    begin
-      phase = "lone shaped queues";
-      wait_cycles(window);
-      stop_traffic = 1'b1;
-    end
-  join
+  for (int index = first; index < rates.size(); index++)
+    fork
+      automatic int queue = index;
+      keep_backlogged(130 + queue, queue, 0, 64, longest[queue], depth[queue]);
+    join_none
+  phase = "lone shaped queues";
+  wait_cycles(window);
+  stop_traffic = 1'b1;
+  wait fork;
 
-  for (int index = first; index < 7; index++) begin
+  for (int index = first; index < rates.size(); index++) begin
     int qid = 130 + index;
     real measured_bps = gm_shape_measured_bps(qid);
     real error = measured_bps / rates[index] - 1.0;
     gm_shape_untrack(qid);
-    measured($sformatf("queue shaped to %.0f Mb/s, %0s packets, %0d cycles: %.4f Mb/s over %0d held-back departures, error %.4f %% (target 0.05 %%), departures %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
-                       rates[index] / 1.0e6, mixed ? $sformatf("64- to %0d-byte", highest[index]) : "64-byte", window,
+    measured($sformatf("queue shaped to %.3f Mb/s (mean wait %.2f cycles), %0s packets, %0d cycles: %.4f Mb/s over %0d held-back departures, error %.4f %% (target 0.05 %%), departures %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
+                       rates[index] / 1.0e6, 84.0 * (1 << 24) / codes[index],
+                       longest[index] > 64 ? $sformatf("64- to %0d-byte", longest[index]) : "64-byte", window,
                        measured_bps / 1.0e6, gm_shape_bound_departures(qid), 100.0 * error, gm_shape_worst(qid, 0),
                        gm_shape_worst(qid, 1), variation));
     if (gm_shape_bound_departures(qid) < 2)
@@ -181,8 +175,60 @@ task automatic test_shape_rates();
   end
 
   // The low rates would hold the drain for a wait of the bucket per packet
-  for (int index = first; index < 7; index++) set_shaper(SHAPER_QUEUE, 130 + index, 0, 0, 0, 0, 1'b0);
+  for (int index = first; index < rates.size(); index++) set_shaper(SHAPER_QUEUE, 130 + index, 0, 0, 0, 0, 1'b0);
   cmd_collect(0);
+endtask
+
+// A lone shaped queue on each of seven ports at 1 Mb/s to 100 Gb/s
+task automatic test_shape_rates();
+  real rates[$] = '{1.0e6, 10.0e6, 100.0e6, 1.0e9, 10.0e9, 25.0e9, 100.0e9};
+  int depth[$] = '{4, 4, 4, 8, 16, 32, 32};
+  int longest[$];
+  int window = 850000;
+  int first = 0;
+
+  // +first=N leaves out the N lowest rates, for a window too short for them
+  void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("first=%d", first));
+  foreach (rates[index]) begin
+    // Mixed lengths are kept short enough at the low rates for a few
+    // departures in the window
+    longest.push_back(64);
+    if ($test$plusargs("mixed")) begin
+      longest[index] = int'(rates[index] / 8.0 / CLOCK_HZ * window / 4.0) - CHARGE_OVERHEAD;
+      if (longest[index] > 1500) longest[index] = 1500;
+      if (longest[index] < 100) longest[index] = 100;
+    end
+  end
+  run_lone_queues(rates, longest, depth, window, first);
+endtask
+
+// Rate in b/s at which 64-byte charges come a mean of wait + 0.25 cycles
+// apart, so that three waits in four are exactly that many cycles and the
+// others one more
+function automatic real rate_for_wait(int wait_cycles);
+  return 8.0 * CLOCK_HZ * (64 + CHARGE_OVERHEAD) / (wait_cycles + 0.25);
+endfunction
+
+// Lone queues where the shaper's loop is tightest: 64-byte packets at 25,
+// 50 and 100 Gb/s, and at rates whose waits fall one cycle past the soon
+// window (a queue that opens within it stays in its class list) and one
+// cycle past the rejoin lead
+task automatic test_shape_loop();
+  int soon_window = 8;
+  int rejoin_lead = 20;
+  int window = 850000;
+  real rates[$];
+  int longest[$] = '{64, 64, 64, 64, 64};
+  int depth[$] = '{32, 32, 32, 32, 32};
+
+  void'($value$plusargs("soon_window=%d", soon_window));
+  void'($value$plusargs("rejoin_lead=%d", rejoin_lead));
+  void'($value$plusargs("window=%d", window));
+  rates = '{25.0e9, 50.0e9, 100.0e9, rate_for_wait(soon_window + 1), rate_for_wait(rejoin_lead + 1)};
+  measured($sformatf("soon window %0d cycles and rejoin lead %0d cycles, waits of %0d and %0d cycles", soon_window,
+                     rejoin_lead, soon_window + 1, rejoin_lead + 1));
+  run_lone_queues(rates, longest, depth, window, 0);
 endtask
 
 // Keeps every listed queue at a depth of at least the given cells, offering
@@ -352,6 +398,8 @@ task automatic test_shape_many();
   real lowest;
   real highest;
   int outside;
+  real carried;
+  real target;
 
   void'($value$plusargs("window=%d", window));
   enable_ports(1 << PORT);
@@ -376,10 +424,13 @@ task automatic test_shape_many();
   join
 
   check_metered(queues, code, lowest, highest, outside);
-  measured($sformatf("%0d queues shaped to %.4f Gb/s with 64-byte packets on port %0d shaped to 100 Gb/s: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates, queues from %.4f to %.4f Mb/s, %0d outside 0.05 %%",
-                     count, gm_shape_rate_bps(code) / 1.0e9, PORT, (port_packets[PORT] - start_packets) * CLOCK_HZ / window / 1.0e6,
-                     window, count * gm_shape_rate_bps(code) / (8.0 * (64 + CHARGE_OVERHEAD)) / 1.0e6, lowest / 1.0e6,
+  carried = (port_packets[PORT] - start_packets) * CLOCK_HZ / window / 1.0e6;
+  target = count * gm_shape_rate_bps(code) / (8.0 * (64 + CHARGE_OVERHEAD)) / 1.0e6;
+  measured($sformatf("%0d queues shaped to %.4f Gb/s with 64-byte packets on port %0d shaped to 100 Gb/s: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s, %0d outside 0.05 %%",
+                     count, gm_shape_rate_bps(code) / 1.0e9, PORT, carried, window, target, lowest / 1.0e6,
                      highest / 1.0e6, outside));
+  if (carried < target * 0.9995)
+    tb_error($sformatf("port %0d carried %.2f Mpps against %.2f", PORT, carried, target));
 endtask
 
 // 1,024 queues shaped to 0.19 Gb/s over 16 ports and four classes each,
@@ -400,6 +451,8 @@ task automatic test_shape_load();
   int outside;
   real port_lowest = 1.0e12;
   real port_highest = 0.0;
+  real carried;
+  real target;
 
   void'($value$plusargs("window=%d", window));
   enable_ports(16'hFFFF);
@@ -436,9 +489,12 @@ task automatic test_shape_load();
     if (rate < port_lowest) port_lowest = rate;
     if (rate > port_highest) port_highest = rate;
   end
-  measured($sformatf("%0d queues shaped to %.4f Gb/s under shaped classes and ports: %.2f Mpps over %0d cycles, queues from %.4f to %.4f Mb/s, %0d outside 0.05 %% (target 0.05 %%), ports %.3f to %.3f Gb/s charged against their 12.5 Gb/s",
-                     count, gm_shape_rate_bps(code) / 1.0e9, (egress_packets - start_packets) * CLOCK_HZ / window / 1.0e6,
-                     window, lowest / 1.0e6, highest / 1.0e6, outside, port_lowest / 1.0e9, port_highest / 1.0e9));
+  carried = (egress_packets - start_packets) * CLOCK_HZ / window / 1.0e6;
+  target = count * gm_shape_rate_bps(code) / (8.0 * (64 + CHARGE_OVERHEAD)) / 1.0e6;
+  measured($sformatf("%0d queues shaped to %.4f Gb/s under shaped classes and ports: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s, %0d outside 0.05 %% (target 0.05 %%), ports %.3f to %.3f Gb/s charged against their 12.5 Gb/s",
+                     count, gm_shape_rate_bps(code) / 1.0e9, carried, window, target, lowest / 1.0e6, highest / 1.0e6,
+                     outside, port_lowest / 1.0e9, port_highest / 1.0e9));
+  if (carried < target * 0.9995) tb_error($sformatf("the egress carried %.2f Mpps against %.2f", carried, target));
 endtask
 
 // A shaped queue moved between two nodes while it waits in the wheel, which
@@ -752,6 +808,606 @@ task automatic test_shape_commands();
   measured($sformatf("%0d set-shaper commands, %0d failed as the checks order, settings read back", cmd_completions, cmd_failures));
 endtask
 
+// Keeps one queue at a depth of at least the given cells with packets of one
+// length, while its hold flag is clear
+bit feed_hold[MAX_QUEUES];
+
+task automatic feed_backlog(int qid, int iport, int prio, int length, int cells);
+  while (!stop_traffic) begin
+    if (!feed_hold[qid] && gm_queue_cells(qid) < cells && send_queue.size() < 2)
+      offer(make_packet(qid, iport, prio, length, FAULT_NONE));
+    @(posedge clk);
+  end
+endtask
+
+// One packet every gap cycles to a queue
+task automatic feed_paced(int qid, int iport, int prio, int length, int gap);
+  while (!stop_traffic) begin
+    offer(make_packet(qid, iport, prio, length, FAULT_NONE));
+    wait_cycles(gap);
+  end
+endtask
+
+// Largest excess, in bytes, of the charges of departures j to k-1 of a stream
+// over the burst and the refill of F(k) - F(j) plus the egress variation,
+// from the departure at from_cycle on. A node that passes n packets after
+// the decision that closed it can exceed by n charges.
+function automatic real stream_excess(int index, longint from_cycle, longint rate, int burst, int variation);
+  longint origin = -1;
+  longint charged = 0;
+  longint lowest = 0;
+  longint worst = -(longint'(1) << 62);
+  for (int k = 0; k < stream_count[index]; k++) begin
+    longint credit;
+    if (stream_cycles[index][k] < from_cycle) continue;
+    if (origin < 0) origin = stream_cycles[index][k];
+    credit = (charged << 24) - rate * (stream_cycles[index][k] - origin);
+    if (credit - lowest > worst) worst = credit - lowest;
+    if (credit < lowest) lowest = credit;
+    charged += stream_charges[index][k];
+  end
+  return real'(worst - (longint'(burst) << 24) - rate * variation) / real'(1 << 24);
+endfunction
+
+// Port buckets (+lanes=port, the default) or class excess-rate buckets
+// (+lanes=class) at 25, 50 and 100 Gb/s, on ports 0 to 2, closing under a
+// backlog of 64-byte packets. A shaped port has two backlogged classes, and
+// a shaped class shares its port with a class sent one packet every 16
+// cycles. The burst is the largest charge plus 24 cycles of the rate, so
+// that no refill is lost. Each node may pass at most +past packets after
+// the decision that closes it and must hold its rate.
+task automatic test_shape_lanes();
+  real rates[3] = '{25.0e9, 50.0e9, 100.0e9};
+  string target = "port";
+  int window = 150000;
+  int warmup = 5000;
+  int past = 1;
+  int variation = 4;
+  longint codes[3];
+  int bursts[3];
+  longint start;
+
+  void'($value$plusargs("lanes=%s", target));
+  void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("past=%d", past));
+  void'($value$plusargs("variation=%d", variation));
+  enable_ports(16'h0007);
+  for (int port = 0; port < 3; port++) begin
+    codes[port] = gm_shape_rate_code(rates[port]);
+    bursts[port] = 64 + CHARGE_OVERHEAD + int'((24 * codes[port] + (1 << 24) - 1) >> 24);
+    if (target == "class") begin
+      create_queue(260 + 2 * port, port, 4);
+      create_queue(261 + 2 * port, port, 1);
+      set_shaper(SHAPER_EIR, 0, port, 4, codes[port], bursts[port]);
+      record_stream(port, port, 4);
+    end else begin
+      create_queue(260 + 2 * port, port, 4);
+      create_queue(261 + 2 * port, port, 1);
+      set_shaper(SHAPER_PORT, 0, port, 0, codes[port], bursts[port]);
+      record_stream(port, port, -1);
+    end
+  end
+  cmd_collect(0);
+
+  for (int port = 0; port < 3; port++)
+    fork
+      automatic int node = port;
+      feed_backlog(260 + 2 * node, node, 4, 64, 32);
+      if (target == "class") feed_paced(261 + 2 * node, node + 3, 1, 64, 16);
+      else feed_backlog(261 + 2 * node, node + 3, 1, 64, 32);
+    join_none
+  phase = $sformatf("%s buckets closing under a backlog", target);
+  wait_cycles(warmup);
+  start = cycle;
+  wait_cycles(window);
+  stop_traffic = 1'b1;
+  wait fork;
+
+  for (int port = 0; port < 3; port++) begin
+    real rate = fitted_rate(port, start);
+    real error = rate / gm_shape_rate_bps(codes[port]) - 1.0;
+    real excess = stream_excess(port, start, codes[port], bursts[port], variation);
+    measured($sformatf("%s bucket of port %0d at %.0f Gb/s, burst %0d bytes, 64-byte packets, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), worst excess over the bucket %.1f bytes or %.2f charges (bound %0d, with %0d cycles of egress variation)",
+                       target, port, rates[port] / 1.0e9, bursts[port], window, rate / 1.0e9, 100.0 * error, excess,
+                       excess / (64 + CHARGE_OVERHEAD), past, variation));
+    if (stream_count[port] >= MAX_DEPARTURES) tb_error($sformatf("port %0d: departure record full", port));
+    if (error > 0.0005 || error < -0.0005)
+      tb_error($sformatf("%s bucket of port %0d sent %.4f Gb/s against %.4f", target, port, rate / 1.0e9,
+                         gm_shape_rate_bps(codes[port]) / 1.0e9));
+    if (excess > past * (64 + CHARGE_OVERHEAD))
+      tb_error($sformatf("%s bucket of port %0d passed %.2f charges after closing, bound %0d", target, port,
+                         excess / (64 + CHARGE_OVERHEAD), past));
+  end
+  for (int port = 0; port < 3; port++) stop_stream(port);
+endtask
+
+// A queue shaped to 25 Gb/s beside an unshaped queue in one class, both with
+// a quantum of 9,216 bytes and backlogged with 64-byte packets on a port that
+// is always ready. The shaped queue gets far more than its rate from its
+// share, so it must hold its rate. Its burst covers the charges plus the
+// 290 cycles in which the other queue can spend a whole quantum, because a
+// smaller burst would fill up and lose refill while the shaped queue waits
+// its turn. The shaped queue is then set to 100 Gb/s, above its share of
+// the port at 25 % ready, where its bucket stays open and the fairness
+// check must hold for both.
+task automatic test_shape_beside();
+  localparam int PORT = 6;
+  localparam int CLASS = 2;
+  localparam int SHAPED = 220;
+  localparam int OTHER = 221;
+  int window = 200000;
+  int fair_window = 60000;
+  int warmup = 5000;
+  longint code = gm_shape_rate_code(25.0e9);
+  int burst;
+  longint start;
+  real rate;
+  real error;
+  longint shaped_bytes;
+  longint other_bytes;
+
+  void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("fair_window=%d", fair_window));
+  burst = 64 + CHARGE_OVERHEAD + int'((290 * code + (1 << 24) - 1) >> 24);
+  enable_ports(1 << PORT);
+  create_queue(SHAPED, PORT, CLASS, MTU_BYTES);
+  create_queue(OTHER, PORT, CLASS, MTU_BYTES);
+  set_shaper(SHAPER_QUEUE, SHAPED, 0, 0, code, burst);
+  cmd_collect(0);
+  record_queue_stream(0, SHAPED);
+  record_queue_stream(1, OTHER);
+
+  fork
+    feed_backlog(SHAPED, 0, CLASS, 64, 96);
+    feed_backlog(OTHER, 1, CLASS, 64, 96);
+    begin
+      phase = "shaped queue beside a large quantum";
+      wait_cycles(warmup);
+      start = cycle;
+      wait_cycles(window);
+      rate = fitted_rate(0, start);
+      error = rate / gm_shape_rate_bps(code) - 1.0;
+      measured($sformatf("queue shaped to 25 Gb/s with a burst of %0d bytes beside an unshaped queue, quanta 9,216, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), the unshaped queue %.2f Gb/s",
+                         burst, window, rate / 1.0e9, 100.0 * error, fitted_rate(1, start) / 1.0e9));
+      if (error > 0.0005 || error < -0.0005)
+        tb_error($sformatf("queue %0d shaped to 25 Gb/s sent %.4f Gb/s", SHAPED, rate / 1.0e9));
+      stop_stream(0);
+      stop_stream(1);
+
+      phase = "fairness beside a large quantum";
+      set_ready(PORT, READY_DUTY, 250);
+      set_shaper(SHAPER_QUEUE, SHAPED, 0, 0, gm_shape_rate_code(100.0e9), burst);
+      cmd_collect(0);
+      wait_cycles(warmup);
+      gm_fair_begin(cycle);
+      gm_fair_add(SHAPED);
+      gm_fair_add(OTHER);
+      shaped_bytes = queue_bytes[SHAPED];
+      other_bytes = queue_bytes[OTHER];
+      wait_cycles(fair_window);
+      if (gm_fair_check(cycle) != 0) tb_error("fairness check failed beside the large quantum");
+      measured($sformatf("%0d cycles at 25 %% ready with the shaped queue at 100 Gb/s: %.2f and %.2f quanta served (bound a difference of 3 plus one MTU each)",
+                         fair_window, real'(queue_bytes[SHAPED] - shaped_bytes) / MTU_BYTES,
+                         real'(queue_bytes[OTHER] - other_bytes) / MTU_BYTES));
+      stop_traffic = 1'b1;
+    end
+  join
+  set_shaper(SHAPER_QUEUE, SHAPED, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+endtask
+
+// Settings of a followed queue's bucket, each from the cycle at which its
+// command was seen complete. Departures up to settle cycles after it may
+// still come from decisions made before. A flush or move keeps the bucket,
+// a setting starts a new one.
+typedef struct {
+  longint start;
+  longint rate;
+  int burst;
+  int settle;
+  int first_bound;
+  bit same_bucket;
+  bit timed;
+  string what;
+} shape_epoch_t;
+
+shape_epoch_t shape_epochs[4][$];
+
+function automatic void add_epoch(int index, string what, longint rate, int burst, int settle, int first_bound,
+                                  bit same_bucket, bit timed);
+  shape_epoch_t epoch;
+  epoch.start = cycle;
+  epoch.rate = rate;
+  epoch.burst = burst;
+  epoch.settle = settle;
+  epoch.first_bound = first_bound;
+  epoch.same_bucket = same_bucket;
+  epoch.timed = timed;
+  epoch.what = what;
+  shape_epochs[index].push_back(epoch);
+endfunction
+
+// Cycles from a charge to the opening of a bucket of one 64-byte charge
+function automatic int charge_wait(longint rate);
+  return int'(gm_shape_wait(-(longint'(64 + CHARGE_OVERHEAD) << 24), rate));
+endfunction
+
+// Checks a followed queue's departures against its settings. Within one
+// bucket, the charges of departures j to k-1 exceed the refill of
+// F(k) - F(j) plus the egress variation by at most the burst (no
+// over-service, and no queue returned twice). Where the bucket spaces the
+// departures (timed, a burst of one charge, the queue backlogged), the
+// refill exceeds the charges by at most nine cycles plus the variation,
+// because each decision comes at most 8 cycles after its bucket opens at a
+// level below one cycle of refill. The first departure after each command
+// must come within its bound.
+function automatic string worst_text(real worst);
+  return worst < -1.0e8 ? "none" : $sformatf("%.1f", worst);
+endfunction
+
+function automatic int check_epochs(int index, int variation, output longint worst_first, output real worst_over,
+                                    output real worst_behind);
+  int errors = 0;
+  int epoch = -1;
+  bit over_on = 1'b0;
+  bit behind_on = 1'b0;
+  longint over_origin, over_charged, lowest;
+  longint behind_origin, behind_charged, highest;
+
+  worst_first = 0;
+  worst_over = -1.0e9;
+  worst_behind = -1.0e9;
+  for (int k = 0; k < stream_count[index]; k++) begin
+    longint at = stream_cycles[index][k];
+    shape_epoch_t current;
+    bit settling;
+
+    while (epoch + 1 < shape_epochs[index].size() && shape_epochs[index][epoch + 1].start < at) begin
+      epoch++;
+      current = shape_epochs[index][epoch];
+      if (at - current.start > worst_first && current.first_bound > 0) worst_first = at - current.start;
+      if (current.first_bound > 0 && at - current.start > current.first_bound && errors++ < 10)
+        tb_error($sformatf("queue stream %0d: first departure %0d cycles after the %0s at cycle %0d, bound %0d",
+                           index, at - current.start, current.what, current.start, current.first_bound));
+      if (!current.same_bucket) over_on = 1'b0;
+      behind_on = 1'b0;
+    end
+    if (epoch < 0) continue;
+    current = shape_epochs[index][epoch];
+    settling = at <= current.start + current.settle;
+
+    if (current.same_bucket || !settling) begin
+      longint credit;
+      if (!over_on) begin
+        over_on = 1'b1;
+        over_origin = at;
+        over_charged = 0;
+        lowest = 0;
+      end
+      credit = (over_charged << 24) - current.rate * (at - over_origin);
+      if (real'(credit - lowest - current.rate * variation) / real'(1 << 24) - current.burst > worst_over)
+        worst_over = real'(credit - lowest - current.rate * variation) / real'(1 << 24) - current.burst;
+      if (credit - lowest > (longint'(current.burst) << 24) + current.rate * variation && errors++ < 10)
+        tb_error($sformatf("queue stream %0d: departure at cycle %0d exceeds the bucket by %.1f bytes after the %0s at cycle %0d",
+                           index, at, real'(credit - lowest - current.rate * variation) / real'(1 << 24) - current.burst,
+                           current.what, current.start));
+      if (credit < lowest) lowest = credit;
+      over_charged += stream_charges[index][k];
+    end
+
+    if (current.timed && !settling) begin
+      longint credit;
+      if (!behind_on) begin
+        behind_on = 1'b1;
+        behind_origin = at;
+        behind_charged = 0;
+        highest = 0;
+      end
+      credit = (behind_charged << 24) - current.rate * (at - behind_origin);
+      if (real'(highest - credit) / current.rate - 9 - variation > worst_behind)
+        worst_behind = real'(highest - credit) / current.rate - 9 - variation;
+      if (highest - credit > current.rate * (9 + variation) && errors++ < 10)
+        tb_error($sformatf("queue stream %0d: departure at cycle %0d is %.1f cycles behind its bucket after the %0s at cycle %0d",
+                           index, at, real'(highest - credit) / current.rate - 9 - variation, current.what,
+                           current.start));
+      if (credit > highest) highest = credit;
+      behind_charged += stream_charges[index][k];
+    end
+  end
+
+  for (int later = epoch + 1; later < shape_epochs[index].size(); later++)
+    if (shape_epochs[index][later].first_bound > 0 && errors++ < 10)
+      tb_error($sformatf("queue stream %0d: no departure after the %0s at cycle %0d", index,
+                         shape_epochs[index][later].what, shape_epochs[index][later].start));
+  return errors;
+endfunction
+
+// Waits for count more departures of a stream, at most limit cycles
+task automatic wait_departures(int index, int count, int limit);
+  int target = stream_count[index] + count;
+  longint deadline = cycle + limit;
+  while (stream_count[index] < target && cycle < deadline) @(posedge clk);
+endtask
+
+// SET_SHAPER of a backlogged queue up and down in rate, each pushed a random
+// part of a wait after a departure, so that the command completes while the
+// queue is held, in flight or in the wheel. Then a 1 Mb/s queue that has sent
+// a jumbo packet, whose bucket would open 31 M cycles later, is set to
+// 10 Gb/s. Every setting fills the bucket at its completion, and departures
+// must follow it from then on.
+task automatic test_shape_set();
+  localparam int QID = 240;
+  localparam int JUMBO_QID = 241;
+  localparam int CLASS = 2;
+  int ports[2] = '{9, 10};
+  real rates[9] = '{25.0e9, 50.0e9, 10.0e9, 100.0e9, 1.0e9, 25.0e9, 100.0e6, 50.0e9, 5.0e9};
+  int rounds = 2;
+  int settle = 40;
+  int first_bound = 100;
+  int variation = 4;
+  longint code = gm_shape_rate_code(25.0e9);
+  longint slow = gm_shape_rate_code(1.0e6);
+  longint worst_first;
+  real worst_over;
+  real worst_behind;
+
+  void'($value$plusargs("rounds=%d", rounds));
+  void'($value$plusargs("settle=%d", settle));
+  void'($value$plusargs("first_bound=%d", first_bound));
+  enable_ports(1 << ports[0] | 1 << ports[1]);
+  create_queue(QID, ports[0], CLASS);
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, code, 64 + CHARGE_OVERHEAD);
+  create_queue(JUMBO_QID, ports[1], CLASS);
+  set_shaper(SHAPER_QUEUE, JUMBO_QID, 0, 0, slow, 64 + CHARGE_OVERHEAD);
+  cmd_collect(0);
+  for (int index = 0; index < 2; index++) begin
+    shape_epochs[index].delete();
+    record_queue_stream(index, index ? JUMBO_QID : QID);
+  end
+  add_epoch(0, "creation", code, 64 + CHARGE_OVERHEAD, 0, 0, 1'b0, 1'b1);
+  add_epoch(1, "creation", slow, 64 + CHARGE_OVERHEAD, 0, 0, 1'b0, 1'b0);
+
+  fork
+    feed_backlog(QID, 0, CLASS, 64, 16);
+    begin
+      feed_hold[JUMBO_QID] = 1'b1;
+      offer(make_packet(JUMBO_QID, 1, CLASS, MTU_BYTES, FAULT_NONE));
+      feed_hold[JUMBO_QID] = 1'b0;
+      feed_backlog(JUMBO_QID, 1, CLASS, 64, 80);
+    end
+    begin
+      phase = "settings while held, in flight and in the wheel";
+      for (int round = 0; round < rounds; round++)
+        foreach (rates[index]) begin
+          longint next = gm_shape_rate_code(rates[index]);
+          int burst = 64 + CHARGE_OVERHEAD;
+          // The last setting of a round also has a burst of many charges
+          if (index == $size(rates) - 1) burst = 2000;
+          wait_departures(0, 1, 4000);
+          wait_cycles(random_range(RNG_TEST, 0, charge_wait(code) < 3000 ? charge_wait(code) : 3000));
+          set_shaper(SHAPER_QUEUE, QID, 0, 0, next, burst);
+          cmd_collect(0);
+          add_epoch(0, $sformatf("setting to %.1f Gb/s", rates[index] / 1.0e9), next, burst, settle, first_bound,
+                    1'b0, burst == 64 + CHARGE_OVERHEAD);
+          code = next;
+          wait_departures(0, 12, 12000);
+        end
+      stop_stream(0);
+
+      phase = "10 Gb/s after a jumbo packet at 1 Mb/s";
+      wait_departures(1, 1, 20000);
+      code = gm_shape_rate_code(10.0e9);
+      set_shaper(SHAPER_QUEUE, JUMBO_QID, 0, 0, code, 64 + CHARGE_OVERHEAD);
+      cmd_collect(0);
+      add_epoch(1, "setting to 10 Gb/s", code, 64 + CHARGE_OVERHEAD, settle, first_bound, 1'b0, 1'b1);
+      wait_departures(1, 20, 5000);
+      stop_stream(1);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  for (int index = 0; index < 2; index++) begin
+    void'(check_epochs(index, variation, worst_first, worst_over, worst_behind));
+    measured($sformatf("%0s: %0d settings, %0d departures, first departure at most %0d cycles after a completion (bound %0d), worst excess over the bucket %0s bytes (bound 0), worst lag %0s cycles beyond the bound (bound 0)",
+                       index ? "1 Mb/s queue after a jumbo packet" : "backlogged queue", shape_epochs[index].size() - 1,
+                       stream_count[index], worst_first, first_bound, worst_text(worst_over), worst_text(worst_behind)));
+  end
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, 0, 0, 1'b0);
+  set_shaper(SHAPER_QUEUE, JUMBO_QID, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+endtask
+
+// Flush, move and delete of shaped queues while they wait: one at 25 Gb/s
+// (held or in flight) and one at 1 Gb/s (in the wheel), each command pushed
+// a random part of a wait after a departure. Moves and flushes keep the
+// bucket. A deleted queue is created again and set again, and must not come
+// back from its old wait as well.
+task automatic test_shape_wait_cmds();
+  int queues[2] = '{250, 251};
+  real rates[2] = '{25.0e9, 1.0e9};
+  int homes[2] = '{12, 13};
+  int aways[2] = '{14, 15};
+  int rounds = 8;
+  int settle = 40;
+  int flush_settle = 300;
+  int variation = 4;
+  longint codes[2];
+  int at_home[2] = '{1, 1};
+  longint worst_first;
+  real worst_over;
+  real worst_behind;
+
+  require_cmds();
+  void'($value$plusargs("rounds=%d", rounds));
+  void'($value$plusargs("settle=%d", settle));
+  enable_ports(16'hF000);
+  for (int index = 0; index < 2; index++) begin
+    codes[index] = gm_shape_rate_code(rates[index]);
+    create_queue(queues[index], homes[index], 1);
+    set_shaper(SHAPER_QUEUE, queues[index], 0, 0, codes[index], 64 + CHARGE_OVERHEAD);
+  end
+  cmd_collect(0);
+  for (int index = 0; index < 2; index++) begin
+    shape_epochs[index].delete();
+    record_queue_stream(index, queues[index]);
+    add_epoch(index, "creation", codes[index], 64 + CHARGE_OVERHEAD, settle, 0, 1'b0, 1'b1);
+  end
+
+  fork
+    feed_backlog(queues[0], 0, 1, 64, 8);
+    feed_backlog(queues[1], 1, 1, 64, 8);
+    begin
+      for (int round = 0; round < 3 * rounds; round++)
+        for (int index = 0; index < 2; index++) begin
+          int qid = queues[index];
+          int wait_max = charge_wait(codes[index]);
+          wait_departures(index, 2, 4000);
+          wait_cycles(random_range(RNG_TEST, 0, wait_max));
+          case (round % 3)
+            0: begin
+              phase = "moves of waiting queues";
+              at_home[index] = !at_home[index];
+              move_queue(qid, at_home[index] ? homes[index] : aways[index], 1);
+              cmd_collect(0);
+              add_epoch(index, "move", codes[index], 64 + CHARGE_OVERHEAD, settle, wait_max + settle + 60, 1'b1,
+                        1'b1);
+            end
+            1: begin
+              phase = "flushes of waiting queues";
+              flush_queue(qid);
+              cmd_collect(0);
+              add_epoch(index, "flush", codes[index], 64 + CHARGE_OVERHEAD, flush_settle,
+                        wait_max + flush_settle, 1'b1, 1'b1);
+            end
+            default: begin
+              phase = "deletes of waiting queues";
+              feed_hold[qid] = 1'b1;
+              delete_queue(qid);
+              cmd_collect(0);
+              create_queue(qid, at_home[index] ? homes[index] : aways[index], 1);
+              set_shaper(SHAPER_QUEUE, qid, 0, 0, codes[index], 64 + CHARGE_OVERHEAD);
+              cmd_collect(0);
+              feed_hold[qid] = 1'b0;
+              add_epoch(index, "delete and create", codes[index], 64 + CHARGE_OVERHEAD, flush_settle,
+                        flush_settle, 1'b0, 1'b1);
+            end
+          endcase
+        end
+      wait_departures(0, 4, 2000);
+      wait_departures(1, 4, 2000);
+      stop_stream(0);
+      stop_stream(1);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  for (int index = 0; index < 2; index++) begin
+    void'(check_epochs(index, variation, worst_first, worst_over, worst_behind));
+    measured($sformatf("queue %0d at %.0f Mb/s, %0d moves, flushes and deletes while it waits: %0d departures, first departure at most %0d cycles after a command, worst excess over the bucket %0s bytes (bound 0), worst lag %0s cycles beyond the bound (bound 0)",
+                       queues[index], rates[index] / 1.0e6, shape_epochs[index].size() - 1, stream_count[index],
+                       worst_first, worst_text(worst_over), worst_text(worst_behind)));
+    set_shaper(SHAPER_QUEUE, queues[index], 0, 0, 0, 0, 1'b0);
+  end
+  cmd_collect(0);
+endtask
+
+// Shaped queues waiting in the wheel when a reset comes, a packet offered in
+// the first cycle after the reset, then the same queue numbers created and
+// shaped again. A queue coming back from a wait of before the reset would
+// leave ahead of its ideal times.
+task automatic test_shape_reset();
+  int queues[4] = '{230, 231, 232, 233};
+  real rates[4] = '{100.0e6, 1.0e9, 10.0e9, 25.0e9};
+  int window = 30000;
+  int variation = 4;
+  int data;
+  longint last_not_done = -1;
+
+  void'($value$plusargs("window=%d", window));
+  enable_ports(16'h0F00);
+  for (int index = 0; index < 4; index++) begin
+    create_queue(queues[index], 8 + index, 3);
+    set_shaper(SHAPER_QUEUE, queues[index], 0, 0, gm_shape_rate_code(rates[index]), 64 + CHARGE_OVERHEAD);
+  end
+  cmd_collect(0);
+
+  fork
+    feed_backlog(queues[0], 0, 3, 64, 8);
+    feed_backlog(queues[1], 1, 3, 64, 8);
+    feed_backlog(queues[2], 2, 3, 64, 8);
+    feed_backlog(queues[3], 3, 3, 64, 8);
+    begin
+      phase = "shaped queues before the reset";
+      wait_cycles(random_range(RNG_TEST, 6000, 9000));
+      stop_traffic = 1'b1;
+      reset_request = random_range(RNG_TEST, 3, 20);
+      measured($sformatf("reset for %0d cycles at cycle %0d with %0d packets outstanding", reset_request - 1, cycle,
+                         gm_outstanding()));
+      send_queue.delete();
+      send_queue.push_back(make_packet(234, 4, 3, 64, FAULT_NONE));
+      @(reset_released);
+      note_counter_base();
+      cmd_outstanding = 0;
+      cmd_arg0_value = 0;
+      cmd_arg1_value = 0;
+      for (int qid = 0; qid < MAX_QUEUES; qid++) begin
+        queue_port[qid] = -1;
+        queue_class[qid] = -1;
+      end
+      ingress_first_accept = -1;
+      phase = "initialization after reset";
+      reg_write(REG_CTRL, 1);
+    end
+  join
+
+  if (valid_after_reset !== 1'b1) tb_error("no ingress beat offered in the first cycle after reset");
+  do begin
+    reg_read(REG_STATUS, data);
+    if (!data[0]) last_not_done = cycle;
+  end while (!data[0]);
+  while (ingress_first_accept < 0 && cycle < last_not_done + 2000) @(posedge clk);
+  if (ingress_first_accept < 0) tb_error("the packet of the first cycle after reset was never taken");
+  else if (ingress_first_accept <= last_not_done - 1)
+    tb_error($sformatf("ingress took a beat at cycle %0d, before STATUS showed initialization done",
+                       ingress_first_accept));
+  measured($sformatf("initialization ended within %0d cycles of reset, the first packet taken at cycle %0d",
+                     cycle - reset_end_cycle, ingress_first_accept));
+
+  phase = "shaped queues after the reset";
+  stop_traffic = 1'b0;
+  enable_ports(16'h0F00);
+  for (int index = 0; index < 4; index++) begin
+    create_queue(queues[index], 8 + index, 3);
+    if (index >= 2)
+      set_shaper(SHAPER_QUEUE, queues[index], 0, 0, gm_shape_rate_code(rates[index]), 64 + CHARGE_OVERHEAD);
+  end
+  cmd_collect(0);
+  for (int index = 2; index < 4; index++)
+    gm_shape_track(queues[index], gm_shape_rate_code(rates[index]), 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
+                   longint'(64 + CHARGE_OVERHEAD) << 24, variation);
+  fork
+    feed_backlog(queues[0], 0, 3, 64, 8);
+    feed_backlog(queues[1], 1, 3, 64, 8);
+    feed_backlog(queues[2], 2, 3, 64, 8);
+    feed_backlog(queues[3], 3, 3, 64, 8);
+    begin
+      wait_cycles(window);
+      stop_traffic = 1'b1;
+    end
+  join
+  for (int index = 2; index < 4; index++) begin
+    measured($sformatf("queue %0d at %.0f Gb/s after the reset: %0d departures, %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
+                       queues[index], rates[index] / 1.0e9, gm_shape_departures(queues[index]),
+                       gm_shape_worst(queues[index], 0), gm_shape_worst(queues[index], 1), variation));
+    if (gm_shape_departures(queues[index]) < 100)
+      tb_error($sformatf("queue %0d sent %0d packets after the reset", queues[index],
+                         gm_shape_departures(queues[index])));
+    gm_shape_untrack(queues[index]);
+  end
+  measured($sformatf("unshaped queues %0d and %0d sent %0d and %0d bytes after the reset", queues[0], queues[1],
+                     queue_bytes[queues[0]], queue_bytes[queues[1]]));
+endtask
+
 task automatic run_flow_shaping_test(string name);
   if (name.substr(0, 5) == "shape_") gm_shape_built(1);
   case (name)
@@ -772,6 +1428,12 @@ task automatic run_flow_shaping_test(string name);
     "shape_idle": test_shape_idle();
     "shape_fair": test_shape_fair();
     "shape_commands": test_shape_commands();
+    "shape_loop": test_shape_loop();
+    "shape_lanes": test_shape_lanes();
+    "shape_beside": test_shape_beside();
+    "shape_set": test_shape_set();
+    "shape_wait_cmds": test_shape_wait_cmds();
+    "shape_reset": test_shape_reset();
     default: fail($sformatf("unknown test %s", name));
   endcase
   gm_pfc_report();
