@@ -5,8 +5,12 @@ The tests that run are listed with their checks in the testbench's own
 description (``dv/README.rst``) and in ``dv/tests.mk``, and every finding of
 the design review names the registered tests that cover it (see
 ``doc/design_review.rst``). This page lists the cases that still wait for a
-test. The queue shaping tests that cover R4 to R8 are registered and fail,
-as the known issues of the README say.
+test. The queue shaping tests that cover R4 to R8, and those of the revised
+queue shaping (lone queues at the loop-critical rates, class and port
+buckets closing under a backlog, a shaped queue beside a large quantum,
+settings, flushes, moves and deletes of waiting queues, and a reset with
+queues in the wheel), are registered and fail, as the known issues of the
+README say.
 
 .. list-table::
    :header-rows: 1
@@ -25,3 +29,9 @@ as the known issues of the README say.
      - Every copy leaves once or is counted dropped, and cells are
        conserved at idle
      - R18
+   * - A pick of a lone queue that finds its bucket still closed, at 25, 50
+       and 100 Gb/s with 64-byte packets
+     - The pick is voided, pops and charges nothing, and happens at most
+       once per closing. The ports show only the departures, so this needs
+       the queue bucket's unit testbench.
+     - none

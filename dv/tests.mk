@@ -315,3 +315,28 @@ top_shape_sparse_time16_ARGS := +TEST=shape_sparse +watchdog=1500000
 top_shape_sparse_time16_SIMS := sim
 top_shape_rates_TIMEOUT := 1200
 top_shape_rates_mixed_TIMEOUT := 1200
+
+# Queue shapers at the loop-critical rates, class and port buckets closing
+# under a backlog, a shaped queue beside a large quantum, settings and
+# commands of waiting queues, and a reset with queues in the wheel. Until
+# the specification states the soon window and the rejoin lead, shape_loop
+# takes them as plusargs.
+QWAIT_TOP_TESTS := shape_loop shape_lanes_port shape_lanes_class shape_beside shape_set shape_wait_cmds \
+  shape_reset
+TESTS += $(QWAIT_TOP_TESTS:%=top_%)
+$(foreach test,$(QWAIT_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test))\
+  $(eval top_$(test)_SIMS := sim))
+top_shape_loop_ARGS += +window=100000 +soon_window=8 +rejoin_lead=20
+top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=30000 +past=1
+top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=30000 +past=1
+top_shape_beside_ARGS += +window=60000 +fair_window=30000
+top_shape_loop_KNOWN := lone queues at 25 to 100 Gb/s leave later than the bound and below their rates, see the known issues
+top_shape_lanes_port_KNOWN := port buckets pass more than one packet after the decision that closes them, see the known issues
+top_shape_lanes_class_KNOWN := class buckets pass more than one packet after the decision that closes them, see the known issues
+top_shape_beside_KNOWN := a shaped queue beside a large quantum falls below its rate, see the known issues
+top_shape_set_KNOWN := a setting does not reach a queue that waits in the wheel, see the known issues
+top_shape_wait_cmds_KNOWN := the 25 Gb/s queue leaves later than the bound, see the known issues
+top_shape_reset_KNOWN := shaped queues after the reset leave later than the bound, see the known issues

@@ -849,6 +849,13 @@ function automatic real stream_excess(int index, longint from_cycle, longint rat
   return real'(worst - (longint'(burst) << 24) - rate * variation) / real'(1 << 24);
 endfunction
 
+// Departures of a stream from a cycle on
+function automatic int count_from(int index, longint from_cycle);
+  int count = 0;
+  for (int k = 0; k < stream_count[index]; k++) if (stream_cycles[index][k] >= from_cycle) count++;
+  return count;
+endfunction
+
 // Port buckets (+lanes=port, the default) or class excess-rate buckets
 // (+lanes=class) at 25, 50 and 100 Gb/s, on ports 0 to 2, closing under a
 // backlog of 64-byte packets. A shaped port has two backlogged classes, and
@@ -945,6 +952,8 @@ task automatic test_shape_beside();
   real error;
   longint shaped_bytes;
   longint other_bytes;
+  longint start_packets;
+  longint lost;
 
   void'($value$plusargs("window=%d", window));
   void'($value$plusargs("fair_window=%d", fair_window));
@@ -964,13 +973,22 @@ task automatic test_shape_beside();
       phase = "shaped queue beside a large quantum";
       wait_cycles(warmup);
       start = cycle;
+      start_packets = class_packets[PORT][CLASS];
       wait_cycles(window);
       rate = fitted_rate(0, start);
       error = rate / gm_shape_rate_bps(code) - 1.0;
-      measured($sformatf("queue shaped to 25 Gb/s with a burst of %0d bytes beside an unshaped queue, quanta 9,216, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), the unshaped queue %.2f Gb/s",
-                         burst, window, rate / 1.0e9, 100.0 * error, fitted_rate(1, start) / 1.0e9));
+      lost = window / 2 - (class_packets[PORT][CLASS] - start_packets);
+      measured($sformatf("queue shaped to 25 Gb/s with a burst of %0d bytes beside an unshaped queue, quanta 9,216, %0d cycles: %.4f Gb/s, error %.4f %% (target 0.05 %%), the unshaped queue %.2f Gb/s, %0d of the class's %0d picks sent nothing against %0d shaped departures",
+                         burst, window, rate / 1.0e9, 100.0 * error, fitted_rate(1, start) / 1.0e9, lost, window / 2,
+                         count_from(0, start)));
       if (error > 0.0005 || error < -0.0005)
         tb_error($sformatf("queue %0d shaped to 25 Gb/s sent %.4f Gb/s", SHAPED, rate / 1.0e9));
+      // A backlogged class is picked every second cycle, and a pick that
+      // meets the shaped queue's closed bucket sends nothing at most once
+      // per closing
+      if (lost > count_from(0, start) + 20)
+        tb_error($sformatf("the class sent nothing at %0d of its picks, more than the %0d closings of the shaped queue",
+                           lost, count_from(0, start)));
       stop_stream(0);
       stop_stream(1);
 
@@ -1322,6 +1340,7 @@ task automatic test_shape_reset();
   int variation = 4;
   int data;
   longint last_not_done = -1;
+  longint unshaped_bytes[2];
 
   void'($value$plusargs("window=%d", window));
   enable_ports(16'h0F00);
@@ -1382,6 +1401,7 @@ task automatic test_shape_reset();
       set_shaper(SHAPER_QUEUE, queues[index], 0, 0, gm_shape_rate_code(rates[index]), 64 + CHARGE_OVERHEAD);
   end
   cmd_collect(0);
+  for (int index = 0; index < 2; index++) unshaped_bytes[index] = queue_bytes[queues[index]];
   for (int index = 2; index < 4; index++)
     gm_shape_track(queues[index], gm_shape_rate_code(rates[index]), 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
                    longint'(64 + CHARGE_OVERHEAD) << 24, variation);
@@ -1405,7 +1425,7 @@ task automatic test_shape_reset();
     gm_shape_untrack(queues[index]);
   end
   measured($sformatf("unshaped queues %0d and %0d sent %0d and %0d bytes after the reset", queues[0], queues[1],
-                     queue_bytes[queues[0]], queue_bytes[queues[1]]));
+                     queue_bytes[queues[0]] - unshaped_bytes[0], queue_bytes[queues[1]] - unshaped_bytes[1]));
 endtask
 
 task automatic run_flow_shaping_test(string name);
