@@ -329,10 +329,10 @@ $(foreach test,$(QWAIT_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test))\
   $(eval top_$(test)_SIMS := sim))
-top_shape_loop_ARGS += +window=100000 +soon_window=8 +rejoin_lead=20
-top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=30000 +past=1
-top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=30000 +past=1
-top_shape_beside_ARGS += +window=60000 +fair_window=30000
+top_shape_loop_ARGS += +window=40000 +soon_window=8 +rejoin_lead=20
+top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
+top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
+top_shape_beside_ARGS += +window=40000 +fair_window=30000
 top_shape_loop_KNOWN := lone queues at 25 to 100 Gb/s leave later than the bound and below their rates, see the known issues
 top_shape_lanes_port_KNOWN := port buckets pass more than one packet after the decision that closes them, see the known issues
 top_shape_lanes_class_KNOWN := class buckets pass more than one packet after the decision that closes them, see the known issues

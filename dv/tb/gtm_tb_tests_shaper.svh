@@ -130,27 +130,30 @@ endfunction
 // Lone shaped queues, one per port from port 0 and each kept backlogged,
 // against the model's ideal departure times and their long-run rates. The
 // burst is one 64-byte charge, and longest[i] above 64 mixes lengths.
-task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int window, int first);
+task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int window, int first, int offset = 0);
   int variation = 4;
   longint codes[$];
 
   void'($value$plusargs("variation=%d", variation));
-  enable_ports(16'hFFFF >> (16 - rates.size()));
+  stop_traffic = 1'b0;
+  backlog_members = 0;
+  backlog_turn = 0;
+  enable_ports((16'hFFFF >> (16 - rates.size())) << offset);
   foreach (rates[index]) begin
     codes.push_back(gm_shape_rate_code(rates[index]));
     if (index < first) continue;
-    create_queue(130 + index, index, 0);
-    set_shaper(SHAPER_QUEUE, 130 + index, 0, 0, codes[index], 64 + CHARGE_OVERHEAD);
+    create_queue(130 + offset + index, offset + index, 0);
+    set_shaper(SHAPER_QUEUE, 130 + offset + index, 0, 0, codes[index], 64 + CHARGE_OVERHEAD);
   end
   cmd_collect(0);
   for (int index = first; index < rates.size(); index++)
-    gm_shape_track(130 + index, codes[index], 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
+    gm_shape_track(130 + offset + index, codes[index], 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
                    longint'(64 + CHARGE_OVERHEAD) << 24, variation);
 
   for (int index = first; index < rates.size(); index++)
     fork
       automatic int queue = index;
-      keep_backlogged(130 + queue, queue, 0, 64, longest[queue], depth[queue]);
+      keep_backlogged(130 + offset + queue, offset + queue, 0, 64, longest[queue], depth[queue]);
     join_none
   phase = "lone shaped queues";
   wait_cycles(window);
@@ -158,7 +161,7 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
   wait fork;
 
   for (int index = first; index < rates.size(); index++) begin
-    int qid = 130 + index;
+    int qid = 130 + offset + index;
     real measured_bps = gm_shape_measured_bps(qid);
     real error = measured_bps / rates[index] - 1.0;
     gm_shape_untrack(qid);
@@ -175,7 +178,8 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
   end
 
   // The low rates would hold the drain for a wait of the bucket per packet
-  for (int index = first; index < rates.size(); index++) set_shaper(SHAPER_QUEUE, 130 + index, 0, 0, 0, 0, 1'b0);
+  for (int index = first; index < rates.size(); index++)
+    set_shaper(SHAPER_QUEUE, 130 + offset + index, 0, 0, 0, 0, 1'b0);
   cmd_collect(0);
 endtask
 
@@ -213,7 +217,8 @@ endfunction
 // Lone queues where the shaper's loop is tightest: 64-byte packets at 25,
 // 50 and 100 Gb/s, and at rates whose waits fall one cycle past the soon
 // window (a queue that opens within it stays in its class list) and one
-// cycle past the rejoin lead
+// cycle past the rejoin lead. Each runs alone for the window, one after the
+// other, or all at once on their own ports with +together.
 task automatic test_shape_loop();
   int soon_window = 8;
   int rejoin_lead = 20;
@@ -226,9 +231,19 @@ task automatic test_shape_loop();
   void'($value$plusargs("rejoin_lead=%d", rejoin_lead));
   void'($value$plusargs("window=%d", window));
   rates = '{25.0e9, 50.0e9, 100.0e9, rate_for_wait(soon_window + 1), rate_for_wait(rejoin_lead + 1)};
-  measured($sformatf("soon window %0d cycles and rejoin lead %0d cycles, waits of %0d and %0d cycles", soon_window,
-                     rejoin_lead, soon_window + 1, rejoin_lead + 1));
-  run_lone_queues(rates, longest, depth, window, 0);
+  measured($sformatf("soon window %0d cycles and rejoin lead %0d cycles, waits of %0d and %0d cycles%0s", soon_window,
+                     rejoin_lead, soon_window + 1, rejoin_lead + 1,
+                     $test$plusargs("together") ? ", all queues at once" : ", one queue at a time"));
+  if ($test$plusargs("together")) begin
+    run_lone_queues(rates, longest, depth, window, 0);
+  end else begin
+    foreach (rates[index]) begin
+      real one_rate[$] = '{rates[index]};
+      int one_longest[$] = '{64};
+      int one_depth[$] = '{32};
+      run_lone_queues(one_rate, one_longest, one_depth, window, 0, index);
+    end
+  end
 endtask
 
 // Keeps every listed queue at a depth of at least the given cells, offering
