@@ -6,6 +6,11 @@
 
 enum { SHAPE_QUEUES = 4096, FRACTION_BITS = 24, RATE_BITS = 30, BURST_BITS = 24 };
 
+/* Errors reported per followed queue and kind. Later ones are only counted,
+   so that a run with several queues off their times still ends with its
+   figures rather than at the testbench's error limit. */
+enum { REPORTED_PER_QUEUE = 5 };
+
 static const double CLOCK_HZ = 425.0e6;
 
 /* Bucket levels and rates in bytes with 24 fraction bits */
@@ -186,8 +191,7 @@ static void check_conformance(struct tracked *queue, long long cycle, int qid)
   long long credit = (queue->charged << FRACTION_BITS) - bucket->rate * cycle;
   long long allowed = (bucket->burst << FRACTION_BITS) + bucket->rate * queue->variation;
 
-  if (queue->departures > 0 && credit - queue->lowest_credit > allowed) {
-    queue->over_service++;
+  if (queue->departures > 0 && credit - queue->lowest_credit > allowed && ++queue->over_service <= REPORTED_PER_QUEUE) {
     gm_report_error(cycle, "shaped queue %d: departure %d at cycle %lld exceeds its bucket by %.2f bytes",
                     qid, queue->departures, cycle,
                     (double)(credit - queue->lowest_credit - allowed) / (double)(1LL << FRACTION_BITS));
@@ -252,8 +256,7 @@ long long gm_shape_departure(long long cycle, int qid, int length)
       queue->worst_early = deviation;
     if (deviation > queue->worst_late)
       queue->worst_late = deviation;
-    if (deviation > late_bound || deviation < -queue->variation) {
-      queue->off_departures++;
+    if ((deviation > late_bound || deviation < -queue->variation) && ++queue->off_departures <= REPORTED_PER_QUEUE) {
       gm_report_error(cycle, "shaped queue %d: departure %d at cycle %lld, ideal %lld from the first "
                       "departure at %lld (%lld cycles off, bound %d early and %lld late)", qid,
                       queue->departures, cycle, queue->first_cycle + queue->ideal, queue->first_cycle,

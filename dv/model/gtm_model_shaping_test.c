@@ -134,6 +134,15 @@ static void departures(void)
          "rate from the observed cycles, 336 bytes in 327 cycles");
   expect(gm_shape_worst(7, 0) == -3 && gm_shape_worst(7, 1) == 12, "worst early and late");
 
+  /* Off departures past the fifth of a queue are counted, not reported */
+  gm_shape_track(8, ONE_BYTE, 84, 20, 84LL * ONE_BYTE, 2);
+  errors = gm_errors();
+  for (k = 0; k < 9; k++)
+    gm_shape_departure(2000 + 100 * k, 8, 64);
+  expect(gm_errors() == errors + 5 && gm_shape_worst(8, 1) == 84 + 8 * 16,
+         "eight departures 100 cycles apart against ideal gaps of 84, five reported, the worst kept");
+  gm_shape_untrack(8);
+
   /* The 25 Gb/s port example: 1,518-byte packets with overhead 20 against a
      burst of 1,538. Gaps of 209 cycles keep the fraction until one of 210. */
   gm_shape_track(8, 123361882, 1538, 20, 1538LL * ONE_BYTE, 0);

@@ -175,6 +175,9 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
                          gm_shape_bound_departures(qid)));
     else if (error > 0.0005 || error < -0.0005)
       tb_error($sformatf("queue %0d at %.4f Mb/s against %.4f Mb/s", qid, measured_bps / 1.0e6, rates[index] / 1.0e6));
+    if (gm_shape_worst(qid, 1) > 8 + variation || gm_shape_worst(qid, 0) < -variation)
+      tb_error($sformatf("queue %0d left %0d to %0d cycles from its ideal times", qid, gm_shape_worst(qid, 0),
+                         gm_shape_worst(qid, 1)));
   end
 
   // The low rates would hold the drain for a wait of the bucket per packet
