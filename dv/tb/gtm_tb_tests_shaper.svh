@@ -946,6 +946,23 @@ task automatic test_shape_lanes();
   for (int port = 0; port < 3; port++) stop_stream(port);
 endtask
 
+// Queues set unshaped at the end of a test must empty within the limit. A
+// queue left stuck in a wait fails here rather than at the end-of-test drain,
+// which would wait 400,000 cycles for it.
+task automatic expect_drained(int queues[$], int limit);
+  longint deadline = cycle + limit;
+  bit full;
+  do begin
+    @(posedge clk);
+    full = 1'b0;
+    foreach (queues[index]) if (gm_queue_cells(queues[index]) > 0) full = 1'b1;
+  end while (full && cycle < deadline);
+  foreach (queues[index])
+    if (gm_queue_cells(queues[index]) > 0)
+      fail($sformatf("queue %0d still holds %0d cells %0d cycles after it was set unshaped", queues[index],
+                     gm_queue_cells(queues[index]), limit));
+endtask
+
 // A queue shaped to 25 Gb/s beside an unshaped queue in one class, both with
 // a quantum of 9,216 bytes and backlogged with 64-byte packets on a port that
 // is always ready. The shaped queue gets far more than its rate from its
@@ -1030,6 +1047,7 @@ task automatic test_shape_beside();
   join
   set_shaper(SHAPER_QUEUE, SHAPED, 0, 0, 0, 0, 1'b0);
   cmd_collect(0);
+  expect_drained('{SHAPED, OTHER}, 20000);
 endtask
 
 // Settings of a followed queue's bucket, each from the cycle at which its
@@ -1251,6 +1269,7 @@ task automatic test_shape_set();
   set_shaper(SHAPER_QUEUE, QID, 0, 0, 0, 0, 1'b0);
   set_shaper(SHAPER_QUEUE, JUMBO_QID, 0, 0, 0, 0, 1'b0);
   cmd_collect(0);
+  expect_drained('{QID, JUMBO_QID}, 20000);
 endtask
 
 // Flush, move and delete of shaped queues while they wait: one at 25 Gb/s
@@ -1345,6 +1364,7 @@ task automatic test_shape_wait_cmds();
     set_shaper(SHAPER_QUEUE, queues[index], 0, 0, 0, 0, 1'b0);
   end
   cmd_collect(0);
+  expect_drained('{queues[0], queues[1]}, 20000);
 endtask
 
 // Shaped queues waiting in the wheel when a reset comes, a packet offered in
