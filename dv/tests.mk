@@ -322,9 +322,8 @@ top_shape_rates_mixed_TIMEOUT := 1200
 
 # Queue shapers at the loop-critical rates, class and port buckets closing
 # under a backlog, a shaped queue beside a large quantum, settings and
-# commands of waiting queues, and a reset with queues in the wheel. Until
-# the specification states the soon window and the rejoin lead, shape_loop
-# takes them as plusargs.
+# commands of waiting queues, and a reset with queues in the wheel. shape_loop
+# takes the soon window and the rejoin lead of the queue buckets as plusargs.
 QWAIT_TOP_TESTS := shape_loop shape_lanes_port shape_lanes_class shape_beside shape_set shape_wait_cmds \
   shape_reset
 TESTS += $(QWAIT_TOP_TESTS:%=top_%)
@@ -333,7 +332,7 @@ $(foreach test,$(QWAIT_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test))\
   $(eval top_$(test)_SIMS := sim))
-top_shape_loop_ARGS += +window=40000 +soon_window=8 +rejoin_lead=20
+top_shape_loop_ARGS += +window=40000 +soon_window=15 +rejoin_lead=9
 top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000

@@ -223,8 +223,8 @@ endfunction
 // cycle past the rejoin lead. Each runs alone for the window, one after the
 // other, or all at once on their own ports with +together.
 task automatic test_shape_loop();
-  int soon_window = 8;
-  int rejoin_lead = 20;
+  int soon_window = 15;
+  int rejoin_lead = 9;
   int window = 850000;
   real rates[$];
   int longest[$] = '{64, 64, 64, 64, 64};
