@@ -1218,9 +1218,10 @@ task automatic test_shape_set();
     shape_epochs[index].delete();
     record_queue_stream(index, index ? JUMBO_QID : QID);
   end
-  // The queues fill after their creation, so lag is checked from 300 cycles on
-  add_epoch(0, "creation", code, 64 + CHARGE_OVERHEAD, 300, 0, 1'b0, 1'b1);
-  add_epoch(1, "creation", slow, 64 + CHARGE_OVERHEAD, 300, 0, 1'b0, 1'b0);
+  // The queues fill after their creation, so lag is checked from 300 cycles
+  // on, and the bucket from the first departure
+  add_epoch(0, "creation", code, 64 + CHARGE_OVERHEAD, 300, 0, 1'b1, 1'b1);
+  add_epoch(1, "creation", slow, 64 + CHARGE_OVERHEAD, 300, 0, 1'b1, 1'b0);
 
   fork
     feed_backlog(QID, 0, CLASS, 64, 16);
@@ -1306,7 +1307,7 @@ task automatic test_shape_wait_cmds();
   for (int index = 0; index < 2; index++) begin
     shape_epochs[index].delete();
     record_queue_stream(index, queues[index]);
-    add_epoch(index, "creation", codes[index], 64 + CHARGE_OVERHEAD, flush_settle, 0, 1'b0, 1'b1);
+    add_epoch(index, "creation", codes[index], 64 + CHARGE_OVERHEAD, flush_settle, 0, 1'b1, 1'b1);
   end
 
   fork
