@@ -324,8 +324,8 @@ top_shape_rates_mixed_TIMEOUT := 1200
 # under a backlog, a shaped queue beside a large quantum, settings and
 # commands of waiting queues, and a reset with queues in the wheel. shape_loop
 # takes the soon window and the rejoin lead of the queue buckets as plusargs.
-QWAIT_TOP_TESTS := shape_loop shape_lanes_port shape_lanes_class shape_beside shape_set shape_wait_cmds \
-  shape_reset
+QWAIT_TOP_TESTS := shape_loop shape_loop_together shape_lanes_port shape_lanes_class shape_beside shape_set \
+  shape_wait_cmds shape_reset
 TESTS += $(QWAIT_TOP_TESTS:%=top_%)
 $(foreach test,$(QWAIT_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -333,10 +333,13 @@ $(foreach test,$(QWAIT_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_ARGS := +TEST=$(test))\
   $(eval top_$(test)_SIMS := sim))
 top_shape_loop_ARGS += +window=40000 +soon_window=15 +rejoin_lead=9
+top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_window=15 +rejoin_lead=9 \
+  +round_robin=16
 top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
 top_shape_loop_KNOWN := lone queues at 25 to 100 Gb/s leave later than the bound and below their rates, see the known issues
+top_shape_loop_together_KNOWN := queues at 25 Gb/s and at the two waits fall below their rates, see the known issues
 top_shape_lanes_port_KNOWN := port buckets pass more than one packet after the decision that closes them, see the known issues
 top_shape_lanes_class_KNOWN := class buckets pass more than one packet after the decision that closes them, see the known issues
 top_shape_beside_KNOWN := a shaped queue beside a large quantum falls below its rate, see the known issues

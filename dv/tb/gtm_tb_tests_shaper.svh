@@ -11,15 +11,16 @@ function automatic int reg_port_level(int port);
   return 'h1C80 + 4 * port;
 endfunction
 
-// Departures of up to four streams (a port, one class of a port, or one
+// Departures of up to eight streams (a port, one class of a port, or one
 // queue on whatever port it leaves by) at the egress, with the bytes each
 // charges
-longint stream_cycles[4][MAX_DEPARTURES];
-int stream_charges[4][MAX_DEPARTURES];
-int stream_count[4];
-int stream_port[4] = '{-1, -1, -1, -1};
-int stream_class[4];
-int stream_queue[4] = '{-1, -1, -1, -1};
+localparam int STREAMS = 8;
+longint stream_cycles[STREAMS][MAX_DEPARTURES];
+int stream_charges[STREAMS][MAX_DEPARTURES];
+int stream_count[STREAMS];
+int stream_port[STREAMS] = '{default: -1};
+int stream_class[STREAMS];
+int stream_queue[STREAMS] = '{default: -1};
 
 function automatic void record_stream(int index, int port, int cls);
   stream_count[index] = 0;
@@ -40,7 +41,7 @@ function automatic void stop_stream(int index);
 endfunction
 
 function automatic void record_departure(int qid, int port, int cls, int length);
-  for (int index = 0; index < 4; index++)
+  for (int index = 0; index < STREAMS; index++)
     if ((stream_queue[index] >= 0 ? stream_queue[index] == qid
          : stream_port[index] == port && (stream_class[index] < 0 || stream_class[index] == cls))
         && stream_count[index] < MAX_DEPARTURES) begin
@@ -127,28 +128,91 @@ function automatic real fitted_rate(int index, longint from_cycle);
   return 8.0 * CLOCK_HZ * covariance / variance;
 endfunction
 
+// Largest lag, in cycles beyond the bound, of a stream behind its bucket: the
+// refill of F(k) - F(j) over the charges of departures j to k-1, less the
+// 9 cycles of a decision up to 8 cycles after its bucket opens, the
+// allowed delay and the egress variation
+function automatic real stream_lag(int index, longint from_cycle, longint rate, int delay, int variation);
+  longint origin = -1;
+  longint charged = 0;
+  longint highest = 0;
+  longint worst = -(longint'(1) << 62);
+  for (int k = 0; k < stream_count[index]; k++) begin
+    longint credit;
+    if (stream_cycles[index][k] < from_cycle) continue;
+    if (origin < 0) origin = stream_cycles[index][k];
+    credit = (charged << 24) - rate * (stream_cycles[index][k] - origin);
+    if (highest - credit > worst) worst = highest - credit;
+    if (credit > highest) highest = credit;
+    charged += stream_charges[index][k];
+  end
+  return real'(worst) / real'(rate) - 9 - delay - variation;
+endfunction
+
+// Queues sending together: each must keep its rate within 0.05 % (least
+// squares over its departures), stay within its bucket and fall behind it
+// by no more than the bound plus the round-robin delay of the ports
+task automatic check_together(real rates[$], longint codes[$], int bursts[$], int first, int offset, longint from_cycle,
+                              int round_robin, int variation, int window);
+  for (int index = first; index < rates.size(); index++) begin
+    int qid = 130 + offset + index;
+    real rate = fitted_rate(index, from_cycle);
+    real error = rate / gm_shape_rate_bps(codes[index]) - 1.0;
+    real excess = stream_excess(index, 0, codes[index], bursts[index], variation);
+    real lag = stream_lag(index, from_cycle, codes[index], round_robin, variation);
+    gm_shape_untrack(qid);
+    stop_stream(index);
+    measured($sformatf("queue shaped to %.3f Mb/s among %0d sending together, burst %0d bytes, 64-byte packets, %0d cycles: %.4f Mb/s, error %.4f %% (target 0.05 %%), worst excess over the bucket %.1f bytes (bound 0), worst lag %.1f cycles beyond 8 plus %0d of round robin and %0d of egress variation (bound 0)",
+                       rates[index] / 1.0e6, rates.size() - first, bursts[index], window, rate / 1.0e6, 100.0 * error,
+                       excess, lag, round_robin, variation));
+    if (stream_count[index] >= MAX_DEPARTURES) tb_error($sformatf("queue %0d: departure record full", qid));
+    if (error > 0.0005 || error < -0.0005)
+      tb_error($sformatf("queue %0d at %.4f Mb/s against %.4f Mb/s", qid, rate / 1.0e6, rates[index] / 1.0e6));
+    if (excess > 0.0) tb_error($sformatf("queue %0d exceeded its bucket by %.1f bytes", qid, excess));
+    if (lag > 0.0) tb_error($sformatf("queue %0d fell %.1f cycles beyond the bound behind its bucket", qid, lag));
+  end
+  for (int index = first; index < rates.size(); index++)
+    set_shaper(SHAPER_QUEUE, 130 + offset + index, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+endtask
+
 // Lone shaped queues, one per port from port 0 and each kept backlogged,
 // against the model's ideal departure times and their long-run rates. The
 // burst is one 64-byte charge, and longest[i] above 64 mixes lengths.
-task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int window, int first, int offset = 0);
+task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int window, int first, int offset = 0,
+                               bit together = 1'b0);
   int variation = 4;
+  int round_robin = 16;
   longint codes[$];
+  int bursts[$];
+  longint start;
 
   void'($value$plusargs("variation=%d", variation));
+  void'($value$plusargs("round_robin=%d", round_robin));
   stop_traffic = 1'b0;
   backlog_members = 0;
   backlog_turn = 0;
   enable_ports((16'hFFFF >> (16 - rates.size())) << offset);
   foreach (rates[index]) begin
     codes.push_back(gm_shape_rate_code(rates[index]));
+    // Queues sending together need the refill of the longest round-robin
+    // delay of their ports on top of one charge
+    bursts.push_back(64 + CHARGE_OVERHEAD);
+    if (together) bursts[index] += int'((round_robin * codes[index] + (1 << 24) - 1) >> 24);
     if (index < first) continue;
     create_queue(130 + offset + index, offset + index, 0);
-    set_shaper(SHAPER_QUEUE, 130 + offset + index, 0, 0, codes[index], 64 + CHARGE_OVERHEAD);
+    set_shaper(SHAPER_QUEUE, 130 + offset + index, 0, 0, codes[index], bursts[index]);
   end
   cmd_collect(0);
   for (int index = first; index < rates.size(); index++)
-    gm_shape_track(130 + offset + index, codes[index], 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
-                   longint'(64 + CHARGE_OVERHEAD) << 24, variation);
+    if (together) begin
+      gm_shape_meter(130 + offset + index, codes[index], bursts[index], CHARGE_OVERHEAD, variation);
+      record_queue_stream(index, 130 + offset + index);
+    end else begin
+      gm_shape_track(130 + offset + index, codes[index], 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
+                     longint'(64 + CHARGE_OVERHEAD) << 24, variation);
+    end
+  start = cycle;
 
   for (int index = first; index < rates.size(); index++)
     fork
@@ -160,6 +224,10 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
   stop_traffic = 1'b1;
   wait fork;
 
+  if (together) begin
+    check_together(rates, codes, bursts, first, offset, start + 2000, round_robin, variation, window);
+    return;
+  end
   for (int index = first; index < rates.size(); index++) begin
     int qid = 130 + offset + index;
     real measured_bps = gm_shape_measured_bps(qid);
@@ -221,7 +289,8 @@ endfunction
 // 50 and 100 Gb/s, and at rates whose waits fall one cycle past the soon
 // window (a queue that opens within it stays in its class list) and one
 // cycle past the rejoin lead. Each runs alone for the window, one after the
-// other, or all at once on their own ports with +together.
+// other, or all at once on their own ports with +together, where each has
+// a burst of one charge plus +round_robin cycles of its rate.
 task automatic test_shape_loop();
   int soon_window = 15;
   int rejoin_lead = 9;
@@ -238,7 +307,7 @@ task automatic test_shape_loop();
                      rejoin_lead, soon_window + 1, rejoin_lead + 1,
                      $test$plusargs("together") ? ", all queues at once" : ", one queue at a time"));
   if ($test$plusargs("together")) begin
-    run_lone_queues(rates, longest, depth, window, 0);
+    run_lone_queues(rates, longest, depth, window, 0, 0, 1'b1);
   end else begin
     foreach (rates[index]) begin
       real one_rate[$] = '{rates[index]};
@@ -1065,7 +1134,7 @@ typedef struct {
   string what;
 } shape_epoch_t;
 
-shape_epoch_t shape_epochs[4][$];
+shape_epoch_t shape_epochs[STREAMS][$];
 
 function automatic void add_epoch(int index, string what, longint rate, int burst, int settle, int first_bound,
                                   bit same_bucket, bit timed);
