@@ -6,11 +6,10 @@ description (``dv/README.rst``) and in ``dv/tests.mk``, and every finding of
 the design review names the registered tests that cover it (see
 ``doc/design_review.rst``). This page lists the cases that still wait for a
 test. The queue shaping tests that cover R4 to R8, and those of the revised
-queue shaping (lone queues at the loop-critical rates, class and port
-buckets closing under a backlog, a shaped queue beside a large quantum,
-settings, flushes, moves and deletes of waiting queues, and a reset with
-queues in the wheel), are registered and fail, as the known issues of the
-README say.
+queue shaping (lone queues at the loop-critical rates, a shaped queue
+beside a large quantum, settings, flushes, moves and deletes of waiting
+queues, and a reset with queues in the wheel), are registered and fail, as
+the known issues of the README say.
 
 .. list-table::
    :header-rows: 1
