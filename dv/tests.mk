@@ -68,7 +68,6 @@ sched_shape_TOP := tb_sched
 sched_shape_FILES := dv/unit/sched/tb_sched.f
 sched_shape_SEED := 1
 sched_shape_ARGS := +shape
-sched_shape_KNOWN := lone shaped queues leave more than 8 cycles after their ideal times and the 25 Gb/s one falls short of its rate
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -359,3 +358,12 @@ top_shape_beside_KNOWN := a shaped queue beside a large quantum falls below its 
 top_shape_set_KNOWN := a setting does not reach a queue that waits in the wheel, see the known issues
 top_shape_wait_cmds_KNOWN := the 25 Gb/s queue leaves later than the bound, see the known issues
 top_shape_reset_KNOWN := shaped queues after the reset leave later than the bound, see the known issues
+
+# These pass with the queue buckets as built, in the simulator
+top_shape_sparse_KNOWN :=
+top_shape_sparse_time16_KNOWN :=
+top_shape_rates_time16_KNOWN :=
+top_shape_hot_KNOWN :=
+top_shape_hot_SIMS := sim
+top_shape_move_KNOWN :=
+top_shape_move_SIMS := sim

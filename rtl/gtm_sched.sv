@@ -66,6 +66,12 @@ module gtm_sched
     output logic o_init_done
 );
 
+  // A queue bucket that opens within this many cycles of its charge keeps its
+  // queue listed
+  localparam int QUEUE_SOON = 15;
+  localparam int SOON_WAIT_W = $clog2(QUEUE_SOON + 1);
+  localparam int NEXT_W = $clog2(2 * QUEUE_SOON + 1);
+
   logic                               pick_valid;
   port_t                              pick_port;
   logic  [NUM_PORTS-1:0][CLASS_W-1:0] port_cls;
@@ -108,8 +114,15 @@ module gtm_sched
   logic                               insert_ready;
   logic                               expire_valid;
   qid_t                               expire_qid;
-  logic  [WHEEL_TAG_W-1:0]            unused_expire_tag;
+  logic  [WHEEL_TAG_W-1:0]            insert_tag;
+  logic  [WHEEL_TAG_W-1:0]            expire_tag;
   logic                               expire_ready;
+  logic                               opened_valid;
+  logic  [SOON_WAIT_W-1:0]            open_wait;
+  logic                               next_valid;
+  logic                               defer;
+  logic  [NEXT_W-1:0]                 next_wait;
+  qid_t                               opened_qid;
   logic                               shaper_init_done;
   logic                               wheel_init_done;
 
@@ -138,11 +151,14 @@ module gtm_sched
   );
 
   gtm_queue_sched #(
-      .NUM_QUEUES(NUM_QUEUES),
-      .TIME_W    (TIME_W)
+      .NUM_QUEUES (NUM_QUEUES),
+      .TIME_W     (TIME_W),
+      .SOON_WAIT_W(SOON_WAIT_W),
+      .NEXT_W     (NEXT_W)
   ) u_queue_sched (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_time          (i_time),
       .i_act_valid     (i_act_valid),
       .i_act           (i_act),
       .o_act_ready     (o_act_ready),
@@ -176,8 +192,12 @@ module gtm_sched
       .i_shaped        (shaped),
       .i_open          (open),
       .i_soon          (soon),
+      .i_open_wait     (open_wait),
+      .i_next_valid    (next_valid),
+      .i_next_wait     (next_wait),
       .i_hot           (hot),
       .i_busy          (busy),
+      .i_defer         (defer),
       .i_reply_due     (reply_due),
       .o_op_valid      (op_valid),
       .o_op_charge     (op_charge),
@@ -196,20 +216,27 @@ module gtm_sched
       .o_refresh_valid (refresh_valid),
       .o_refresh_qid   (refresh_qid),
       .i_refresh_ready (refresh_ready),
+      .i_set_done      (i_queue_set_valid && o_queue_set_ready),
+      .i_set_qid       (i_queue_set.qid),
       .o_insert_valid  (insert_valid),
       .o_insert_qid    (insert_qid),
+      .o_insert_tag    (insert_tag),
       .o_insert_time   (insert_time),
       .i_insert_ready  (insert_ready),
       .i_expire_valid  (expire_valid),
       .i_expire_qid    (expire_qid),
+      .i_expire_tag    (expire_tag),
       .o_expire_ready  (expire_ready),
+      .o_opened_valid  (opened_valid),
+      .o_opened_qid    (opened_qid),
       .o_pick_enable   (pick_enable),
       .o_init_done     (init_done)
   );
 
   gtm_queue_shaper #(
       .NUM_QUEUES(NUM_QUEUES),
-      .TIME_W    (TIME_W)
+      .TIME_W    (TIME_W),
+      .SOON      (QUEUE_SOON)
   ) u_queue_shaper (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -223,8 +250,12 @@ module gtm_sched
       .o_shaped       (shaped),
       .o_open         (open),
       .o_soon         (soon),
+      .o_open_wait    (open_wait),
+      .o_next_valid   (next_valid),
+      .o_next_wait    (next_wait),
       .o_hot          (hot),
       .o_busy         (busy),
+      .o_defer        (defer),
       .o_reply_due    (reply_due),
       .i_op_valid     (op_valid),
       .i_op_charge    (op_charge),
@@ -232,6 +263,8 @@ module gtm_sched
       .i_op_front     (op_front),
       .i_op_len       (op_len),
       .i_op_port      (op_port),
+      .i_opened_valid (opened_valid),
+      .i_opened_qid   (opened_qid),
       .i_refresh_valid(refresh_valid),
       .i_refresh_qid  (refresh_qid),
       .o_refresh_ready(refresh_ready),
@@ -255,12 +288,12 @@ module gtm_sched
       .i_time        (i_time),
       .i_insert_valid(insert_valid),
       .i_insert_qid  (insert_qid),
-      .i_insert_tag  ('0),
+      .i_insert_tag  (insert_tag),
       .i_insert_time (insert_time),
       .o_insert_ready(insert_ready),
       .o_expire_valid(expire_valid),
       .o_expire_qid  (expire_qid),
-      .o_expire_tag  (unused_expire_tag),
+      .o_expire_tag  (expire_tag),
       .i_expire_ready(expire_ready),
       .o_init_done   (wheel_init_done)
   );
