@@ -5,11 +5,8 @@ The tests that run are listed with their checks in the testbench's own
 description (``dv/README.rst``) and in ``dv/tests.mk``, and every finding of
 the design review names the registered tests that cover it (see
 ``doc/design_review.rst``). This page lists the cases that still wait for a
-test. The queue shaping tests that cover R4 to R8, and those of the revised
-queue shaping (lone queues at the loop-critical rates, a shaped queue
-beside a large quantum, settings, flushes, moves and deletes of waiting
-queues, and a reset with queues in the wheel), are registered and fail, as
-the known issues of the README say.
+test. The queue shaping tests that cover R4 to R8 are registered, and those
+that still fail are listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1

@@ -352,12 +352,7 @@ top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_w
 top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
-top_shape_loop_KNOWN := lone queues at 25 to 100 Gb/s leave later than the bound and below their rates, see the known issues
-top_shape_loop_together_KNOWN := queues at 25 and 100 Gb/s and at the wait of 10 cycles fall behind their buckets, see the known issues
-top_shape_beside_KNOWN := a shaped queue beside a large quantum falls below its rate, see the known issues
-top_shape_set_KNOWN := a setting does not reach a queue that waits in the wheel, see the known issues
-top_shape_wait_cmds_KNOWN := the 25 Gb/s queue leaves later than the bound, see the known issues
-top_shape_reset_KNOWN := shaped queues after the reset leave later than the bound, see the known issues
+top_shape_set_KNOWN := a setting of a queue that waits in the wheel trips the wheel assertions, see the known issues
 
 # These pass with the queue buckets as built, in the simulator
 top_shape_sparse_KNOWN :=
