@@ -21,6 +21,7 @@ rtl/gtm_egress_fetch.sv
 rtl/gtm_egress_gate.sv
 rtl/gtm_ingress.sv
 rtl/gtm_mcast.sv
+rtl/gtm_queue_flush.sv
 rtl/gtm_queue_manager.sv
 rtl/gtm_queue_shaper.sv
 rtl/gtm_queue_sched.sv

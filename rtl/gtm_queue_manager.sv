@@ -39,22 +39,22 @@ module gtm_queue_manager
     output desc_t o_pop_desc,
 
     // Flush: the frozen queue, held decision slots and discarded packets
-    output logic   o_frozen_valid,
-    output qid_t   o_frozen_qid,
-    output logic   o_pick_hold,
-    output logic   o_flush_chain_valid,
+    output logic o_frozen_valid,
+    output qid_t o_frozen_qid,
+    output logic o_pick_hold,
+    output logic o_flush_chain_valid,
     output chain_t o_flush_chain,
-    input  logic   i_flush_chain_ready,
-    output logic   o_flush_rel_valid,
-    output rel_t   o_flush_rel,
-    input  logic   i_flush_rel_ready,
-    output logic   o_flush_copy_valid,
+    input logic i_flush_chain_ready,
+    output logic o_flush_rel_valid,
+    output rel_t o_flush_rel,
+    input logic i_flush_rel_ready,
+    output logic o_flush_copy_valid,
     output copy_done_t o_flush_copy,
-    input  logic   i_flush_copy_ready,
-    output logic   o_flush_drop_valid,
-    output qid_t   o_flush_drop_qid,
-    input  logic   i_flush_drop_ready,
-    output logic   o_flush_done,
+    input logic i_flush_copy_ready,
+    output logic o_flush_drop_valid,
+    output qid_t o_flush_drop_qid,
+    input logic i_flush_drop_ready,
+    output logic o_flush_done,
 
     // Release slot of a flush under full egress traffic: the egress is held in
     // one cycle, and the release goes first among the other releases in the next
@@ -69,12 +69,6 @@ module gtm_queue_manager
   localparam int ACT_FIFO_DEPTH = 4;
   localparam int ACT_CNT_W = $clog2(ACT_FIFO_DEPTH + 1);
   localparam int DESC_FREE_W = $clog2(NUM_DESCS + 1);
-  localparam int FLUSH_DEPTH = 4;
-  localparam int FLUSH_COUNT_W = $clog2(FLUSH_DEPTH + 1);
-  localparam int FLUSH_SLOT_PERIOD = 4;
-  localparam int FLUSH_GAP_W = $clog2(FLUSH_SLOT_PERIOD);
-  localparam int REL_WAIT_LIMIT = 9;
-  localparam int REL_WAIT_W = $clog2(REL_WAIT_LIMIT + 1);
 
   typedef logic [DESC_CNT_W-1:0] desc_cnt_t;
   typedef logic [QUEUE_ADDR_W-1:0] queue_addr_t;
@@ -189,42 +183,12 @@ module gtm_queue_manager
   link_t                         refill_next;
   desc_t                         desc_rdata;
 
-  // Flush walk
-  typedef struct packed {
-    qid_t  qid;
-    desc_t desc;
-  } flush_entry_t;
-
-  logic                          flush_active_r;
-  logic                          flush_walk_r;
-  qid_t                          flush_qid_r;
-  desc_cnt_t                     flush_until_r;
-  logic [FLUSH_GAP_W-1:0]        flush_gap_r;
-  logic                          flush_hold_r;
-  logic                          flush_hold_nxt;
-  logic                          flush_peek_r;
+  // Flush
+  logic                          flush_hold;
+  logic                          flush_peek;
   logic                          flush_discard;
-  logic                          out_flush_r;
   logic                          flush_push;
-  logic                          flush_pop;
-  logic                          flush_full;
-  logic                          flush_empty;
-  logic [FLUSH_COUNT_W-1:0]      flush_count;
-  flush_entry_t                  flush_in;
-  flush_entry_t                  flush_head;
-  logic                          flush_chain_sent_r;
-  logic                          flush_rel_sent_r;
-  logic                          flush_copy_sent_r;
-  logic                          flush_drop_sent_r;
-  logic                          flush_drop_done;
-  logic                          flush_chain_done;
-  logic                          flush_rel_done;
-  logic                          flush_copy_done;
-  logic                          flush_mcast;
-  logic                          flush_idle;
-  logic [REL_WAIT_W-1:0]         rel_wait_r;
-  logic                          rel_hold_r;
-  logic                          rel_first_r;
+  logic                          out_flush_r;
 
   // Refill write stage
   logic                          refill_valid_r;
@@ -491,8 +455,8 @@ module gtm_queue_manager
   // peek; the last two and the one in this cycle are counted from the
   // pipeline. A packet not yet in the RAMs is taken from the pipeline too.
   // A held slot carries the flush peek, which no scheduler peek can meet.
-  assign peek_valid = i_peek_valid || flush_hold_r;
-  assign peek_qid = flush_hold_r ? flush_qid_r : i_peek_qid;
+  assign peek_valid = i_peek_valid || flush_hold;
+  assign peek_qid = flush_hold ? o_frozen_qid : i_peek_qid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -552,7 +516,6 @@ module gtm_queue_manager
 
   // Pop commit. A flush peek discards the head while it is still ahead of
   // the barrier, and the scheduler pops nothing of a frozen queue.
-  assign flush_discard = flush_peek_r && deq_count_peek_rdata != flush_until_r;
   assign pop_fire = i_pop_valid || flush_discard;
 
   always_ff @(posedge i_clk) begin
@@ -577,151 +540,43 @@ module gtm_queue_manager
   assign o_pop_desc_valid = out_valid_r && !out_flush_r;
   assign o_pop_desc = desc_rdata;
 
-  // Flush barrier. The enqueue count at the barrier marks the end of the
-  // packets ahead of it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flush_active_r <= 1'b0;
-      flush_walk_r   <= 1'b0;
-      flush_gap_r    <= '0;
-      flush_hold_r   <= 1'b0;
-      flush_peek_r   <= 1'b0;
-    end else begin
-      if (upd_flush_r) begin
-        flush_active_r <= 1'b1;
-        flush_walk_r   <= 1'b1;
-      end else if (o_flush_done) begin
-        flush_active_r <= 1'b0;
-      end
-      if (flush_peek_r && !flush_discard) begin
-        flush_walk_r <= 1'b0;
-      end
-      if (flush_hold_nxt) begin
-        flush_gap_r <= FLUSH_GAP_W'(FLUSH_SLOT_PERIOD - 1);
-      end else if (flush_gap_r != '0) begin
-        flush_gap_r <= flush_gap_r - 1'b1;
-      end
-      flush_hold_r <= flush_hold_nxt;
-      flush_peek_r <= flush_hold_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (upd_flush_r) begin
-      flush_qid_r   <= upd_qid_r;
-      flush_until_r <= upd_state.count;
-    end
-  end
-
-  // One held slot in FLUSH_SLOT_PERIOD cycles, while the discards have room
-  assign flush_hold_nxt = flush_walk_r && !upd_flush_r && flush_gap_r == '0 && !flush_hold_r
-      && !flush_peek_r && !out_flush_r && 32'(flush_count) < FLUSH_DEPTH;
-  assign o_pick_hold = flush_hold_r;
-  assign o_frozen_valid = flush_active_r;
-  assign o_frozen_qid = flush_qid_r;
-
-  // Discarded packets
+  // Flush and delete barriers
   assign flush_push = out_valid_r && out_flush_r;
-  assign flush_in = '{qid: out_qid_r, desc: desc_rdata};
 
-  gtm_fifo #(
-      .DEPTH(FLUSH_DEPTH),
-      .WIDTH($bits(flush_entry_t))
-  ) u_flush_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (flush_push),
-      .i_data (flush_in),
-      .o_full (flush_full),
-      .i_pop  (flush_pop),
-      .o_data (flush_head),
-      .o_empty(flush_empty),
-      .o_count(flush_count)
+  gtm_queue_flush u_flush (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_barrier_valid    (upd_flush_r),
+      .i_barrier_qid      (upd_qid_r),
+      .i_barrier_until    (upd_state.count),
+      .i_peek_valid       (i_peek_valid),
+      .i_deq_count        (deq_count_peek_rdata),
+      .o_hold             (flush_hold),
+      .o_peek             (flush_peek),
+      .o_discard          (flush_discard),
+      .i_discard_out      (out_flush_r),
+      .i_discard_valid    (flush_push),
+      .i_discard_qid      (out_qid_r),
+      .i_discard_desc     (desc_rdata),
+      .o_frozen_valid     (o_frozen_valid),
+      .o_frozen_qid       (o_frozen_qid),
+      .o_pick_hold        (o_pick_hold),
+      .o_flush_chain_valid(o_flush_chain_valid),
+      .o_flush_chain      (o_flush_chain),
+      .i_flush_chain_ready(i_flush_chain_ready),
+      .o_flush_rel_valid  (o_flush_rel_valid),
+      .o_flush_rel        (o_flush_rel),
+      .i_flush_rel_ready  (i_flush_rel_ready),
+      .o_flush_copy_valid (o_flush_copy_valid),
+      .o_flush_copy       (o_flush_copy),
+      .i_flush_copy_ready (i_flush_copy_ready),
+      .o_flush_drop_valid (o_flush_drop_valid),
+      .o_flush_drop_qid   (o_flush_drop_qid),
+      .i_flush_drop_ready (i_flush_drop_ready),
+      .o_flush_done       (o_flush_done),
+      .o_flush_egr_hold   (o_flush_egr_hold),
+      .o_flush_rel_first  (o_flush_rel_first)
   );
-
-  // Each discarded packet goes to the free engine and to admission, in either
-  // order. A multicast copy gives back its queue share only, and its chain
-  // waits for the other copies in the reference counts.
-  assign flush_mcast = flush_head.desc.mcast;
-  assign o_flush_chain_valid = !flush_empty && !flush_chain_sent_r && !flush_mcast;
-  assign o_flush_chain = '{
-          first_cell: flush_head.desc.first_cell,
-          cells: cells_of(flush_head.desc.length)
-      };
-  assign o_flush_rel_valid = !flush_empty && !flush_rel_sent_r;
-  assign o_flush_rel = '{
-          qid: flush_head.qid,
-          iport: flush_head.desc.iport,
-          prio: flush_head.desc.prio,
-          cells: cells_of(flush_head.desc.length),
-          headroom: flush_head.desc.headroom,
-          rel_queue: 1'b1,
-          rel_shared: !flush_mcast
-      };
-  assign o_flush_copy_valid = !flush_empty && !flush_copy_sent_r && flush_mcast;
-  assign o_flush_copy = '{
-          qid: flush_head.qid,
-          iport: flush_head.desc.iport,
-          prio: flush_head.desc.prio,
-          headroom: flush_head.desc.headroom,
-          cells: cells_of(flush_head.desc.length),
-          first_cell: flush_head.desc.first_cell
-      };
-  assign flush_chain_done = flush_chain_sent_r || flush_mcast
-      || (o_flush_chain_valid && i_flush_chain_ready);
-  assign flush_rel_done = flush_rel_sent_r || (o_flush_rel_valid && i_flush_rel_ready);
-  assign flush_copy_done = flush_copy_sent_r || !flush_mcast
-      || (o_flush_copy_valid && i_flush_copy_ready);
-  assign o_flush_drop_valid = !flush_empty && !flush_drop_sent_r;
-  assign o_flush_drop_qid = flush_head.qid;
-  assign flush_drop_done = flush_drop_sent_r || (o_flush_drop_valid && i_flush_drop_ready);
-  assign flush_pop = !flush_empty && flush_chain_done && flush_rel_done && flush_copy_done
-      && flush_drop_done;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flush_chain_sent_r <= 1'b0;
-      flush_rel_sent_r   <= 1'b0;
-      flush_copy_sent_r  <= 1'b0;
-      flush_drop_sent_r  <= 1'b0;
-    end else begin
-      flush_chain_sent_r <= !flush_empty && flush_chain_done && !flush_pop;
-      flush_rel_sent_r   <= !flush_empty && flush_rel_done && !flush_pop;
-      flush_copy_sent_r  <= !flush_empty && flush_copy_done && !flush_pop;
-      flush_drop_sent_r  <= !flush_empty && flush_drop_done && !flush_pop;
-    end
-  end
-
-  // Release slot. Admission takes a flush release only in a cycle without an
-  // egress release, which 64-byte packets at line rate can fill for good. In
-  // its tenth cycle of waiting a release holds the egress for one cycle, and
-  // it goes first in the cycle after. So a release leaves at least once every
-  // 12 cycles, ahead of the free engine's one cell in 16, and the egress loses
-  // at most one cycle in 12.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_wait_r  <= '0;
-      rel_hold_r  <= 1'b0;
-      rel_first_r <= 1'b0;
-    end else begin
-      if (!o_flush_rel_valid || i_flush_rel_ready || rel_first_r) begin
-        rel_wait_r <= '0;
-      end else if (rel_wait_r != REL_WAIT_W'(REL_WAIT_LIMIT)) begin
-        rel_wait_r <= rel_wait_r + 1'b1;
-      end
-      rel_hold_r <= o_flush_rel_valid && !i_flush_rel_ready
-          && rel_wait_r == REL_WAIT_W'(REL_WAIT_LIMIT) && !rel_hold_r && !rel_first_r;
-      rel_first_r <= rel_hold_r && o_flush_rel_valid && !i_flush_rel_ready;
-    end
-  end
-
-  assign o_flush_egr_hold  = rel_hold_r;
-  assign o_flush_rel_first = rel_first_r;
-
-  // Done once the walk has ended and every discard has left
-  assign flush_idle = !flush_walk_r && !flush_hold_r && !flush_peek_r && !out_flush_r
-      && flush_empty;
-  assign o_flush_done = flush_active_r && flush_idle && !upd_flush_r;
 
   // Refill. The link of the popped packet may have been written in the pop
   // cycle or the one after, too late for the RAM read.
@@ -757,32 +612,19 @@ module gtm_queue_manager
   // Read by the checks below alone, and the tag by nothing here
   logic unused_signals;
 
-  assign unused_signals = ^{
-      i_enq.tag, i_pop_qid, desc_free_count, act_full, peek_valid_r, flush_full
-  };
+  assign unused_signals = ^{i_enq.tag, i_pop_qid, desc_free_count, act_full, peek_valid_r};
 
 `ifndef SYNTHESIS
   // Stream and scheduler rules
   a_one_flush_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_flush |-> !flush_active_r);
-
-  a_hold_keeps_scheduler_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_hold_r |-> !i_peek_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_flush |-> !o_frozen_valid);
 
   a_no_pop_of_frozen_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop_valid |-> !(flush_active_r && i_pop_qid == flush_qid_r) && !flush_peek_r);
+      i_pop_valid |-> !(o_frozen_valid && i_pop_qid == o_frozen_qid) && !flush_peek);
 
   a_discard_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_discard |-> peek_present);
-
-  a_sent_only_with_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flush_empty |-> !flush_chain_sent_r && !flush_rel_sent_r && !flush_copy_sent_r
-      && !flush_drop_sent_r);
-
-  a_flush_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_push |-> !flush_full);
 
   a_enq_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -796,14 +638,6 @@ module gtm_queue_manager
       o_act
   ));
 
-  a_rel_first_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_first_r |-> o_flush_rel_valid);
-
-  // A multicast copy can miss its slot while the reference counts are busy
-  a_rel_first_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rel_first_r |-> i_flush_rel_ready || o_flush_copy_valid);
-
   a_act_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_push |-> !act_full);
 
@@ -812,7 +646,7 @@ module gtm_queue_manager
 
   a_peek_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_peek_valid && peek_valid_r && !(flush_active_r && i_peek_qid == flush_qid_r)
+      i_peek_valid && peek_valid_r && !(o_frozen_valid && i_peek_qid == o_frozen_qid)
       |-> i_peek_qid != peek_qid_r);
 
   a_pop_after_peek :
@@ -886,6 +720,70 @@ module gtm_queue_manager
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_fire |-> shadow_count[queue_addr(
       peek_qid_r
   )] >= 1);
+
+  // Shadow lists, kept at accept and at the pop's output stage. Every pop
+  // must take its queue's oldest descriptor, a refill must find the one two
+  // behind it, and an accepted descriptor must be in no list.
+  int   list_length[NUM_QUEUES];
+  int   list_head  [NUM_QUEUES];
+  int   list_tail  [NUM_QUEUES];
+  int   list_next  [NUM_DESCS];
+  logic listed     [NUM_DESCS];
+  int   enq_queue;
+  int   out_queue;
+  int   out_desc;
+
+  assign enq_queue = int'(queue_addr(i_enq.qid));
+  assign out_queue = int'(queue_addr(out_qid_r));
+  assign out_desc  = int'(desc_addr(out_desc_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        list_length[queue] <= 0;
+      end
+      for (int desc = 0; desc < NUM_DESCS; desc++) begin
+        listed[desc] <= 1'b0;
+      end
+    end else begin
+      if (out_valid_r) begin
+        listed[out_desc] <= 1'b0;
+        list_head[out_queue] <= list_next[list_head[out_queue]];
+        if (!(enq_packet && enq_queue == out_queue)) begin
+          list_length[out_queue] <= list_length[out_queue] - 1;
+        end
+      end
+      if (enq_packet) begin
+        listed[desc_addr(desc_head)] <= 1'b1;
+        list_tail[enq_queue] <= int'(desc_addr(desc_head));
+        if (list_length[enq_queue] != 0) begin
+          list_next[list_tail[enq_queue]] <= int'(desc_addr(desc_head));
+        end
+        if (list_length[enq_queue] == 0 || (out_valid_r && out_queue == enq_queue
+            && list_length[enq_queue] == 1)) begin
+          list_head[enq_queue] <= int'(desc_addr(desc_head));
+        end
+        if (!(out_valid_r && out_queue == enq_queue)) begin
+          list_length[enq_queue] <= list_length[enq_queue] + 1;
+        end
+      end
+    end
+  end
+
+  a_list_new_desc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_packet |-> !listed[desc_addr(
+      desc_head
+  )]);
+
+  a_list_pop_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r |-> list_length[out_queue] > 0 && listed[out_desc]
+      && out_desc == list_head[out_queue]);
+
+  a_list_refill_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r && out_refill_r |-> list_length[out_queue] > 2
+      && int'(desc_addr(refill_next.desc)) == list_next[list_next[out_desc]]);
 `endif
 
 endmodule

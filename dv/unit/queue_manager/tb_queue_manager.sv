@@ -425,8 +425,8 @@ module tb_queue_manager;
     peek_rec_t next_peek;
 
     // Frozen queue and held slot of the next cycle, as the scheduler sees them
-    frozen_next = dut.upd_flush_r || (dut.flush_active_r && !flush_done);
-    frozen_qid_next = dut.upd_flush_r ? dut.upd_qid_r : dut.flush_qid_r;
+    frozen_next = dut.upd_flush_r || (dut.o_frozen_valid && !flush_done);
+    frozen_qid_next = dut.upd_flush_r ? dut.upd_qid_r : dut.o_frozen_qid;
 
     // Enqueue stream
     if (random_enq && enq_pending.size() == 0 && $urandom_range(0, 99) < enq_percent) begin
@@ -460,7 +460,7 @@ module tb_queue_manager;
 
     // Next peek, none in a slot held by the flush
     next_peek = '{valid: 1'b0, qid: '0, pop: 1'b0, frozen: 1'b0};
-    if (dut.flush_hold_nxt) begin
+    if (dut.u_flush.flush_hold_nxt) begin
       next_peek.valid = 1'b0;
     end else if (script_peek_cycle == cycle + 1) begin
       remove_active(script_peek_qid);
