@@ -627,6 +627,21 @@ module gtm_cell_buffer
       end
     end
   end
+
+  // Cells in the free lists and cells held add up to the total
+  int held_cells;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_cells <= 0;
+    end else begin
+      held_cells <= held_cells + int'(cw_fire) - int'(i_free_valid) - int'(engine_push);
+    end
+  end
+
+  a_cells_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_done_r |-> list_sum + 32'(held_cells) == 32'(NUM_CELLS));
 `endif
 
 endmodule
