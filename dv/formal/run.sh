@@ -17,8 +17,15 @@ mkdir -p "$folder"
 
 sby -f -d "$work" "$config" $task
 status=$(awk '{print $1}' "$work/status" 2>/dev/null)
-mode=$(sed -n 's/^mode *//p' "$config")
-depth=$(sed -n 's/^depth *//p' "$config")
+# An option of the task's own, as "task: depth 16", stands before the common one
+option() {
+  local value
+  value=$(sed -n "s/^${task:-[.]}: *$1 *//p" "$config")
+  [[ -n $value ]] || value=$(sed -n "s/^$1 *//p" "$config")
+  echo "$value"
+}
+mode=$(option mode)
+depth=$(option depth)
 case $mode in
   prove) kind="unbounded proof" ;;
   bmc) kind="bounded proof to depth ${depth:-20}" ;;
