@@ -8,3 +8,4 @@ rtl/gtm_shaper_wheel.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_sched.sv
 dv/unit/sched/tb_sched.sv
+dv/bind/gtm_queue_sched_lists.sv
