@@ -36,7 +36,8 @@ part it needs is named.
      - Link writes are forwarded into the head update, and an append to a
        class that empties in the same cycle becomes its head.
      - Scheduler unit test (activation in every cycle around the last pop).
-       List integrity assertions.
+       List integrity assertions, a walk of every class list in simulation,
+       and a bounded proof of the class lists (``make formal``).
    * - R3
      - Activation, head update, tail write, pop count and sub-list refill all
        write queue RAMs in one cycle, beyond one write port, which halves

@@ -828,6 +828,39 @@ A change to a class quantum applies from that class's next charge.
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
 
+Service bound
+~~~~~~~~~~~~~
+
+These rules bound how long a backlogged queue waits. Take a queue of a
+weighted class on a port where every port is ready, nothing is paused,
+nothing is shaped, no strict-priority class holds packets, and every queue
+and class quantum is at least the longest packet. Let ``P`` be the number of
+ports with packets to send, ``L`` the shortest packet, ``R`` one plus the sum
+of ``ceil(Q / L) + 1`` over the other weighted classes of the port that hold
+packets (``Q`` their class quanta), and ``S`` the sum of ``ceil(q / L)`` over
+the other queues of the class that hold packets (``q`` their quanta). With
+
+``W = (P + 1) x R x (1 + S)``
+
+a queue popped in cycle ``u`` that still holds packets is popped again by
+cycle ``u + 1 + W``.
+
+The factors come from the rules above. A port that was granted may have no
+eligible class in the next cycle, because a class is never picked twice in a
+row, and after that it waits for at most the ``P - 1`` other ports of the
+round robin, so it is granted at least once in ``P + 1`` decisions. Each
+grant serves one class, and while our class waits for its turn or its
+quantum, every other class sends at most ``ceil(Q / L)`` packets and takes at
+most one refill pick. Each pick of our class sends one packet of the queue
+at its head, and a queue ahead of ours sends at most ``ceil(q / L)`` packets
+in one visit. The pop follows its pick by one cycle. The first pop after an
+activation comes later by the activation's way through the queue stage to
+the class list and the port's backlog.
+
+For example, two queues of one class on one port, with quanta of 1,500 and
+packets of 1,000 bytes, give ``P = 1``, ``R = 1`` and ``S = 2``, so ``W = 6``
+and each queue is popped again at most 7 cycles after its previous pop.
+
 Shaping
 -------
 
