@@ -641,7 +641,7 @@ module gtm_cell_buffer
 
   a_cells_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      init_done_r |-> list_sum + 32'(held_cells) == 32'(NUM_CELLS));
+      init_done_r |-> int'(list_sum) + held_cells == NUM_CELLS);
 `endif
 
 endmodule
