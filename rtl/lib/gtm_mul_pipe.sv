@@ -47,11 +47,12 @@ module gtm_mul_pipe
   logic [PROD_W-1:0] shifted;
   logic            sticky;
 
-  // Operands widened with zeros, without a cast that is void at full width
+  // Operands widened by assignment, since a cast of a full-width operand is
+  // refused by lint
   always_comb begin
     a = '0;
-    b = '0;
     a[A_W-1:0] = i_a;
+    b = '0;
     b[B_W-1:0] = i_b;
   end
 
@@ -105,14 +106,8 @@ module gtm_mul_pipe
   end
 
 `ifndef SYNTHESIS
-  // Checked on the operands, because the pipeline registers are not reset
-  // and may hold any value until the first operands have passed through
-  logic [PROD_W-1:0] operand_product;
-
-  assign operand_product = (PROD_W'(a) * PROD_W'(b)) >> SHIFT;
-
   a_fits :
-  assert property (@(posedge i_clk) (operand_product >> OUT_W) == '0 || $isunknown({i_a, i_b}))
+  assert property (@(posedge i_clk) (shifted >> OUT_W) == '0 || $isunknown(prod_r))
   else $error("gtm_mul_pipe: product does not fit OUT_W bits after the shift");
 `endif
 
