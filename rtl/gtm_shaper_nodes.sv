@@ -338,6 +338,11 @@ module gtm_shaper_nodes
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         shaped_r[bucket] |-> inflight_r[bucket] >= inflight_t'(pend_r[bucket]));
 
+    // An unshaped bucket is never charged, marked or given a pass
+    a_unshaped_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !shaped_r[bucket] |-> !dirty_r[bucket] && pend_r[bucket] == '0 && inflight_r[bucket] == '0);
+
     a_margin_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) margin_r[bucket] >= margin_t'(-1));
 
