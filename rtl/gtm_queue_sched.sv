@@ -8,18 +8,23 @@
 // leaves that list and is activated again on its new node, and a class that
 // holds moved queues gets a visit of our own every 16 cycles, so it migrates
 // even when the class stage cannot pick it. A shaped queue is served only
-// while its bucket is open. It leaves its list while a cold refill is
-// computed, when it empties and when its bucket stays closed, and waits in
-// flight or in the wheel until its bucket reply or expiry brings it back.
+// while its bucket is open. A queue whose bucket opens soon stays at the
+// head and its class is held until the open cycle; it leaves its list while
+// a cold refill is computed, when it empties and when its bucket stays closed
+// longer, and waits in flight or in the wheel until its bucket reply or
+// expiry brings it back, to the front when it left with deficit.
 module gtm_queue_sched
   import gtm_pkg::*;
 #(
     parameter int NUM_QUEUES = 4096,
     parameter int ACT_FIFO_DEPTH = 4,
-    parameter int TIME_W = 32
+    parameter int TIME_W = 32,
+    parameter int SOON_WAIT_W = 4,
+    parameter int NEXT_W = 5
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [TIME_W-1:0] i_time,
 
     // Activations from the queue manager
     input  logic i_act_valid,
@@ -73,8 +78,12 @@ module gtm_queue_sched
     input  logic  i_shaped,
     input  logic  i_open,
     input  logic  i_soon,
+    input  logic  [SOON_WAIT_W-1:0] i_open_wait,
+    input  logic                    i_next_valid,
+    input  logic  [NEXT_W-1:0]      i_next_wait,
     input  logic  i_hot,
     input  logic  i_busy,
+    input  logic  i_defer,
     input  logic  i_reply_due,
     output logic  o_op_valid,
     output logic  o_op_charge,
@@ -96,14 +105,24 @@ module gtm_queue_sched
     output qid_t              o_refresh_qid,
     input  logic              i_refresh_ready,
 
+    // Setting of a queue bucket, as it completes
+    input logic i_set_done,
+    input qid_t i_set_qid,
+
     // Timing wheel
-    output logic              o_insert_valid,
-    output qid_t              o_insert_qid,
-    output logic [TIME_W-1:0] o_insert_time,
-    input  logic              i_insert_ready,
-    input  logic              i_expire_valid,
-    input  qid_t              i_expire_qid,
-    output logic              o_expire_ready,
+    output logic                   o_insert_valid,
+    output qid_t                   o_insert_qid,
+    output logic [WHEEL_TAG_W-1:0] o_insert_tag,
+    output logic [     TIME_W-1:0] o_insert_time,
+    input  logic                   i_insert_ready,
+    input  logic                   i_expire_valid,
+    input  qid_t                   i_expire_qid,
+    input  logic [WHEEL_TAG_W-1:0] i_expire_tag,
+    output logic                   o_expire_ready,
+
+    // Bucket of a queue back from the wheel, open from the next cycle on
+    output logic o_opened_valid,
+    output qid_t o_opened_qid,
 
     output logic o_pick_enable,
     output logic o_init_done
@@ -120,9 +139,22 @@ module gtm_queue_sched
   localparam int REJOIN_LIMIT = 16;
   localparam int INSERT_DEPTH = 16;
   localparam int INSERT_LIMIT = 1;
+  // A queue is filed in the wheel this many cycles ahead of its open cycle:
+  // the wheel returns an entry at least 3 cycles after its time, and the
+  // first update that can serve a returned queue comes 6 cycles after its
+  // expiry. Its bucket is marked open two cycles before that update.
+  localparam int WHEEL_RETURN = 3;
+  localparam int REJOIN_LEAD = WHEEL_RETURN + 6;
+  localparam int OPEN_MARK_DELAY = REJOIN_LEAD - WHEEL_RETURN - 2;
+  localparam int PARK_DEPTH = 4;
+  // The foreseen open cycle assumes a next charge no larger than that of a
+  // packet of this length
+  localparam int FORESEE_LEN = 64;
+  localparam int PARK_LIMIT = 1;
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [TIME_W-1:0] time_t;
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
   // Queue settings entry, written by commands only
@@ -179,14 +211,20 @@ module gtm_queue_sched
   } act_stage_t;
 
   typedef struct packed {
-    qid_t              qid;
-    logic [TIME_W-1:0] time_at;
+    qid_t                   qid;
+    logic [WHEEL_TAG_W-1:0] tag;
+    logic [TIME_W-1:0]      time_at;
   } insert_t;
 
   typedef struct packed {
     qid_t qid;
     logic front;
   } rejoin_t;
+
+  typedef struct packed {
+    logic valid;
+    qid_t qid;
+  } open_mark_t;
 
   // Initialization
   logic                                init_busy_r;
@@ -321,11 +359,21 @@ module gtm_queue_sched
   logic                                act_joins;
 
   // Queues out of their lists: in flight or in the wheel, whether they hold
-  // packets, and whether their wheel wait was cut
+  // packets, whether their wheel wait was cut and whether they return to the
+  // front. These stay flip-flops because the replies, the expiry and the
+  // activation stage each read them for a different queue in one cycle.
   logic             [  NUM_QUEUES-1:0] away_r;
   logic             [  NUM_QUEUES-1:0] wheel_r;
   logic             [  NUM_QUEUES-1:0] pending_r;
   logic             [  NUM_QUEUES-1:0] cut_r;
+  logic             [  NUM_QUEUES-1:0] front_r;
+  logic [WHEEL_TAG_W-1:0]              tag_r              [NUM_QUEUES];
+  logic                                expire_current;
+  logic                                set_refile;
+  logic                                set_rejoin_valid_r;
+  qid_t                                set_rejoin_qid_r;
+  logic                                set_push;
+  logic                                upd_front;
   logic                                upd_base_serve;
   logic                                upd_slot_lost;
   logic                                upd_void;
@@ -356,6 +404,25 @@ module gtm_queue_sched
   insert_t                             insert_head;
   logic                                replies_backed_up;
   logic                                act_rejoin_append;
+  logic [TIME_W-1:0]                   insert_push_time;
+  open_mark_t                          open_mark_r        [1:OPEN_MARK_DELAY+1];
+  logic                                upd_opening;
+  logic                                upd_void_stay;
+  logic                                upd_park;
+  logic [TIME_W-1:0]                   park_time;
+  logic                                park_full;
+  logic                                park_empty;
+  logic [$clog2(PARK_DEPTH+1)-1:0]     park_count;
+  insert_t                             park_head;
+  logic             [NEXT_W-1:0]       hold_left_r        [NUM_NODES];
+  logic             [NEXT_W-1:0]       hold_left_nxt      [NUM_NODES];
+  logic                                upd_foresee;
+  logic             [   NUM_NODES-1:0] backlog_r;
+  logic             [   NUM_NODES-1:0] held_r;
+  logic                                upd_foresee_ok;
+  logic                                upd_serve_stays;
+  logic                                upd_serve_park;
+  logic                                upd_parks;
 
   // Update stage seen with a same-cycle append to its own list
   logic                                upd_alone;
@@ -544,25 +611,34 @@ module gtm_queue_sched
   // queue that is cold leaves while its refill is computed. A hot charge
   // that finds the refill stages taken by a cold one is voided the same way.
   assign upd_void = upd_base_serve && i_shaped && (!i_open || upd_slot_lost);
-  assign upd_void_leave = upd_base_serve && i_shaped && !i_open && !i_soon;
+  assign upd_void_leave = upd_base_serve && i_shaped && !i_open && !i_soon && !upd_opening;
+  assign upd_park = upd_void && !upd_void_leave && i_soon && !upd_single
+      && i_open_wait > SOON_WAIT_W'(2);
   assign upd_sent = upd_deficit - deficit_t'(i_peek_len);
   assign upd_sent_pos = upd_sent > 0;
   assign upd_cold = upd_served && i_shaped && !i_hot && i_peek_more;
-  assign upd_away = upd_void_leave || upd_served && i_shaped && (!i_hot || !i_peek_more);
+  assign upd_away = upd_void_leave || upd_parks
+      || upd_served && i_shaped && (!i_hot || !i_peek_more);
   assign upd_keep = (upd_frozen || upd_moved || upd_visit_r || upd_void) && !upd_gone;
   assign upd_after_send = upd_served ? upd_sent : upd_deficit;
   // This sum can wrap only when the queue stays, where it is not used
   assign upd_after_rotate = upd_after_send + deficit_t'(upd_quantum);
   assign upd_leave = upd_served && !i_peek_more || upd_gone || upd_migrate || upd_void_leave
-      || upd_cold;
-  assign upd_stay = upd_served && i_peek_more && upd_sent_pos && !upd_cold;
+      || upd_parks || upd_cold;
+  // A voided queue whose bucket opens soon keeps its place at the head, and
+  // its class is held out of the class stage until the open cycle. In a
+  // class with other queues it goes to the wheel instead, so that the class
+  // serves the others meanwhile, and comes back to the front.
+  assign upd_void_stay = upd_void && !upd_void_leave && !upd_park;
+  assign upd_serve_stays = upd_served && i_peek_more && upd_sent_pos && !upd_cold;
+  assign upd_stay = upd_serve_stays && !upd_serve_park || upd_void_stay;
   assign upd_rotate = upd_valid_r && !upd_leave && !upd_stay;
 
   // A queue leaving its list keeps a debt and drops a positive remainder, and
   // the quantum of its next visit is added now, so an activation never writes
   // the deficit.
   always_comb begin
-    if (upd_stay || upd_cold && upd_sent_pos) begin
+    if (upd_stay || upd_cold && upd_sent_pos || upd_serve_park) begin
       upd_store = upd_after_send;
     end else if (upd_keep) begin
       upd_store = upd_deficit;
@@ -577,8 +653,13 @@ module gtm_queue_sched
   // refresh for a queue going out whose last charge has no reply coming
   assign o_op_valid = upd_served && i_shaped || upd_void_leave && !i_reply_due;
   assign o_op_charge = upd_served;
-  assign o_op_reply = upd_away;
-  assign o_op_front = upd_cold && upd_sent_pos;
+  assign o_op_reply = upd_away && !upd_serve_park;
+  // A queue that goes out with deficit left keeps its turn, and comes back to
+  // the front of its class. From the wheel only a queue that closed with
+  // deficit left does so, because a front append holds its class for a
+  // cycle, which a class of many cold queues coming back cannot afford.
+  assign upd_front = upd_void_leave || upd_parks || upd_cold && upd_sent_pos;
+  assign o_op_front = upd_front;
   assign o_op_len = i_peek_len;
   assign o_op_port = upd_node_r[NODE_W-1-:PORT_W];
 
@@ -746,7 +827,7 @@ module gtm_queue_sched
   // is kept from being picked while it waits here, and it waits while that
   // node is being updated, so no head taken by a pick is moved.
   assign act_front = act_r.rejoin && act_r.front;
-  assign act_needs_link = act_front ? count_r[act_node] != '0 : o_backlog[act_node];
+  assign act_needs_link = act_front ? count_r[act_node] != '0 : backlog_r[act_node];
 
   // An append waits while a rotation holds the link write port. An append to
   // an empty list writes no link.
@@ -981,17 +1062,62 @@ module gtm_queue_sched
     end
   end
 
-  // Backlog flags kept beside the counts, for the start of the pick path
+  // Class holds. The count is set so that the first pick after the hold
+  // has its update in the open cycle. A deferred charge holds its class for
+  // one cycle, so the next update of its queue finds its result. A queue
+  // that would stay at the head after its charge holds its class as its
+  // foreseen open cycle says, which saves the voided pick, or with other
+  // queues in its class goes to the wheel at once.
+  assign upd_foresee_ok = upd_serve_stays && i_shaped && i_next_valid
+      && i_next_wait > NEXT_W'(2) && i_peek_len >= len_t'(FORESEE_LEN);
+  assign upd_foresee = upd_foresee_ok && upd_single;
+  assign upd_serve_park = upd_foresee_ok && !upd_single;
+  assign upd_parks = upd_park || upd_serve_park;
+
+  always_comb begin
+    // A setting fills its bucket, so every hold ends at once rather than
+    // look up the class of the queue
+    for (int node = 0; node < NUM_NODES; node++) begin
+      hold_left_nxt[node] = hold_left_r[node] != '0 && !i_set_done ? hold_left_r[node] - 1'b1
+          : '0;
+    end
+    if (upd_void_stay && i_soon && i_open_wait > SOON_WAIT_W'(1)) begin
+      hold_left_nxt[upd_node_r] = NEXT_W'(i_open_wait) - NEXT_W'(2);
+    end
+    if (upd_foresee) begin
+      hold_left_nxt[upd_node_r] = i_next_wait - NEXT_W'(2);
+    end else if (upd_served && i_shaped && i_hot && i_defer) begin
+      hold_left_nxt[upd_node_r] = NEXT_W'(1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_backlog <= '0;
+      for (int node = 0; node < NUM_NODES; node++) begin
+        hold_left_r[node] <= '0;
+      end
+    end else begin
+      hold_left_r <= hold_left_nxt;
+    end
+  end
+
+  // Backlog flags kept beside the counts, for the start of the pick path.
+  // A held class is masked only on the way out, since appends read the
+  // flags as they are.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      backlog_r <= '0;
+      held_r    <= '0;
     end else begin
       for (int node = 0; node < NUM_NODES; node++) begin
-        o_backlog[node] <= count_nxt[node] != '0 && !(visit_pick && node_t'(node) == visit_node_r)
+        backlog_r[node] <= count_nxt[node] != '0 && !(visit_pick && node_t'(node) == visit_node_r)
             && !(front_hold_nxt && node_t'(node) == front_node_nxt);
+        held_r[node] <= hold_left_nxt[node] != '0;
       end
     end
   end
+
+  assign o_backlog = backlog_r & ~held_r;
 
   // Membership
   always_ff @(posedge i_clk) begin
@@ -1015,16 +1141,86 @@ module gtm_queue_sched
       && !wheel_r[qaddr_t'(i_open_qid)];
   assign closed_take = i_closed_valid && away_r[qaddr_t'(i_closed_qid)]
       && !wheel_r[qaddr_t'(i_closed_qid)];
+  // An expiry whose tag is not its queue's current one is stale, left by a
+  // setting that brought the queue back early, and is dropped.
+  assign expire_current = i_expire_tag == tag_r[qaddr_t'(i_expire_qid)];
   assign expire_rejoin = !cut_r[qaddr_t'(i_expire_qid)];
-  assign o_expire_ready = expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready;
-  assign expire_take = i_expire_valid && o_expire_ready;
-  assign o_refresh_valid = i_expire_valid && !expire_rejoin;
+  assign o_expire_ready = !expire_current
+      || !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready);
+  assign expire_take = i_expire_valid && o_expire_ready && expire_current;
+  assign o_refresh_valid = i_expire_valid && expire_current && !expire_rejoin && !set_rejoin_valid_r;
   assign o_refresh_qid = i_expire_qid;
-  assign rejoin_push = open_take || expire_take && expire_rejoin;
-  assign rejoin_push_data = open_take ? '{qid: i_open_qid, front: i_open_front}
-      : '{qid: i_expire_qid, front: 1'b0};
+  assign set_push = set_rejoin_valid_r && !open_take;
+  assign rejoin_push = open_take || expire_take && expire_rejoin || set_push;
+  always_comb begin
+    if (open_take) begin
+      rejoin_push_data = '{qid: i_open_qid, front: i_open_front};
+    end else if (set_push) begin
+      rejoin_push_data = '{qid: set_rejoin_qid_r, front: front_r[qaddr_t'(set_rejoin_qid_r)]};
+    end else begin
+      rejoin_push_data = '{qid: i_expire_qid, front: front_r[qaddr_t'(i_expire_qid)]};
+    end
+  end
+
+  // A setting of a queue that waits in the wheel brings it back at once: the
+  // bucket is full again. Its tag changes, so that its entry in the wheel
+  // is dropped when it returns. A queue in flight meets the setting through
+  // its closed reply, which then names a past cycle.
+  assign set_refile = i_set_done && wheel_r[qaddr_t'(i_set_qid)]
+      && !(expire_take && i_expire_qid == i_set_qid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_rejoin_valid_r <= 1'b0;
+      set_rejoin_qid_r   <= '0;
+    end else if (set_refile) begin
+      set_rejoin_valid_r <= 1'b1;
+      set_rejoin_qid_r   <= i_set_qid;
+    end else if (set_push) begin
+      set_rejoin_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        tag_r[queue] <= '0;
+      end
+    end else if (set_refile) begin
+      tag_r[qaddr_t'(i_set_qid)] <= tag_r[qaddr_t'(i_set_qid)] + 1'b1;
+    end
+  end
+  // Queues back from the wheel, whose buckets open when the mark leaves.
+  // The update keeps such a queue listed, also one cycle after the mark
+  // left, while the bucket flag is written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= OPEN_MARK_DELAY + 1; stage++) begin
+        open_mark_r[stage] <= '0;
+      end
+    end else begin
+      open_mark_r[1] <= '{valid: expire_take && expire_rejoin, qid: i_expire_qid};
+      for (int stage = 2; stage <= OPEN_MARK_DELAY + 1; stage++) begin
+        open_mark_r[stage] <= open_mark_r[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    upd_opening = 1'b0;
+    for (int stage = 1; stage <= OPEN_MARK_DELAY + 1; stage++) begin
+      if (open_mark_r[stage].valid && open_mark_r[stage].qid == upd_qid_r) begin
+        upd_opening = 1'b1;
+      end
+    end
+  end
+
+  assign o_opened_valid = open_mark_r[OPEN_MARK_DELAY].valid;
+  assign o_opened_qid = open_mark_r[OPEN_MARK_DELAY].qid;
+
   assign replies_backed_up = rejoin_count > $bits(rejoin_count)'(REJOIN_LIMIT)
-      || insert_count > $bits(insert_count)'(INSERT_LIMIT);
+      || insert_count > $bits(insert_count)'(INSERT_LIMIT)
+      || park_count > $bits(park_count)'(PARK_LIMIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1032,10 +1228,16 @@ module gtm_queue_sched
       wheel_r   <= '0;
       pending_r <= '0;
       cut_r     <= '0;
+      front_r   <= '0;
     end else begin
       if (upd_away) begin
         away_r[upd_addr]    <= 1'b1;
-        pending_r[upd_addr] <= i_peek_more || upd_void_leave;
+        pending_r[upd_addr] <= i_peek_more || upd_void_leave || upd_park;
+        front_r[upd_addr]   <= upd_void_leave || upd_parks;
+      end
+      if (upd_parks) begin
+        wheel_r[upd_addr] <= 1'b1;
+        cut_r[upd_addr]   <= 1'b0;
       end
       if (closed_take) begin
         wheel_r[qaddr_t'(i_closed_qid)] <= 1'b1;
@@ -1043,6 +1245,10 @@ module gtm_queue_sched
       end
       if (expire_take) begin
         wheel_r[qaddr_t'(i_expire_qid)] <= 1'b0;
+      end
+      if (set_refile) begin
+        wheel_r[qaddr_t'(i_set_qid)] <= 1'b0;
+        cut_r[qaddr_t'(i_set_qid)]   <= 1'b0;
       end
       if (act_pop && act_r.rejoin) begin
         away_r[act_addr]    <= 1'b0;
@@ -1079,17 +1285,41 @@ module gtm_queue_sched
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (closed_take),
-      .i_data ({i_closed_qid, i_closed_time}),
+      .i_data ({i_closed_qid, tag_r[qaddr_t'(i_closed_qid)], insert_push_time}),
       .o_full (insert_full),
-      .i_pop  (o_insert_valid && i_insert_ready),
+      .i_pop  (o_insert_valid && i_insert_ready && park_empty),
       .o_data (insert_head),
       .o_empty(insert_empty),
       .o_count(insert_count)
   );
 
-  assign o_insert_valid = !insert_empty;
-  assign o_insert_qid = insert_head.qid;
-  assign o_insert_time = insert_head.time_at;
+  // A cut wait is filed at the cut, where the refresh takes over
+  assign insert_push_time = i_closed_cut ? i_closed_time
+      : i_closed_time - time_t'(REJOIN_LEAD);
+
+  // Parked queues, filed ahead of the closed replies
+  assign park_time = i_time - time_t'(REJOIN_LEAD)
+      + (upd_serve_park ? time_t'(i_next_wait) : time_t'(i_open_wait));
+
+  gtm_fifo #(
+      .DEPTH(PARK_DEPTH),
+      .WIDTH($bits(insert_t))
+  ) u_park_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (upd_parks),
+      .i_data ({upd_qid_r, tag_r[upd_addr], park_time}),
+      .o_full (park_full),
+      .i_pop  (i_insert_ready && !park_empty),
+      .o_data (park_head),
+      .o_empty(park_empty),
+      .o_count(park_count)
+  );
+
+  assign o_insert_valid = !park_empty || !insert_empty;
+  assign o_insert_qid = park_empty ? insert_head.qid : park_head.qid;
+  assign o_insert_tag = park_empty ? insert_head.tag : park_head.tag;
+  assign o_insert_time = park_empty ? insert_head.time_at : park_head.time_at;
 
   // Link write port. A rotation was registered in the cycle before, so it
   // goes ahead of the activation decided now.
@@ -1145,6 +1375,14 @@ module gtm_queue_sched
 
   assign member_set = append_tog_r ^ leave_tog_r;
 
+  logic [NUM_NODES-1:0] held_nodes;
+
+  always_comb begin
+    for (int node = 0; node < NUM_NODES; node++) begin
+      held_nodes[node] = hold_left_r[node] != '0;
+    end
+  end
+
   always_comb begin
     member_total = 0;
     for (int node = 0; node < NUM_NODES; node++) begin
@@ -1156,7 +1394,7 @@ module gtm_queue_sched
   a_backlog_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_backlog == (member_nodes & ~(NUM_NODES'(upd_visit_r) << upd_node_r)
-      & ~(NUM_NODES'(front_hold_r) << front_node_r)));
+      & ~(NUM_NODES'(front_hold_r) << front_node_r) & ~held_nodes));
 
   a_visit_only_in_held_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_pick |-> !i_pick_valid);
@@ -1226,13 +1464,22 @@ module gtm_queue_sched
 
   a_expire_from_wheel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_expire_valid |-> wheel_r[qaddr_t'(i_expire_qid)]);
+      i_expire_valid && expire_current |-> wheel_r[qaddr_t'(i_expire_qid)]);
+
+  a_opened_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_set_done |-> int'(i_set_qid) < NUM_QUEUES)
+      and (i_expire_valid |-> int'(i_expire_qid) < NUM_QUEUES));
+
+  a_one_set_rejoin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_refile |-> !set_rejoin_valid_r);
 
   a_rejoin_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin_push |-> !rejoin_full);
 
   a_insert_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_take |-> !insert_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (closed_take |-> !insert_full) and (upd_parks |-> !park_full));
 
   a_one_reply_each :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

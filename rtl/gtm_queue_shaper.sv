@@ -1,17 +1,20 @@
 // Maximum-rate buckets of the queues. Every charge, refresh and scrub of a
-// shaped queue is one operation down a single pipeline. A queue whose last
-// operation was at most 15 cycles ago (hot) gets its refill from shifts and
-// adds and reaches the level stages in the next cycle; any other operation
-// (cold) first goes through a multiply in 16-bit partial products. The level
-// stages cap, charge and find in which of the next eight cycles the bucket is
-// open, and a bucket closed beyond that gets its open cycle from the
-// reciprocal of its rate. The scheduler looks up its picked queue one cycle
-// ahead and sees the result of a hot charge by bypass in its update cycle.
+// shaped queue is one operation down a single pipeline. A charge within 31
+// cycles of the queue's last operation, or on a full record, is hot and gets
+// its refill from shifts and adds; any other operation goes through a
+// multiply in 16-bit partial products first. The level stages cap and charge, and tell for each
+// of the next 30 cycles whether the bucket is open, also after a second,
+// foreseen charge, which lets the scheduler hold the class until the open
+// cycle. A bucket closed beyond the soon window gets its open cycle from the
+// reciprocal of its rate.
 module gtm_queue_shaper
   import gtm_pkg::*;
 #(
     parameter int NUM_QUEUES = 4096,
-    parameter int TIME_W = 32
+    parameter int TIME_W = 32,
+    parameter int SOON = 15,
+    localparam int SOON_WAIT_W = $clog2(SOON + 1),
+    localparam int NEXT_W = $clog2(2 * SOON + 1)
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -34,8 +37,14 @@ module gtm_queue_shaper
     output logic o_shaped,
     output logic o_open,
     output logic o_soon,
+    output logic [SOON_WAIT_W-1:0] o_open_wait,
+    // Open cycle after the charge of this update, foreseen by the charge
+    // before it, in cycles from the update
+    output logic              o_next_valid,
+    output logic [NEXT_W-1:0] o_next_wait,
     output logic o_hot,
     output logic o_busy,
+    output logic o_defer,
     output logic o_reply_due,
 
     // Operation of the update: a charge of the packet taken, or a refresh
@@ -45,6 +54,10 @@ module gtm_queue_shaper
     input logic  i_op_front,
     input len_t  i_op_len,
     input port_t i_op_port,
+
+    // Queue back from the wheel on time, whose bucket is open
+    input logic i_opened_valid,
+    input qid_t i_opened_qid,
 
     // Refresh of a queue whose wait in the wheel was cut short
     input  logic i_refresh_valid,
@@ -75,22 +88,29 @@ module gtm_queue_shaper
   localparam int PROD_W = 50;
   localparam int PROD_SAT_LOG2 = 49;
   localparam int DEBT_W = 44;
-  localparam int WAIT_W = 34;
-  localparam int RECIP_SHIFT = 43;
   // Operations of the last HIST cycles, and the cycles in which a result
   // tells whether the bucket is open
-  localparam int HIST = 15;
+  localparam int HIST = 31;
   localparam int AGE_W = $clog2(HIST + 1);
-  localparam int SOON = 8;
   localparam int HOT_Y_AGE = 2;
-  localparam int COLD_Y_AGE = 6;
+  // Span of the open cycle foreseen for the next charge
+  localparam int NEXT_SPAN = 2 * SOON;
+  // Cycles after an operation in which its result tells exactly whether the
+  // bucket is open, which covers the foreseen open cycles
+  localparam int OPEN_SPAN = NEXT_SPAN;
+  localparam int SPAN_W = $clog2(OPEN_SPAN + 1);
+  // Length of packet whose charge the foresight assumes at most
+  localparam int FORESEE_LEN = 64;
+  // Cold stages. The refill multiply keeps its own three stages of 16-bit
+  // partial products, because the shared multiplier would add three cycles
+  // to every cold charge.
+  localparam int COLD_LAST = 4;
+  localparam int COLD_Y_AGE = COLD_LAST + 2;
   // A hot operation's closed reply comes this many cycles after its issue
   localparam int HOT_REPLY_AGE = 10;
   // Picks are held while a new setting passes the cold stages
   localparam int SET_HOLD = COLD_Y_AGE;
   localparam int SET_HOLD_W = $clog2(SET_HOLD + 1);
-  // A closed bucket waits at most a quarter of the horizon in the wheel
-  localparam int CUT_LOG2 = TIME_W - 3;
   // The scrubber visits one queue per 2^SCRUB_SHIFT cycles, two rounds in
   // 2^(TIME_W-3) cycles
   localparam int SCRUB_SHIFT = TIME_W - 4 - QADDR_W > 0 ? TIME_W - 4 - QADDR_W : 0;
@@ -103,7 +123,13 @@ module gtm_queue_shaper
   typedef logic [PROD_W-1:0] prod_t;
   typedef logic [SHAPER_CHARGE_W-1:0] charge_t;
   typedef logic [AGE_W-1:0] age_t;
-  typedef logic [SOON:0] soon_t;
+  typedef logic [OPEN_SPAN:0] soon_t;
+  typedef logic [NEXT_SPAN:0] next_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [NEXT_W-1:0] cycle;
+  } next_open_t;
 
   typedef struct packed {
     logic [RATE_W-1:0]         rate;
@@ -116,10 +142,18 @@ module gtm_queue_shaper
     time_t  when;
   } bucket_t;
 
+  // A full record holds the burst after an operation that charged nothing,
+  // so the next charge needs no refill
+  typedef struct packed {
+    bucket_t bucket;
+    logic    full;
+  } record_t;
+
   // Operation travelling down the pipeline
   typedef struct packed {
     logic   valid;
     logic   hot;
+    logic   deferred;
     logic   early;
     logic   late;
     logic   front;
@@ -131,6 +165,7 @@ module gtm_queue_shaper
     logic   valid;
     qaddr_t qaddr;
     logic   hot;
+    logic   deferred;
   } hist_t;
 
   // Level written in the cycle before, which a read of that cycle missed
@@ -180,22 +215,25 @@ module gtm_queue_shaper
   logic                      look_hit_r;
   age_t                      look_age_r;
   logic                      look_hist_hot_r;
+  logic                      look_deferred_r;
+  logic                      look_deferred;
+  age_t                      look_y_age;
   logic                      look_hit;
   age_t                      look_age;
   logic                      look_hist_hot;
   hist_t                     hist_r      [1:HIST];
-  soon_t                     soon_hist_r [1:SOON];
+  soon_t                     soon_hist_r [1:OPEN_SPAN];
   logic                      gate_exact;
   soon_t                     gate_hist;
   soon_t                     gate_vec;
-  logic     [3:0]            gate_idx;
+  logic     [SPAN_W-1:0]     gate_idx;
 
   // RAMs
   params_t                   params_rdata;
-  bucket_t                   bucket_rdata;
+  record_t                   record_rdata;
   logic                      params_we;
   params_t                   params_wdata;
-  bucket_t                   bucket_wdata;
+  record_t                   record_wdata;
 
   // Issue
   bucket_t                   base;
@@ -207,13 +245,13 @@ module gtm_queue_shaper
   op_t                       issue;
   logic                      issue_set;
   logic                      issue_cold;
-  logic     [RATE_W+3:0]     hot_prod;
+  logic     [RATE_W+AGE_W-1:0] hot_prod;
 
   // Cold stages
-  op_t                       c_op_r      [1:4];
-  params_t                   c_params_r  [1:4];
-  level_t                    c_level_r   [1:4];
-  charge_t                   c_charge_r  [1:4];
+  op_t                       c_op_r      [1:COLD_LAST];
+  params_t                   c_params_r  [1:COLD_LAST];
+  level_t                    c_level_r   [1:COLD_LAST];
+  charge_t                   c_charge_r  [1:COLD_LAST];
   logic     [31:0]           c1_elapsed_r;
   logic     [31:0]           c2_pp_r     [4];
   logic     [32:0]           c3_mid_r;
@@ -222,14 +260,33 @@ module gtm_queue_shaper
   logic     [32:0]           c4_low_r;
   logic     [30:0]           c4_high_r;
   logic     [30:0]           c4_high_sum;
-  prod_t                     c4_prod;
+  prod_t                     cold_prod;
 
-  // Level stages
+  // Level stages, and the slot of a deferred hot charge
   op_t                       x_op_r;
+  logic                      defer_take;
+  logic                      defer_valid_r;
+  op_t                       defer_op_r;
+  params_t                   defer_params_r;
+  level_t                    defer_level_r;
+  prod_t                     defer_prod_r;
+  charge_t                   defer_charge_r;
+  charge_t                   defer_foresee_r;
   params_t                   x_params_r;
   level_t                    x_level_r;
   prod_t                     x_prod_r;
   charge_t                   x_charge_r;
+  charge_t                   x_foresee_r;
+  sum_t                      x_key_next  [NEXT_SPAN+1];
+  next_t                     y_next_sum_r;
+  next_t                     y_next_burst_r;
+  logic                      y_foresee_r;
+  next_t                     y_next;
+  next_open_t                y_next_open;
+  next_open_t                next_hist_r [1:NEXT_SPAN];
+  next_open_t                gate_next;
+  charge_t                   issue_foresee;
+  logic signed [SHAPER_CHARGE_W+1:0] foresee_sum;
   op_t                       y_op_r;
   logic     [BURST_W-1:0]    y_burst_r;
   logic [SHAPER_RECIP_W-1:0] y_recip_r;
@@ -240,7 +297,7 @@ module gtm_queue_shaper
   soon_t                     y_open_burst_r;
   sum_t                      x_sum;
   sum_t                      x_burst;
-  sum_t                      x_key       [SOON+1];
+  sum_t                      x_key       [OPEN_SPAN+1];
   sum_t                      y_burst;
   sum_t                      y_charge;
   level_t                    y_level;
@@ -249,6 +306,7 @@ module gtm_queue_shaper
   // Results
   op_t                       result_op_r;
   level_t                    result_level_r;
+  logic                      result_full_r;
   logic                      result_far_r;
   logic     [DEBT_W-1:0]     result_debt_r;
   logic [SHAPER_RECIP_W-1:0] result_recip_r;
@@ -256,23 +314,7 @@ module gtm_queue_shaper
   level_t                    written_level_r;
 
   // Open cycle of a closed bucket
-  op_t                       w_op_r      [2:7];
-  logic     [31:0]           w2_prod_r   [6];
-  logic     [31:0]           w3_a_r;
-  logic     [32:0]           w3_b_r;
-  logic     [32:0]           w3_c_r;
-  logic     [31:0]           w3_e_r;
-  logic     [32:0]           w4_low_r;
-  logic     [33:0]           w4_mid_r;
-  logic     [31:0]           w4_e_r;
-  logic     [16:0]           w5_mid_low_r;
-  logic     [34:0]           w5_mid_high_r;
-  logic                      w5_sticky_r;
-  logic     [50:0]           w5_high;
-  logic     [WAIT_W-1:0]     w6_wait_r;
-  logic                      w6_sticky_r;
-  logic     [WAIT_W-1:0]     w7_wait_r;
-  logic                      w7_cut;
+
 
   logic                      init_done_r;
 
@@ -413,7 +455,10 @@ module gtm_queue_shaper
         touched_r[issue.qaddr] <= 1'b1;
       end
       if (y_op_r.valid) begin
-        late_open_r[y_op_r.qaddr] <= y_soon[SOON];
+        late_open_r[y_op_r.qaddr] <= y_soon[OPEN_SPAN];
+      end
+      if (i_opened_valid) begin
+        late_open_r[qaddr_t'(i_opened_qid)] <= 1'b1;
       end
       if (o_set_ready) begin
         shaped_r[hold_qaddr_r]    <= i_set.shaped;
@@ -432,11 +477,13 @@ module gtm_queue_shaper
     look_hit = 1'b0;
     look_age = '0;
     look_hist_hot = 1'b0;
+    look_deferred = 1'b0;
     for (int age = HIST - 1; age >= 1; age--) begin
       if (hist_r[age].valid && hist_r[age].qaddr == qaddr_t'(i_look_qid)) begin
         look_hit = 1'b1;
         look_age = age_t'(age + 1);
         look_hist_hot = hist_r[age].hot;
+        look_deferred = hist_r[age].deferred;
       end
     end
   end
@@ -458,6 +505,7 @@ module gtm_queue_shaper
     look_hit_r       <= look_hit;
     look_age_r       <= look_age;
     look_hist_hot_r  <= look_hist_hot;
+    look_deferred_r  <= look_deferred;
   end
 
   // Operations by age, and the open cycles of their results
@@ -467,20 +515,43 @@ module gtm_queue_shaper
         hist_r[age] <= '0;
       end
     end else begin
-      hist_r[1] <= '{valid: issue.valid, qaddr: issue.qaddr, hot: issue.hot};
+      hist_r[1] <= '{
+          valid: issue.valid,
+          qaddr: issue.qaddr,
+          hot: issue.hot,
+          deferred: issue.hot && defer_take
+      };
       for (int age = 2; age <= HIST; age++) begin
         hist_r[age] <= hist_r[age-1];
       end
     end
   end
 
+  // Open cycles foreseen by hot charges, by age
   always_ff @(posedge i_clk) begin
-    for (int age = 2; age <= SOON; age++) begin
+    if (!i_rst_n) begin
+      for (int age = 1; age <= NEXT_SPAN; age++) begin
+        next_hist_r[age] <= '0;
+      end
+    end else begin
+      for (int age = 2; age <= NEXT_SPAN; age++) begin
+        next_hist_r[age] <= next_hist_r[age-1];
+      end
+      next_hist_r[1] <= '0;
+      next_hist_r[HOT_Y_AGE+1] <= y_op_r.valid && y_op_r.hot && !y_op_r.deferred ? y_next_open
+          : '0;
+      next_hist_r[HOT_Y_AGE+2] <= y_op_r.valid && y_op_r.hot && y_op_r.deferred ? y_next_open
+          : next_hist_r[HOT_Y_AGE+1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int age = 2; age <= OPEN_SPAN; age++) begin
       soon_hist_r[age] <= soon_hist_r[age-1];
     end
     soon_hist_r[1] <= '0;
     if (y_op_r.valid && y_op_r.hot) begin
-      soon_hist_r[HOT_Y_AGE+1] <= y_soon;
+      soon_hist_r[HOT_Y_AGE+1+int'(y_op_r.deferred)] <= y_soon;
     end
     if (y_op_r.valid && !y_op_r.hot) begin
       soon_hist_r[COLD_Y_AGE+1] <= y_soon;
@@ -492,22 +563,25 @@ module gtm_queue_shaper
   // Soon cycles of a result already in the history, by its age
   always_comb begin
     gate_hist = '0;
-    for (int age = HOT_Y_AGE + 1; age <= SOON; age++) begin
+    for (int age = HOT_Y_AGE + 1; age <= OPEN_SPAN; age++) begin
       if (look_age_r == age_t'(age)) begin
         gate_hist = soon_hist_r[age];
       end
     end
   end
 
+  // A deferred hot charge reaches the level stage one cycle late
+  assign look_y_age = look_deferred_r ? age_t'(HOT_Y_AGE + 1) : age_t'(HOT_Y_AGE);
+
   always_comb begin
     gate_exact = 1'b0;
     gate_vec = '0;
-    gate_idx = look_age_r > age_t'(SOON) ? 4'(SOON) : 4'(look_age_r);
-    if (look_hit_r && look_age_r <= age_t'(SOON)) begin
-      if (look_hist_hot_r) begin
+    gate_idx = look_age_r > age_t'(OPEN_SPAN) ? SPAN_W'(OPEN_SPAN) : SPAN_W'(look_age_r);
+    if (look_hit_r && look_age_r <= age_t'(OPEN_SPAN)) begin
+      if (look_hist_hot_r && look_age_r >= look_y_age) begin
         gate_exact = 1'b1;
-        gate_vec = look_age_r == age_t'(HOT_Y_AGE) ? y_soon : gate_hist;
-      end else if (look_age_r >= age_t'(COLD_Y_AGE)) begin
+        gate_vec = look_age_r == look_y_age ? y_soon : gate_hist;
+      end else if (!look_hist_hot_r && look_age_r >= age_t'(COLD_Y_AGE)) begin
         gate_exact = 1'b1;
         gate_vec = look_age_r == age_t'(COLD_Y_AGE) ? y_soon : gate_hist;
       end
@@ -517,12 +591,41 @@ module gtm_queue_shaper
   assign o_shaped = look_shaped_r;
   assign o_open = !look_shaped_r || (gate_exact ? gate_vec[gate_idx] : look_late_open_r);
   assign o_soon = gate_exact && gate_vec[SOON];
-  // A cold operation about to enter the level stages takes the slot that a
-  // hot charge would need, and the scheduler then waits with that charge.
-  assign o_hot = look_hit_r && (look_hist_hot_r ? look_age_r >= age_t'(HOT_Y_AGE)
-      : look_age_r >= age_t'(COLD_Y_AGE));
-  assign o_busy = c_op_r[4].valid;
-  assign o_reply_due = look_hit_r && look_hist_hot_r && look_age_r < age_t'(HOT_REPLY_AGE);
+
+  // Cycles from the update to the open cycle of a bucket that opens soon.
+  // The open flags rise once and stay, so the first one set is the open
+  // cycle.
+  always_comb begin
+    o_open_wait = '0;
+    for (int cycles = SOON; cycles >= 1; cycles--) begin
+      if (gate_vec[cycles] && SPAN_W'(cycles) > gate_idx) begin
+        o_open_wait = SOON_WAIT_W'(cycles - int'(gate_idx));
+      end
+    end
+  end
+  // Foresight for the charge of this update, from the hot charge before it
+  always_comb begin
+    gate_next = '0;
+    if (look_hit_r && look_hist_hot_r && look_age_r >= look_y_age
+        && look_age_r <= age_t'(NEXT_SPAN)) begin
+      gate_next = look_age_r == look_y_age ? y_next_open : next_hist_r[look_age_r];
+    end
+  end
+
+  assign o_next_valid = gate_next.valid;
+  assign o_next_wait = gate_next.cycle > NEXT_W'(look_age_r) ? gate_next.cycle - NEXT_W'(look_age_r)
+      : '0;
+
+  // A hot charge that finds the level stage taken, by a cold operation or a
+  // deferred charge, waits one cycle in the deferred slot. When a cold
+  // operation follows in the next cycle too, there is no room, and the
+  // scheduler voids the charge.
+  assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= look_y_age
+      : look_age_r >= age_t'(COLD_Y_AGE)) : record_rdata.full;
+  assign o_defer = c_op_r[COLD_LAST].valid || defer_valid_r;
+  assign o_busy = o_defer && c_op_r[COLD_LAST-1].valid;
+  assign o_reply_due = look_hit_r && look_hist_hot_r
+      && look_age_r < age_t'(HOT_REPLY_AGE + int'(look_deferred_r));
 
   // RAMs: settings, and level with the cycle it refers to
   assign params_we = o_set_ready;
@@ -541,19 +644,19 @@ module gtm_queue_shaper
       .i_wdata(params_wdata)
   );
 
-  assign bucket_wdata = '{level: result_level_r, when: result_op_r.when};
+  assign record_wdata = '{bucket: '{level: result_level_r, when: result_op_r.when}, full: result_full_r};
 
   gtm_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
-      .WIDTH($bits(bucket_t))
+      .WIDTH($bits(record_t))
   ) u_bucket_ram (
       .i_clk  (i_clk),
       .i_re   (read_en),
       .i_raddr(read_addr),
-      .o_rdata(bucket_rdata),
+      .o_rdata(record_rdata),
       .i_we   (result_op_r.valid),
       .i_waddr(result_op_r.qaddr),
-      .i_wdata(bucket_wdata)
+      .i_wdata(record_wdata)
   );
 
   // Issue. The read missed the results of the last three cycles, which are
@@ -566,7 +669,7 @@ module gtm_queue_shaper
     end else if (written_op_r.valid && written_op_r.qaddr == read_qaddr_r) begin
       base = '{level: written_level_r, when: written_op_r.when};
     end else begin
-      base = bucket_rdata;
+      base = record_rdata.bucket;
     end
   end
 
@@ -597,12 +700,23 @@ module gtm_queue_shaper
   assign issue_elapsed = issue_set ? '0 : i_time - base.when;
   assign issue_charge = i_op_valid && i_op_charge && charge_sum > 0 ? charge_t'(charge_sum) : '0;
 
-  // Hot refill: rate times at most 15 cycles, from four shifted copies
+  // The next charge is foreseen as the smaller of this one and the charge of
+  // a short packet, so that a longer next packet only makes the foreseen
+  // open cycle early
+  assign foresee_sum = (SHAPER_CHARGE_W + 2)'(FORESEE_LEN)
+      + (SHAPER_CHARGE_W + 2)'($signed(i_cfg.port[i_op_port].overhead));
+  assign issue_foresee = foresee_sum <= 0 ? '0
+      : charge_t'(foresee_sum) < issue_charge ? charge_t'(foresee_sum) : issue_charge;
+
+  // Hot refill: rate times at most 31 cycles, from five shifted copies. The
+  // elapsed time of a hot charge is the age of the latest operation, known
+  // from the look-up, which keeps the forwarded record off this path. A
+  // full record has no age and gets no refill.
   always_comb begin
     hot_prod = '0;
-    for (int bit_index = 0; bit_index < 4; bit_index++) begin
-      if (issue_elapsed[bit_index]) begin
-        hot_prod = hot_prod + ((RATE_W + 4)'(issue_params.rate) << bit_index);
+    for (int bit_index = 0; bit_index < AGE_W; bit_index++) begin
+      if (look_age_r[bit_index]) begin
+        hot_prod = hot_prod + ((RATE_W + AGE_W)'(issue_params.rate) << bit_index);
       end
     end
   end
@@ -610,12 +724,12 @@ module gtm_queue_shaper
   // Cold stages: rate times elapsed in four 16-bit partial products
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 1; stage <= 4; stage++) begin
+      for (int stage = 1; stage <= COLD_LAST; stage++) begin
         c_op_r[stage] <= '0;
       end
     end else begin
       c_op_r[1] <= issue_cold ? issue : '0;
-      for (int stage = 2; stage <= 4; stage++) begin
+      for (int stage = 2; stage <= COLD_LAST; stage++) begin
         c_op_r[stage] <= c_op_r[stage-1];
       end
     end
@@ -626,7 +740,7 @@ module gtm_queue_shaper
     c_level_r[1]  <= issue_level;
     c_charge_r[1] <= issue_charge;
     c1_elapsed_r  <= 32'(issue_elapsed);
-    for (int stage = 2; stage <= 4; stage++) begin
+    for (int stage = 2; stage <= COLD_LAST; stage++) begin
       c_params_r[stage] <= c_params_r[stage-1];
       c_level_r[stage]  <= c_level_r[stage-1];
       c_charge_r[stage] <= c_charge_r[stage-1];
@@ -652,29 +766,60 @@ module gtm_queue_shaper
   end
 
   assign c4_high_sum = c4_high_r + 31'(c4_low_r[32]);
-  assign c4_prod = c4_high_sum >= 31'(2 ** (PROD_SAT_LOG2 - 32)) ? prod_t'(2 ** PROD_SAT_LOG2)
+  assign cold_prod = c4_high_sum >= 31'(2 ** (PROD_SAT_LOG2 - 32)) ? prod_t'(2 ** PROD_SAT_LOG2)
       : prod_t'({c4_high_sum[PROD_SAT_LOG2-33:0], c4_low_r[31:0]});
 
-  // Level stages: a hot issue and the last cold stage never meet
+  // Level stages. The last cold stage goes first, then a deferred hot
+  // charge, then the hot issue of this cycle.
+  assign defer_take = o_defer;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      x_op_r <= '0;
+      x_op_r        <= '0;
+      defer_valid_r <= 1'b0;
     end else begin
-      x_op_r <= c_op_r[4].valid ? c_op_r[4] : (issue.hot ? issue : '0);
+      if (c_op_r[COLD_LAST].valid) begin
+        x_op_r <= c_op_r[COLD_LAST];
+      end else if (defer_valid_r) begin
+        x_op_r <= defer_op_r;
+      end else begin
+        x_op_r <= issue.hot ? issue : '0;
+      end
+      defer_valid_r <= issue.hot && defer_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (c_op_r[4].valid) begin
-      x_params_r <= c_params_r[4];
-      x_level_r  <= c_level_r[4];
-      x_prod_r   <= c4_prod;
-      x_charge_r <= c_charge_r[4];
+    if (issue.hot && defer_take) begin
+      defer_op_r          <= issue;
+      defer_op_r.deferred <= 1'b1;
+      defer_params_r      <= issue_params;
+      defer_level_r       <= issue_level;
+      defer_prod_r        <= prod_t'(hot_prod);
+      defer_charge_r      <= issue_charge;
+      defer_foresee_r     <= issue_foresee;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_op_r[COLD_LAST].valid) begin
+      x_params_r  <= c_params_r[COLD_LAST];
+      x_level_r   <= c_level_r[COLD_LAST];
+      x_prod_r    <= cold_prod;
+      x_charge_r  <= c_charge_r[COLD_LAST];
+      x_foresee_r <= '0;
+    end else if (defer_valid_r) begin
+      x_params_r  <= defer_params_r;
+      x_level_r   <= defer_level_r;
+      x_prod_r    <= defer_prod_r;
+      x_charge_r  <= defer_charge_r;
+      x_foresee_r <= defer_foresee_r;
     end else begin
-      x_params_r <= issue_params;
-      x_level_r  <= issue_level;
-      x_prod_r   <= prod_t'(hot_prod);
-      x_charge_r <= issue_charge;
+      x_params_r  <= issue_params;
+      x_level_r   <= issue_level;
+      x_prod_r    <= prod_t'(hot_prod);
+      x_charge_r  <= issue_charge;
+      x_foresee_r <= issue_foresee;
     end
   end
 
@@ -686,8 +831,17 @@ module gtm_queue_shaper
   assign x_burst = sum_t'({x_params_r.burst, FRAC_W'(0)});
 
   always_comb begin
-    for (int cycles = 0; cycles <= SOON; cycles++) begin
+    for (int cycles = 0; cycles <= OPEN_SPAN; cycles++) begin
       x_key[cycles] = sum_t'({x_charge_r, FRAC_W'(0)}) - sum_t'(x_params_r.rate) * sum_t'(cycles);
+    end
+  end
+
+  // The same after a second, foreseen charge, which refill makes exact for
+  // any cycle of that charge at or after this one's open cycle
+  always_comb begin
+    for (int cycles = 0; cycles <= NEXT_SPAN; cycles++) begin
+      x_key_next[cycles] = sum_t'({x_charge_r, FRAC_W'(0)}) + sum_t'({x_foresee_r, FRAC_W'(0)})
+          - sum_t'(x_params_r.rate) * sum_t'(cycles);
     end
   end
 
@@ -705,9 +859,25 @@ module gtm_queue_shaper
     y_burst_r  <= x_params_r.burst;
     y_recip_r  <= x_params_r.recip;
     y_charge_r <= x_charge_r;
-    for (int cycles = 0; cycles <= SOON; cycles++) begin
+    for (int cycles = 0; cycles <= OPEN_SPAN; cycles++) begin
       y_open_sum_r[cycles]   <= x_sum >= x_key[cycles];
       y_open_burst_r[cycles] <= x_burst >= x_key[cycles];
+    end
+    y_foresee_r <= x_foresee_r != '0;
+    for (int cycles = 0; cycles <= NEXT_SPAN; cycles++) begin
+      y_next_sum_r[cycles]   <= x_sum >= x_key_next[cycles];
+      y_next_burst_r[cycles] <= x_burst >= x_key_next[cycles];
+    end
+  end
+
+  assign y_next = y_capped_r ? y_next_burst_r : y_next_sum_r;
+
+  always_comb begin
+    y_next_open = '0;
+    for (int cycles = NEXT_SPAN; cycles >= 0; cycles--) begin
+      if (y_next[cycles]) begin
+        y_next_open = '{valid: y_foresee_r, cycle: NEXT_W'(cycles)};
+      end
     end
   end
 
@@ -733,8 +903,9 @@ module gtm_queue_shaper
 
   always_ff @(posedge i_clk) begin
     result_level_r  <= y_level;
+    result_full_r   <= y_capped_r && y_charge_r == '0;
     result_far_r    <= !y_soon[SOON];
-    result_debt_r   <= DEBT_W'(-y_level);
+    result_debt_r   <= y_op_r.valid && !y_soon[SOON] ? DEBT_W'(-y_level) : '0;
     result_recip_r  <= y_recip_r;
     written_level_r <= result_level_r;
   end
@@ -744,79 +915,32 @@ module gtm_queue_shaper
   assign o_open_qid = qid_t'(result_op_r.qaddr);
   assign o_open_front = result_op_r.front;
 
-  // Open cycle: debt times the reciprocal in six 16-bit partial products,
-  // shifted down by 43 and rounded up, so a bucket is never opened early
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 2; stage <= 7; stage++) begin
-        w_op_r[stage] <= '0;
-      end
-    end else begin
-      w_op_r[2] <= result_op_r;
-      w_op_r[2].valid <= result_op_r.valid && result_op_r.late && result_far_r;
-      for (int stage = 3; stage <= 7; stage++) begin
-        w_op_r[stage] <= w_op_r[stage-1];
-      end
-    end
-  end
+  // The result stage is read for its replies only
+  logic unused_result_kind;
 
-  always_ff @(posedge i_clk) begin
-    w2_prod_r[0] <= 32'(result_debt_r[15:0]) * 32'(result_recip_r[15:0]);
-    w2_prod_r[1] <= 32'(result_debt_r[15:0]) * 32'(result_recip_r[31:16]);
-    w2_prod_r[2] <= 32'(result_debt_r[31:16]) * 32'(result_recip_r[15:0]);
-    w2_prod_r[3] <= 32'(result_debt_r[31:16]) * 32'(result_recip_r[31:16]);
-    w2_prod_r[4] <= 32'(result_debt_r[43:32]) * 32'(result_recip_r[15:0]);
-    w2_prod_r[5] <= 32'(result_debt_r[43:32]) * 32'(result_recip_r[31:16]);
-  end
+  assign unused_result_kind = ^{result_op_r.hot, result_op_r.deferred};
 
-  // Weights 0, 16, 32 and 48
-  always_ff @(posedge i_clk) begin
-    w3_a_r <= w2_prod_r[0];
-    w3_b_r <= 33'(w2_prod_r[1]) + 33'(w2_prod_r[2]);
-    w3_c_r <= 33'(w2_prod_r[3]) + 33'(w2_prod_r[4]);
-    w3_e_r <= w2_prod_r[5];
-  end
-
-  always_ff @(posedge i_clk) begin
-    w4_low_r <= 33'(w3_a_r) + {1'b0, w3_b_r[15:0], 16'h0000};
-    w4_mid_r <= 34'(w3_c_r) + 34'(w3_b_r[32:16]);
-    w4_e_r   <= w3_e_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    w5_mid_low_r  <= 17'(w4_mid_r[15:0]) + 17'(w4_low_r[32]);
-    w5_mid_high_r <= 35'(w4_mid_r[33:16]) + 35'(w4_e_r);
-    w5_sticky_r   <= w4_low_r[31:0] != '0;
-  end
-
-  assign w5_high = {w5_mid_high_r + 35'(w5_mid_low_r[16]), w5_mid_low_r[15:0]};
-
-  always_ff @(posedge i_clk) begin
-    w6_wait_r   <= WAIT_W'(w5_high[50:RECIP_SHIFT-32]);
-    w6_sticky_r <= w5_sticky_r || w5_high[RECIP_SHIFT-33:0] != '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    w7_wait_r <= w6_wait_r + WAIT_W'(w6_sticky_r);
-  end
-
-  // Closed reply. A wait beyond the cut is shortened to it, and the queue is
-  // refreshed when the wheel gives it back.
-  assign w7_cut = w7_wait_r >= WAIT_W'(2 ** CUT_LOG2);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_closed_valid <= 1'b0;
-    end else begin
-      o_closed_valid <= w_op_r[7].valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_closed_qid  <= qid_t'(w_op_r[7].qaddr);
-    o_closed_time <= w_op_r[7].when + (w7_cut ? time_t'(2 ** CUT_LOG2) : time_t'(w7_wait_r));
-    o_closed_cut  <= w7_cut;
-  end
+  // Open cycle of a bucket closed beyond the soon window. Only such a
+  // bucket has a debt, so the product always fits.
+  gtm_queue_shaper_wait #(
+      .TIME_W(TIME_W),
+      .DEBT_W(DEBT_W)
+  ) u_wait (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_time        (i_time),
+      .i_valid       (result_op_r.valid && result_op_r.late && result_far_r),
+      .i_qid         (qid_t'(result_op_r.qaddr)),
+      .i_when        (result_op_r.when),
+      .i_debt        (result_debt_r),
+      .i_recip       (result_recip_r),
+      .i_set_valid   (o_set_ready),
+      .i_set_qid     (qid_t'(hold_qaddr_r)),
+      .o_closed_valid(o_closed_valid),
+      .o_closed_qid  (o_closed_qid),
+      .o_closed_time (o_closed_time),
+      .o_closed_cut  (o_closed_cut)
+  );
 
 `ifndef SYNTHESIS
   // Checks
@@ -848,18 +972,22 @@ module gtm_queue_shaper
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_op_valid && i_op_charge |-> i_op_len != '0 && i_op_len <= len_t'(MTU_BYTES));
 
-  // A hot charge refers to the latest operation, whose result is in reach
+  // A hot charge refers to the latest operation, whose result is in reach,
+  // or to a full record
   a_hot_elapsed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue.valid && issue.hot |-> issue_elapsed == time_t'(look_age_r));
+      issue.valid && issue.hot |-> issue_elapsed == time_t'(look_age_r)
+      || !look_hit_r && record_rdata.full && base.level == level_t'({issue_params.burst, FRAC_W'(0)}));
 
   a_hot_bypass_is_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      look_valid_r && look_hit_r && look_hist_hot_r && look_age_r == age_t'(HOT_Y_AGE)
+      look_valid_r && look_hit_r && look_hist_hot_r && look_age_r == look_y_age
       |-> y_op_r.valid && y_op_r.hot && y_op_r.qaddr == read_qaddr_r);
 
+  // A deferred charge always enters the level stage in the next cycle
   a_level_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_op_r[4].valid && issue.hot));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(issue.hot && o_busy) && !(c_op_r[COLD_LAST].valid && defer_valid_r));
 
   a_level_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -873,9 +1001,9 @@ module gtm_queue_shaper
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue.valid && !issue_set |-> !issue_elapsed[TIME_W-1]);
 
-  a_wait_in_range :
+  a_opened_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_op_r[5].valid |-> w5_high[50:RECIP_SHIFT-32+WAIT_W-1] == '0);
+      i_opened_valid |-> int'(i_opened_qid) < NUM_QUEUES);
 
   a_time_wide_enough :
   assert property (@(posedge i_clk) TIME_W >= 16 && TIME_W <= 32);

@@ -47,11 +47,12 @@ module gtm_mul_pipe
   logic [PROD_W-1:0] shifted;
   logic            sticky;
 
-  // Operands widened with zeros, without a cast that is void at full width
+  // Operands widened by assignment, since a cast of a full-width operand is
+  // refused by lint
   always_comb begin
     a = '0;
-    b = '0;
     a[A_W-1:0] = i_a;
+    b = '0;
     b[B_W-1:0] = i_b;
   end
 
