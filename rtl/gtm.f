@@ -12,6 +12,7 @@ rtl/gtm_cell_refs.sv
 rtl/gtm_cell_free_fifo.sv
 rtl/gtm_class_port_sched.sv
 rtl/gtm_cmd.sv
+rtl/gtm_csr_regs.sv
 rtl/gtm_csr.sv
 rtl/gtm_egress_mark.sv
 rtl/gtm_egress.sv

@@ -831,7 +831,7 @@ module tb_csr;
 
     // Saturation, from a counter value planted near the top
     @(negedge clk);
-    u_dut.count_r[2] = 32'hFFFF_FFF0;
+    u_dut.u_regs.count_r[2] = 32'hFFFF_FFF0;
     run_events(40, 100);
     idle(4);
     expect_read(A_DROP_COUNT, 32'hFFFF_FFFF);
