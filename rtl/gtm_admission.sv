@@ -5,6 +5,8 @@
 // made in the same cycle), and D picks each margin by that decision's outcome.
 // Decisions and releases are both reported one cycle after D and after the
 // release is applied, so the event order is the order the counts see them.
+// The per-queue counts in RAM are in gtm_admission_queues and the
+// shared-buffer counts in gtm_admission_counts.
 module gtm_admission
   import gtm_pkg::*;
 #(
@@ -191,19 +193,13 @@ module gtm_admission
     reserve_cfg_r <= reserve_cfg;
   end
 
-  // Count registers
-  count_t              share_r      [NUM_PAIRS];
-  count_t              share_nxt    [NUM_PAIRS];
-  count_t              head_r       [NUM_PAIRS];
-  count_t              head_nxt     [NUM_PAIRS];
-  count_t              pool_r       [NUM_POOLS];
-  count_t              pool_nxt     [NUM_POOLS];
-  count_t              total_r;
-  count_t              total_nxt;
-  count_t              desc_r;
-  count_t              desc_nxt;
-  count_t              head_sum_r;
-  count_t              head_sum_nxt;
+  // Shared-buffer counts, kept by gtm_admission_counts
+  count_t [NUM_PAIRS-1:0] share_r;
+  count_t [NUM_PAIRS-1:0] head_r;
+  count_t [NUM_POOLS-1:0] pool_r;
+  count_t                 total_r;
+  count_t                 desc_r;
+  count_t                 head_sum_r;
 
   // Release input: the egress wins, the aux port waits
   logic                rel_in_valid;
@@ -250,104 +246,6 @@ module gtm_admission
   assign rel_head_sub = rel_shared && rel_r.headroom ? rel_cells : '0;
   assign rel_total_sub = rel_shared ? rel_cells : '0;
 
-  // Released-cell counter per queue, one copy for each reader
-  count_t rel_own_rdata;
-  count_t rel_dec_rdata;
-  count_t rel_old;
-  count_t rel_new;
-  logic   rel_ram_we;
-  qaddr_t rel_ram_waddr;
-  count_t rel_ram_wdata;
-  logic   rel_prev_valid_r;
-  qid_t   rel_prev_qid_r;
-  count_t rel_prev_count_r;
-
-  assign rel_old = rel_prev_valid_r && rel_prev_qid_r == rel_r.qid ? rel_prev_count_r : rel_own_rdata;
-  assign rel_new = rel_old + rel_cells;
-
-  assign rel_ram_we = init_busy_r || rel_queue;
-  assign rel_ram_waddr = init_busy_r ? init_addr_r : queue_addr(rel_r.qid);
-  assign rel_ram_wdata = init_busy_r ? '0 : rel_new;
-
-  gtm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(CNT_W)
-  ) u_rel_own_ram (
-      .i_clk  (i_clk),
-      .i_re   (rel_in_valid),
-      .i_raddr(queue_addr(rel_in.qid)),
-      .o_rdata(rel_own_rdata),
-      .i_we   (rel_ram_we),
-      .i_waddr(rel_ram_waddr),
-      .i_wdata(rel_ram_wdata)
-  );
-
-  gtm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(CNT_W)
-  ) u_rel_dec_ram (
-      .i_clk  (i_clk),
-      .i_re   (req_fire),
-      .i_raddr(queue_addr(i_req.qid)),
-      .o_rdata(rel_dec_rdata),
-      .i_we   (rel_ram_we),
-      .i_waddr(rel_ram_waddr),
-      .i_wdata(rel_ram_wdata)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_prev_valid_r <= 1'b0;
-    end else begin
-      rel_prev_valid_r <= rel_queue;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rel_queue) begin
-      rel_prev_qid_r   <= rel_r.qid;
-      rel_prev_count_r <= rel_new;
-    end
-  end
-
-  // Queue state, written only from the queue settings port
-  qstate_t qstate_rdata;
-  qstate_t qcfg_state;
-  logic    qcfg_wr_valid_r;
-  qid_t    qcfg_wr_qid_r;
-  qstate_t qcfg_wr_state_r;
-
-  assign qcfg_state = '{live: i_qcfg.enable, profile: i_qcfg.profile};
-
-  gtm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH($bits(qstate_t))
-  ) u_qstate_ram (
-      .i_clk  (i_clk),
-      .i_re   (req_fire),
-      .i_raddr(queue_addr(i_req.qid)),
-      .o_rdata(qstate_rdata),
-      .i_we   (init_busy_r || qcfg_fire),
-      .i_waddr(init_busy_r ? init_addr_r : queue_addr(i_qcfg.qid)),
-      .i_wdata(init_busy_r ? '0 : qcfg_state)
-  );
-
-  // A setting written in the cycle of the read reaches the request here.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      qcfg_wr_valid_r <= 1'b0;
-    end else begin
-      qcfg_wr_valid_r <= qcfg_fire;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (qcfg_fire) begin
-      qcfg_wr_qid_r   <= i_qcfg.qid;
-      qcfg_wr_state_r <= qcfg_state;
-    end
-  end
-
   // Decision records: w is the decision of the last cycle, being applied now,
   // and x the one before it
   logic                w_valid_r;
@@ -370,22 +268,6 @@ module gtm_admission
   // first admitted copy of a packet adds its cells to the shared counts.
   assign w_adds = w_valid_r && w_admit_r;
   assign w_charges = w_valid_r && w_charge_r;
-
-  // Admitted-cell counter per queue
-  count_t adm_rdata;
-
-  gtm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(CNT_W)
-  ) u_adm_ram (
-      .i_clk  (i_clk),
-      .i_re   (req_fire),
-      .i_raddr(queue_addr(i_req.qid)),
-      .o_rdata(adm_rdata),
-      .i_we   (init_busy_r || w_adds),
-      .i_waddr(init_busy_r ? init_addr_r : queue_addr(w_qid_r)),
-      .i_wdata(init_busy_r ? '0 : w_adm_new_r)
-  );
 
   // R0: request read
   logic     r1_valid_r;
@@ -430,27 +312,49 @@ module gtm_admission
   llr_pair_t                  d_llr_r;
   llr_t                       d_llr_desc_r;
 
-  // R1: queue state and forwarding
+  // R1: queue state and forwarding, from gtm_admission_queues
   qstate_t                    r1_qstate;
   logic                       r1_live;
   count_t                     r1_adm;
   count_t                     r1_rel_base;
   count_t                     r1_rel_now;
   count_t                     r1_held;
+  logic                       r1_enabled;
+  logic       [PROFILE_W-1:0] r1_profile;
 
-  assign r1_qstate = qcfg_wr_valid_r && qcfg_wr_qid_r == r1_req_r.qid ? qcfg_wr_state_r : qstate_rdata;
+  gtm_admission_queues #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_queues (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init_busy   (init_busy_r),
+      .i_init_addr   (init_addr_r),
+      .i_req_fire    (req_fire),
+      .i_req_qid     (i_req.qid),
+      .i_r1_qid      (r1_req_r.qid),
+      .i_rel_in_valid(rel_in_valid),
+      .i_rel_in_qid  (rel_in.qid),
+      .i_rel_queue   (rel_queue),
+      .i_rel_qid     (rel_r.qid),
+      .i_rel_cells   (rel_cells),
+      .i_qcfg_fire   (qcfg_fire),
+      .i_qcfg        (i_qcfg),
+      .i_w_valid     (w_valid_r),
+      .i_w_adds      (w_adds),
+      .i_w_qid       (w_qid_r),
+      .i_w_adm_new   (w_adm_new_r),
+      .i_x_valid     (x_valid_r),
+      .i_x_qid       (x_qid_r),
+      .i_x_adm_new   (x_adm_new_r),
+      .o_r1_enabled  (r1_enabled),
+      .o_r1_profile  (r1_profile),
+      .o_r1_adm      (r1_adm),
+      .o_r1_rel_base (r1_rel_base)
+  );
+
+  assign r1_qstate = '{live: r1_enabled, profile: r1_profile};
   assign r1_live = r1_in_range_r && r1_qstate.live;
 
-  always_comb begin
-    r1_adm = adm_rdata;
-    if (w_valid_r && w_qid_r == r1_req_r.qid) begin
-      r1_adm = w_adm_new_r;
-    end else if (x_valid_r && x_qid_r == r1_req_r.qid) begin
-      r1_adm = x_adm_new_r;
-    end
-  end
-
-  assign r1_rel_base = rel_prev_valid_r && rel_prev_qid_r == r1_req_r.qid ? rel_prev_count_r : rel_dec_rdata;
   assign r1_rel_now = rel_queue && rel_r.qid == r1_req_r.qid ? rel_cells : '0;
   assign r1_held = r1_adm - r1_rel_base - r1_rel_now;
 
@@ -811,105 +715,35 @@ module gtm_admission
   assign o_verdict = o_occ_adm.verdict;
 
   // Count updates: last cycle's decision adds, this cycle's release subtracts
-  count_t w_share_add;
-  count_t w_head_add;
-  count_t w_total_add;
-  logic   same_pair;
-  count_t share_at_w;
-  count_t share_at_rel;
-  count_t head_at_w;
-  count_t head_at_rel;
-
-  assign w_share_add = w_charges && !w_headroom_r ? w_cells_r : '0;
-  assign w_head_add = w_charges && w_headroom_r ? w_cells_r : '0;
-  assign w_total_add = w_charges ? w_cells_r : '0;
-  assign same_pair = w_pair_r == rel_pair;
-
-  assign share_at_w = share_r[w_pair_r] + w_share_add - (same_pair ? rel_share_sub : '0);
-  assign share_at_rel = share_r[rel_pair] - rel_share_sub;
-  assign head_at_w = head_r[w_pair_r] + w_head_add - (same_pair ? rel_head_sub : '0);
-  assign head_at_rel = head_r[rel_pair] - rel_head_sub;
-
-  always_comb begin
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      share_nxt[pair] = share_r[pair];
-      head_nxt[pair]  = head_r[pair];
-      if (pair_t'(pair) == w_pair_r) begin
-        share_nxt[pair] = share_at_w;
-        head_nxt[pair]  = head_at_w;
-      end else if (pair_t'(pair) == rel_pair) begin
-        share_nxt[pair] = share_at_rel;
-        head_nxt[pair]  = head_at_rel;
-      end
-    end
-
-    for (int pool = 0; pool < NUM_POOLS; pool++) begin
-      pool_nxt[pool] = pool_r[pool];
-      if (w_pool_r == POOL_W'(pool)) begin
-        pool_nxt[pool] = pool_nxt[pool] + w_share_add;
-      end
-      if (rel_pool_r == POOL_W'(pool)) begin
-        pool_nxt[pool] = pool_nxt[pool] - rel_share_sub;
-      end
-    end
-
-    total_nxt = total_r + w_total_add - rel_total_sub;
-    desc_nxt = desc_r + count_t'(w_adds) - count_t'(rel_queue);
-    head_sum_nxt = head_sum_r + w_head_add - rel_head_sub;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        share_r[pair] <= '0;
-        head_r[pair]  <= '0;
-      end
-      for (int pool = 0; pool < NUM_POOLS; pool++) begin
-        pool_r[pool] <= '0;
-      end
-      total_r <= '0;
-      desc_r <= '0;
-      head_sum_r <= '0;
-    end else begin
-      share_r <= share_nxt;
-      head_r <= head_nxt;
-      pool_r <= pool_nxt;
-      total_r <= total_nxt;
-      desc_r <= desc_nxt;
-      head_sum_r <= head_sum_nxt;
-    end
-  end
-
-  // Lossless descriptors per pair. The lossless flag of a release is read
-  // now, which is exact because it only changes while the priority is empty.
-  cell_cnt_t pg_desc_r[NUM_PAIRS];
-  logic      rel_lossless;
-  logic      pg_desc_add;
-
-  assign rel_lossless = rel_queue && i_cfg.prio[rel_r.prio].lossless;
-  assign pg_desc_add = w_adds && w_lossless_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        pg_desc_r[pair] <= '0;
-      end
-    end else begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        pg_desc_r[pair] <= pg_desc_r[pair] + cell_cnt_t'(pg_desc_add && w_pair_r == pair_t'(pair))
-            - cell_cnt_t'(rel_lossless && rel_pair == pair_t'(pair));
-      end
-    end
-  end
-
-  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pg_desc_out
-    assign o_pg_desc[pair/NUM_CLASSES][pair%NUM_CLASSES] = pg_desc_r[pair];
-  end
-
-  // Counts of every (ingress port, priority) for flow control
-  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pg_occ
-    assign o_pg_occ[pair/NUM_CLASSES][pair%NUM_CLASSES] = '{shared: share_r[pair], headroom: head_r[pair]};
-  end
+  gtm_admission_counts #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_counts (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_w_adds       (w_adds),
+      .i_w_charges    (w_charges),
+      .i_w_lossless   (w_lossless_r),
+      .i_w_headroom   (w_headroom_r),
+      .i_w_cells      (w_cells_r),
+      .i_w_pair       (w_pair_r),
+      .i_w_pool       (w_pool_r),
+      .i_rel_shared   (rel_shared),
+      .i_rel_queue    (rel_queue),
+      .i_rel_pair     (rel_pair),
+      .i_rel_lossless (i_cfg.prio[rel_r.prio].lossless),
+      .i_rel_pool     (rel_pool_r),
+      .i_rel_share_sub(rel_share_sub),
+      .i_rel_head_sub (rel_head_sub),
+      .i_rel_total_sub(rel_total_sub),
+      .o_share        (share_r),
+      .o_head         (head_r),
+      .o_pool         (pool_r),
+      .o_total        (total_r),
+      .o_desc         (desc_r),
+      .o_head_sum     (head_sum_r),
+      .o_pg_desc      (o_pg_desc),
+      .o_pg_occ       (o_pg_occ)
+  );
 
   // Settings that admission does not read
   logic unused_inputs;
@@ -918,9 +752,6 @@ module gtm_admission
     i_cfg.enable,
     i_cfg.port,
     i_cfg.node,
-    i_qcfg.port,
-    i_qcfg.cls,
-    i_qcfg.quantum,
     r1_prio_cfg.xon
   };
 
@@ -943,22 +774,6 @@ module gtm_admission
   count_t queue_held;
 
   assign queue_held = queue_need - count_t'(d_req_r.cells);
-
-  // Sums that the running totals must equal
-  int head_total;
-  int held_total;
-
-  always_comb begin
-    head_total = 0;
-    held_total = 0;
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      head_total += int'(head_r[pair]);
-    end
-    for (int pool = 0; pool < NUM_POOLS; pool++) begin
-      held_total += int'(pool_r[pool]);
-    end
-    held_total += head_total;
-  end
 
   // One decision per cycle, three cycles after the request, in request order
   a_decision_latency :
@@ -987,53 +802,12 @@ module gtm_admission
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid_r |=> o_occ_rel_valid);
 
   // Counts never go negative
-  a_share_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
-      int'(share_r[rel_pair]) + (same_pair ? int'(w_share_add) : 0) >= int'(rel_share_sub));
-
-  a_head_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
-      int'(head_r[rel_pair]) + (same_pair ? int'(w_head_add) : 0) >= int'(rel_head_sub));
-
-  a_pool_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
-      int'(pool_r[rel_pool_r]) + (w_pool_r == rel_pool_r ? int'(w_share_add) : 0)
-      >= int'(rel_share_sub));
-
-  a_total_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(total_r) + int'(w_total_add) >= int'(rel_total_sub));
-
-  a_desc_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(desc_r) + int'(w_adds) >= int'(rel_queue));
-
   a_queue_count_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       d_valid_r && d_live_r |-> int'(queue_held) <= NUM_CELLS);
 
-  // Totals
-  a_total_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_r) <= NUM_CELLS);
-
-  a_desc_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(desc_r) <= NUM_CELLS);
-
-  a_head_sum_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(head_sum_r) == head_total);
-
-  a_total_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_r) == held_total);
-
   a_later_copy_admits_no_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_charges |-> w_adds);
-
-  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pg_desc
-    a_pg_desc_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rel_lossless && rel_pair == pair_t'(pair) |->
-        pg_desc_r[pair] != '0 || (pg_desc_add && w_pair_r == pair_t'(pair)));
-  end
 
   a_admitted_cells_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_adds |-> int'(w_cells_r) > 0);
