@@ -68,9 +68,10 @@ SIM_CXX_OPT ?=
 sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
 
 # Testbench tops whose test sequence Verilator inlines into one process of
-# several hundred thousand lines: the files of that process compile at
-# SEQUENCE_CXX_OPT (see dv/sequence_opt.mk), the design's at OPT_FAST
-SEQUENCE_TOPS := tb
+# over a hundred thousand lines (about 500,000 in tb, 160,000 in
+# tb_admission): the files of that process compile at SEQUENCE_CXX_OPT (see
+# dv/sequence_opt.mk), the design's at OPT_FAST
+SEQUENCE_TOPS := tb tb_admission
 SEQUENCE_CXX_OPT ?= -O0
 sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),\
   -MAKEFLAGS "-f $(abspath dv/sequence_opt.mk) SEQUENCE_CXX_OPT=$(SEQUENCE_CXX_OPT)")
