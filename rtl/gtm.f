@@ -6,12 +6,15 @@ rtl/lib/gtm_ram_sp.sv
 rtl/lib/gtm_rr_arb.sv
 rtl/lib/gtm_mul_pipe.sv
 rtl/gtm_wred.sv
+rtl/gtm_admission_queues.sv
+rtl/gtm_admission_counts.sv
 rtl/gtm_admission.sv
 rtl/gtm_cell_buffer.sv
 rtl/gtm_cell_refs.sv
 rtl/gtm_cell_free_fifo.sv
 rtl/gtm_class_port_sched.sv
 rtl/gtm_cmd.sv
+rtl/gtm_csr_regs.sv
 rtl/gtm_csr.sv
 rtl/gtm_egress_mark.sv
 rtl/gtm_egress.sv
