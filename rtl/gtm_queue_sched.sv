@@ -88,6 +88,7 @@ module gtm_queue_sched
     output logic  o_op_valid,
     output logic  o_op_charge,
     output logic  o_op_reply,
+    output logic  o_op_late,
     output logic  o_op_front,
     output len_t  o_op_len,
     output port_t o_op_port,
@@ -654,6 +655,9 @@ module gtm_queue_sched
   assign o_op_valid = upd_served && i_shaped || upd_void_leave && !i_reply_due;
   assign o_op_charge = upd_served;
   assign o_op_reply = upd_away && !upd_serve_park;
+  // A queue sent to the wheel with its charge takes no closed reply, which
+  // could come after the wheel has already returned it
+  assign o_op_late = !upd_serve_park;
   // A queue that goes out with deficit left keeps its turn, and comes back to
   // the front of its class. From the wheel only a queue that closed with
   // deficit left does so, because a front append holds its class for a

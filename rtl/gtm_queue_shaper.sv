@@ -51,6 +51,7 @@ module gtm_queue_shaper
     input logic  i_op_valid,
     input logic  i_op_charge,
     input logic  i_op_reply,
+    input logic  i_op_late,
     input logic  i_op_front,
     input len_t  i_op_len,
     input port_t i_op_port,
@@ -685,7 +686,7 @@ module gtm_queue_shaper
       issue.valid = 1'b1;
       issue.hot = i_op_charge && o_hot;
       issue.early = i_op_reply;
-      issue.late = 1'b1;
+      issue.late = i_op_late;
       issue.front = i_op_front;
     end else if (hold_op_r) begin
       issue.valid = 1'b1;

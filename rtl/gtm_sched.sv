@@ -121,6 +121,7 @@ module gtm_sched
   logic  [SOON_WAIT_W-1:0]            open_wait;
   logic                               next_valid;
   logic                               defer;
+  logic                               op_late;
   logic  [NEXT_W-1:0]                 next_wait;
   qid_t                               opened_qid;
   logic                               shaper_init_done;
@@ -202,6 +203,7 @@ module gtm_sched
       .o_op_valid      (op_valid),
       .o_op_charge     (op_charge),
       .o_op_reply      (op_reply),
+      .o_op_late       (op_late),
       .o_op_front      (op_front),
       .o_op_len        (op_len),
       .o_op_port       (op_port),
@@ -260,6 +262,7 @@ module gtm_sched
       .i_op_valid     (op_valid),
       .i_op_charge    (op_charge),
       .i_op_reply     (op_reply),
+      .i_op_late      (op_late),
       .i_op_front     (op_front),
       .i_op_len       (op_len),
       .i_op_port      (op_port),

@@ -96,6 +96,7 @@ module tb_queue_shaper
       .i_op_valid     (op_valid),
       .i_op_charge    (op_charge),
       .i_op_reply     (op_reply),
+      .i_op_late      (1'b1),
       .i_op_len       (op_len),
       .i_op_port      (op_port),
       .i_opened_valid (1'b0),
