@@ -253,8 +253,8 @@ top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
 top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
 
 # Top level: multicast, WRED and ECN, the counters and the queue commands
-FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush mcast_xoff mcast_reserve wred stats \
-  cmds cmds_edges move move_edges cmds_random flush_full
+FEATURE_TESTS := mcast mcast_rate mcast_mixed mcast_mapping mcast_exhaust mcast_flush mcast_xoff \
+  mcast_reserve wred stats cmds cmds_edges move move_edges cmds_random flush_full flush_drops
 TESTS += $(FEATURE_TESTS:%=top_%)
 $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\

@@ -1,5 +1,6 @@
 rtl/gtm_pkg.sv
 rtl/gtm_egress_pkg.sv
+rtl/gtm_ingress_pkg.sv
 rtl/lib/gtm_fifo.sv
 rtl/lib/gtm_ram_1r1w.sv
 rtl/lib/gtm_ram_sp.sv
@@ -19,6 +20,8 @@ rtl/gtm_pfc.sv
 rtl/gtm_egress_beats.sv
 rtl/gtm_egress_fetch.sv
 rtl/gtm_egress_gate.sv
+rtl/gtm_ingress_rx.sv
+rtl/gtm_ingress_verdict.sv
 rtl/gtm_ingress.sv
 rtl/gtm_mcast.sv
 rtl/gtm_queue_manager.sv

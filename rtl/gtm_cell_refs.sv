@@ -2,8 +2,11 @@
 // cell. The ingress sets the count when a packet ends, and every copy done,
 // at the egress or by a flush, takes one off in the same read-modify-write
 // pipeline, so two copies done in one cycle are counted one after the other.
-// The copy that takes the count to zero retires the packet: its shared share
-// is released, and then its chain goes to the free engine.
+// The counts are split over one RAM per buffer bank, so an issue and a copy
+// done in different banks are taken in the same cycle, and a copy done at the
+// egress waits in a short FIFO while an issue takes its bank. The copy that
+// takes the count to zero retires the packet: its shared share is released,
+// and then its chain goes to the free engine.
 module gtm_cell_refs
   import gtm_pkg::*;
 #(
@@ -41,13 +44,27 @@ module gtm_cell_refs
   localparam int RETIRE_DEPTH = 32;
   localparam int HURRY_LEVEL = 8;
   localparam int RETIRE_CNT_W = $clog2(RETIRE_DEPTH + 1);
+  localparam int EGR_DEPTH = 8;
+  localparam int EGR_LEVEL = 4;
+  localparam int EGR_CNT_W = $clog2(EGR_DEPTH + 1);
+  localparam int CHAIN_DEPTH = 4;
+  localparam int CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
+
+  // A build of one cell per bank keeps a spare row, as a RAM needs two
+  localparam int ROW_W = CELL_ADDR_W > BANK_W ? CELL_ADDR_W - BANK_W : 1;
+  localparam int BANK_ROWS = 1 << ROW_W;
 
   typedef logic [CELL_ADDR_W-1:0] cell_addr_t;
+  typedef logic [ROW_W-1:0] row_addr_t;
 
   // A reduced build uses only the low bits of cell numbers
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic cell_addr_t cell_addr(cell_t cell_num);
     return cell_addr_t'(cell_num);
+  endfunction
+
+  function automatic row_addr_t cell_row(cell_t cell_num);
+    return row_addr_t'(cell_num >> BANK_W);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -56,44 +73,72 @@ module gtm_cell_refs
   logic retire_empty;
   logic [RETIRE_CNT_W-1:0] retire_count;
 
-  // S0: one operation per cycle, egress first
+  // Copies done at the egress, in order. The FIFO goes first once it holds
+  // EGR_LEVEL entries, so it never fills.
+  logic egr_full;
+  logic egr_empty;
+  logic egr_push;
+  logic egr_pop;
+  logic egr_bypass;
+  copy_done_t egr_head;
+  logic [EGR_CNT_W-1:0] egr_count;
+  logic egr_first;
+
+  gtm_fifo #(
+      .DEPTH(EGR_DEPTH),
+      .WIDTH($bits(copy_done_t))
+  ) u_egr_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (egr_push),
+      .i_data (i_egr_done),
+      .o_full (egr_full),
+      .i_pop  (egr_pop),
+      .o_data (egr_head),
+      .o_empty(egr_empty),
+      .o_count(egr_count)
+  );
+
+  assign egr_first = int'(egr_count) >= EGR_LEVEL;
+
+  // S0: an issue first unless the egress copies back up, the egress in the
+  // same cycle if its bank differs, and a flush alone. An egress copy passes
+  // the empty FIFO when its bank is free.
   logic issue_take;
   logic flush_take;
   logic done_take;
   copy_done_t done_in;
+  bank_t issue_bank;
+  bank_t done_bank;
 
+  assign issue_bank = cell_bank(i_issue.first_cell);
+  assign o_issue_ready = i_init_done && !egr_first;
   assign issue_take = i_issue_valid && o_issue_ready;
+  assign egr_pop = !egr_empty && !(issue_take && cell_bank(egr_head.first_cell) == issue_bank);
+  assign egr_bypass = egr_empty && i_egr_done_valid
+      && !(issue_take && cell_bank(i_egr_done.first_cell) == issue_bank);
+  assign egr_push = i_egr_done_valid && !egr_bypass;
   assign flush_take = i_flush_done_valid && o_flush_done_ready;
-  assign done_take = i_egr_done_valid || flush_take;
-  assign done_in = i_egr_done_valid ? i_egr_done : i_flush_done;
-
-  assign o_issue_ready = i_init_done && !i_egr_done_valid;
+  assign done_take = egr_pop || egr_bypass || flush_take;
+  assign done_in = egr_pop ? egr_head : egr_bypass ? i_egr_done : i_flush_done;
+  assign done_bank = cell_bank(done_in.first_cell);
 
   // A flush waits while retired packets back up, because the egress cannot.
-  assign o_flush_done_ready = i_init_done && !i_egr_done_valid && !i_issue_valid
+  // It also waits for the egress copies done before it, so that copies are
+  // counted in the order of their queue releases.
+  assign o_flush_done_ready = i_init_done && egr_empty && !i_egr_done_valid && !i_issue_valid
       && int'(retire_count) < HURRY_LEVEL;
 
-  // Copies left per first cell. Only this pipeline writes it, and an issue
-  // always writes a count before any copy of that packet can be done.
-  logic left_we;
-  cell_addr_t left_waddr;
-  copies_t left_wdata;
-  copies_t left_rdata;
+  // Copies left per first cell, one RAM per bank. Only this pipeline writes
+  // them, and an issue always writes a count before any copy of that packet
+  // can be done.
+  logic [NUM_BANKS-1:0] left_re;
+  logic [NUM_BANKS-1:0] left_we;
+  row_addr_t left_waddr[NUM_BANKS];
+  copies_t left_wdata[NUM_BANKS];
+  copies_t left_rdata[NUM_BANKS];
 
-  gtm_ram_1r1w #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH(COPIES_W)
-  ) u_left_ram (
-      .i_clk  (i_clk),
-      .i_re   (done_take),
-      .i_raddr(cell_addr(done_in.first_cell)),
-      .o_rdata(left_rdata),
-      .i_we   (left_we),
-      .i_waddr(left_waddr),
-      .i_wdata(left_wdata)
-  );
-
-  // S1: count update, forwarded from the write of the cycle before
+  // S1: count update, forwarded from the counts written the cycle before
   logic s1_issue_r;
   logic s1_done_r;
   copy_issue_t s1_issue_data_r;
@@ -101,9 +146,35 @@ module gtm_cell_refs
   logic last_we_r;
   cell_addr_t last_waddr_r;
   copies_t last_wdata_r;
+  logic last_issue_r;
+  cell_addr_t last_issue_addr_r;
+  copies_t last_issue_copies_r;
   copies_t left_now;
   copies_t left_new;
   logic retire;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_left_bank
+    assign left_re[bank] = done_take && done_bank == bank_t'(bank);
+    assign left_we[bank] = (s1_issue_r && cell_bank(s1_issue_data_r.first_cell) == bank_t'(bank))
+        || (s1_done_r && cell_bank(s1_done_data_r.first_cell) == bank_t'(bank));
+    assign left_waddr[bank] = s1_done_r && cell_bank(s1_done_data_r.first_cell) == bank_t'(bank)
+        ? cell_row(s1_done_data_r.first_cell) : cell_row(s1_issue_data_r.first_cell);
+    assign left_wdata[bank] = s1_done_r && cell_bank(s1_done_data_r.first_cell) == bank_t'(bank)
+        ? left_new : s1_issue_data_r.copies;
+
+    gtm_ram_1r1w #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH(COPIES_W)
+    ) u_left_ram (
+        .i_clk  (i_clk),
+        .i_re   (left_re[bank]),
+        .i_raddr(cell_row(done_in.first_cell)),
+        .o_rdata(left_rdata[bank]),
+        .i_we   (left_we[bank]),
+        .i_waddr(left_waddr[bank]),
+        .i_wdata(left_wdata[bank])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -120,33 +191,38 @@ module gtm_cell_refs
     s1_done_data_r  <= done_in;
   end
 
-  assign left_now = last_we_r && last_waddr_r == cell_addr(s1_done_data_r.first_cell)
-      ? last_wdata_r : left_rdata;
+  assign left_now = last_we_r && last_waddr_r == cell_addr(s1_done_data_r.first_cell) ? last_wdata_r
+      : last_issue_r && last_issue_addr_r == cell_addr(s1_done_data_r.first_cell) ? last_issue_copies_r
+      : left_rdata[cell_bank(s1_done_data_r.first_cell)];
   assign left_new = left_now - 1'b1;
   assign retire = s1_done_r && left_new == '0;
-
-  assign left_we = s1_issue_r || s1_done_r;
-  assign left_waddr = s1_issue_r ? cell_addr(s1_issue_data_r.first_cell)
-      : cell_addr(s1_done_data_r.first_cell);
-  assign left_wdata = s1_issue_r ? s1_issue_data_r.copies : left_new;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_we_r <= 1'b0;
+      last_issue_r <= 1'b0;
     end else begin
-      last_we_r <= left_we;
+      last_we_r <= s1_done_r;
+      last_issue_r <= s1_issue_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    last_waddr_r <= left_waddr;
-    last_wdata_r <= left_wdata;
+    last_waddr_r <= cell_addr(s1_done_data_r.first_cell);
+    last_wdata_r <= left_new;
+    last_issue_addr_r <= cell_addr(s1_issue_data_r.first_cell);
+    last_issue_copies_r <= s1_issue_data_r.copies;
   end
 
-  // Retired packets
+  // Retired packets: the shared release leaves from the retire FIFO, and the
+  // chain then waits for the free engine in a FIFO of its own, so releases
+  // can go back to back.
   copy_done_t retire_head;
   logic retire_pop;
-  logic rel_sent_r;
+  logic chain_full;
+  logic chain_empty;
+  logic [CHAIN_CNT_W-1:0] chain_count;
+  chain_t chain_in;
 
   gtm_fifo #(
       .DEPTH(RETIRE_DEPTH),
@@ -163,7 +239,7 @@ module gtm_cell_refs
       .o_count(retire_count)
   );
 
-  assign o_rel_valid = !retire_empty && !rel_sent_r;
+  assign o_rel_valid = !retire_empty && !chain_full;
   assign o_rel = '{
           qid: retire_head.qid,
           iport: retire_head.iport,
@@ -173,22 +249,31 @@ module gtm_cell_refs
           rel_queue: 1'b0,
           rel_shared: 1'b1
       };
+  assign retire_pop = o_rel_valid && i_rel_ready;
+  assign chain_in = '{first_cell: retire_head.first_cell, cells: retire_head.cells};
 
-  assign o_chain_valid = !retire_empty && rel_sent_r;
-  assign o_chain = '{first_cell: retire_head.first_cell, cells: retire_head.cells};
-  assign retire_pop = o_chain_valid && i_chain_ready;
+  gtm_fifo #(
+      .DEPTH(CHAIN_DEPTH),
+      .WIDTH($bits(chain_t))
+  ) u_chain_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (retire_pop),
+      .i_data (chain_in),
+      .o_full (chain_full),
+      .i_pop  (o_chain_valid && i_chain_ready),
+      .o_data (o_chain),
+      .o_empty(chain_empty),
+      .o_count(chain_count)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_sent_r <= 1'b0;
-    end else if (retire_pop) begin
-      rel_sent_r <= 1'b0;
-    end else if (o_rel_valid && i_rel_ready) begin
-      rel_sent_r <= 1'b1;
-    end
-  end
+  assign o_chain_valid = !chain_empty;
 
   assign o_hurry = int'(retire_count) >= HURRY_LEVEL;
+
+  logic unused_chain_count;
+
+  assign unused_chain_count = ^chain_count;
 
 `ifndef SYNTHESIS
   a_retire_room :
@@ -197,12 +282,16 @@ module gtm_cell_refs
   a_count_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_done_r |-> left_now != '0);
 
+  a_egress_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) egr_push |-> !egr_full);
+
   a_issue_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_issue_valid |-> i_issue.copies != '0 && int'(i_issue.copies) <= NUM_PORTS);
 
-  a_one_operation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_issue_r && s1_done_r));
+  a_one_operation_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_issue_r && s1_done_r |-> cell_bank(s1_issue_data_r.first_cell) != cell_bank(s1_done_data_r.first_cell));
 
   a_chain_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -249,8 +338,8 @@ module gtm_cell_refs
         retired_r[index] <= 1'b0;
       end
     end else begin
-      if (retire_pop) begin
-        retired_r[cell_addr(retire_head.first_cell)] <= 1'b0;
+      if (o_chain_valid && i_chain_ready) begin
+        retired_r[cell_addr(o_chain.first_cell)] <= 1'b0;
       end
       if (retire) begin
         retired_r[cell_addr(s1_done_data_r.first_cell)] <= 1'b1;

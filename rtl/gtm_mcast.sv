@@ -2,9 +2,11 @@
 // A unicast request passes through one register. A multicast request reads its
 // group's port set from the group table, and we then issue one admission
 // request per member port, lowest port first, into the multicast queue of that
-// port for the packet's priority, while the ingress holds the packet's beats.
-// Every copy issued is also reported to the ingress, which pairs it with its
-// verdict. The unit owns the multicast queue and group table windows.
+// port for the packet's priority. The group of the next packet is read while
+// the copies of the one before are issued, so copies of back-to-back packets
+// leave at one per cycle. Every copy issued is also reported to the ingress,
+// which pairs it with its verdict. The unit owns the multicast queue and group
+// table windows, and refuses a queue that another port holds at that priority.
 module gtm_mcast
   import gtm_pkg::*;
 (
@@ -43,12 +45,6 @@ module gtm_mcast
 
   typedef logic [QUEUE_INDEX_W-1:0] queue_index_t;
 
-  typedef enum logic [1:0] {
-    EXP_IDLE,
-    EXP_READ,
-    EXP_ISSUE
-  } exp_state_e;
-
   function automatic port_t lowest_port(port_set_t ports);
     port_t found;
     found = '0;
@@ -60,30 +56,52 @@ module gtm_mcast
     return found;
   endfunction
 
-  // Multicast queue of each (port, priority), written only from the window
+  // Multicast queue of each (port, priority), written only from the window.
+  // A write that names a queue another port holds at the same priority is
+  // refused, so that one packet never puts two copies into one queue.
   qid_t queue_r[QUEUE_ENTRIES];
   queue_index_t queue_win_index;
+  port_t queue_win_port;
+  prio_t queue_win_prio;
+  qid_t queue_win_qid;
+  logic queue_write;
+  logic queue_taken;
   logic queue_win_ready_r;
+  logic queue_win_error_r;
   qid_t queue_win_rdata_r;
 
   assign queue_win_index = i_win_req.addr[QUEUE_INDEX_W+1:2];
+  assign {queue_win_port, queue_win_prio} = queue_win_index;
+  assign queue_win_qid = i_win_req.wdata[QID_W-1:0];
+  assign queue_write = i_queue_win_valid && i_win_req.write;
+
+  always_comb begin
+    queue_taken = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_t'(port) != queue_win_port && queue_r[{port_t'(port), queue_win_prio}] == queue_win_qid) begin
+        queue_taken = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int entry = 0; entry < QUEUE_ENTRIES; entry++) begin
         queue_r[entry] <= '0;
       end
-    end else if (i_queue_win_valid && i_win_req.write) begin
-      queue_r[queue_win_index] <= i_win_req.wdata[QID_W-1:0];
+    end else if (queue_write && !queue_taken) begin
+      queue_r[queue_win_index] <= queue_win_qid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_win_ready_r <= 1'b0;
+      queue_win_error_r <= 1'b0;
       queue_win_rdata_r <= '0;
     end else begin
       queue_win_ready_r <= i_queue_win_valid;
+      queue_win_error_r <= queue_write && queue_taken;
       if (i_queue_win_valid) begin
         queue_win_rdata_r <= queue_r[queue_win_index];
       end
@@ -91,7 +109,7 @@ module gtm_mcast
   end
 
   assign o_queue_win_ready = queue_win_ready_r;
-  assign o_queue_win_rsp = '{error: 1'b0, rdata: REG_DATA_W'(queue_win_rdata_r)};
+  assign o_queue_win_rsp = '{error: queue_win_error_r, rdata: REG_DATA_W'(queue_win_rdata_r)};
 
   // Group table window
   logic [3:0] group_word;
@@ -192,71 +210,102 @@ module gtm_mcast
   assign o_group_win_ready = group_answer_r;
   assign o_group_win_rsp = '{error: group_error_r, rdata: group_rdata_r};
 
-  // Expansion
-  exp_state_e state_r;
+  // Expansion in three stages: the group read, a packet waiting with its
+  // members, and the packet whose copies are being issued. Unicast requests
+  // pass only when all three are empty, so requests keep their order.
+  logic read_valid_r;
+  adm_req_t read_pkt_r;
+  logic next_valid_r;
+  adm_req_t next_pkt_r;
+  port_set_t next_members_r;
+  logic issue_valid_r;
   adm_req_t pkt_r;
   port_set_t members_r;
   logic first_copy_r;
   logic out_valid_r;
   adm_req_t out_r;
+
   logic out_free;
+  logic expand_empty;
   logic lookup;
   port_t copy_port;
   port_set_t members_left;
   logic issue_copy;
   logic issue_unicast;
   logic empty_group;
+  logic issue_done;
+  logic issue_free;
+  logic load_from_next;
+  logic load_from_read;
+  logic next_valid_nxt;
 
   assign out_free = !out_valid_r || i_adm_req_ready;
-  assign lookup = state_r == EXP_IDLE && i_pkt_valid && i_pkt.mcast && !group_read_pending_r;
-  assign issue_unicast = state_r == EXP_IDLE && i_pkt_valid && !i_pkt.mcast && out_free;
+  assign expand_empty = !read_valid_r && !next_valid_r && !issue_valid_r;
+
+  assign copy_port = lowest_port(members_r);
+  assign members_left = members_r & ~(port_set_t'(1) << copy_port);
+  assign empty_group = issue_valid_r && members_r == '0;
+  assign issue_copy = issue_valid_r && members_r != '0 && out_free && i_copy_room;
+  assign issue_done = (issue_copy && members_left == '0) || (empty_group && i_copy_room);
+  assign issue_free = !issue_valid_r || issue_done;
+
+  assign load_from_next = issue_free && next_valid_r;
+  assign load_from_read = issue_free && !next_valid_r && read_valid_r;
+
+  always_comb begin
+    next_valid_nxt = next_valid_r;
+    if (load_from_next) begin
+      next_valid_nxt = read_valid_r;
+    end else if (read_valid_r && !load_from_read) begin
+      next_valid_nxt = 1'b1;
+    end
+  end
+
+  // A lookup needs the waiting stage to be free when its members arrive.
+  assign lookup = i_pkt_valid && i_pkt.mcast && !group_read_pending_r && !next_valid_nxt;
+  assign issue_unicast = i_pkt_valid && !i_pkt.mcast && expand_empty && out_free;
   assign o_pkt_ready = lookup || issue_unicast;
 
   assign group_read_issue = group_read_pending_r;
   assign group_re = lookup || group_read_issue;
   assign group_raddr = lookup ? i_pkt.qid[GROUP_W-1:0] : group_index_r;
 
-  assign copy_port = lowest_port(members_r);
-  assign members_left = members_r & ~(port_set_t'(1) << copy_port);
-  assign empty_group = state_r == EXP_ISSUE && members_r == '0;
-  assign issue_copy = state_r == EXP_ISSUE && members_r != '0 && out_free && i_copy_room;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= EXP_IDLE;
+      read_valid_r <= 1'b0;
+      next_valid_r <= 1'b0;
+      issue_valid_r <= 1'b0;
       members_r <= '0;
       first_copy_r <= 1'b0;
     end else begin
-      case (state_r)
-        EXP_IDLE: begin
-          if (lookup) begin
-            state_r <= EXP_READ;
-          end
-        end
-        EXP_READ: begin
-          members_r <= group_members;
-          first_copy_r <= 1'b1;
-          state_r <= EXP_ISSUE;
-        end
-        default: begin
-          if (empty_group && i_copy_room) begin
-            state_r <= EXP_IDLE;
-          end
-          if (issue_copy) begin
-            members_r <= members_left;
-            first_copy_r <= 1'b0;
-            if (members_left == '0) begin
-              state_r <= EXP_IDLE;
-            end
-          end
-        end
-      endcase
+      read_valid_r <= lookup;
+      next_valid_r <= next_valid_nxt;
+      if (load_from_next || load_from_read) begin
+        issue_valid_r <= 1'b1;
+        members_r <= load_from_next ? next_members_r : group_members;
+        first_copy_r <= 1'b1;
+      end else if (issue_done) begin
+        issue_valid_r <= 1'b0;
+        members_r <= '0;
+      end else if (issue_copy) begin
+        members_r <= members_left;
+        first_copy_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (lookup) begin
-      pkt_r <= i_pkt;
+      read_pkt_r <= i_pkt;
+    end
+    if (read_valid_r && !load_from_read) begin
+      next_pkt_r <= read_pkt_r;
+      next_members_r <= group_members;
+    end
+    if (load_from_next) begin
+      pkt_r <= next_pkt_r;
+    end else if (load_from_read) begin
+      pkt_r <= read_pkt_r;
     end
   end
 
@@ -326,7 +375,18 @@ module gtm_mcast
       o_copy_valid |-> i_copy_room && (o_copy.none || issue_copy));
 
   a_copy_in_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_copy_valid |-> state_r == EXP_ISSUE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_copy_valid |-> issue_valid_r);
+
+  a_unicast_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_unicast |-> expand_empty);
+
+  a_members_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r && !load_from_read |-> !next_valid_r || load_from_next);
+
+  a_queue_entries_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_write && !queue_taken |=> o_queue_win_ready && !o_queue_win_rsp.error);
 
   a_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

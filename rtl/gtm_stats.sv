@@ -3,7 +3,8 @@
 // Each pair of counters lives in its own RAM with a read-modify-write
 // pipeline, and software reads one counter at a time through an indirect
 // window. A read is an operation in the pipeline, so its clear is atomic with
-// the updates around it.
+// the updates around it. A flush drop that keeps meeting counted decisions
+// holds one admission request back, which gives it a free cycle.
 module gtm_stats
   import gtm_pkg::*;
 #(
@@ -25,6 +26,9 @@ module gtm_stats
     input  qid_t i_flush_drop_qid,
     output logic o_flush_drop_ready,
 
+    // Hold the admission request of this cycle back
+    output logic o_adm_hold,
+
     // Register window
     input  logic     i_win_valid,
     input  win_req_t i_win_req,
@@ -36,6 +40,12 @@ module gtm_stats
 
   localparam int ADD_W = LEN_W;
   localparam int COUNTER_W = 2;
+
+  // Cycles a flush drop waits before it holds a request back, and the
+  // cycles from a request to its decision at this unit
+  localparam int FLUSH_WAIT = 4;
+  localparam int ADM_LATENCY = 3;
+  localparam int WAIT_W = $clog2(FLUSH_WAIT + ADM_LATENCY + 1);
 
   typedef enum logic [COUNTER_W-1:0] {
     CNT_TX_PACKETS = 2'd0,
@@ -82,6 +92,24 @@ module gtm_stats
   assign o_flush_drop_ready = !adm_event;
   assign dm_event = adm_event || (i_flush_drop_valid && queue_in_range(i_flush_drop_qid));
   assign dm_qid = adm_event ? i_adm.req.qid : i_flush_drop_qid;
+
+  // Flush share: admission decides at a fixed latency, so the request held
+  // back leaves a cycle without a decision ADM_LATENCY cycles later.
+  logic flush_wait;
+  logic [WAIT_W-1:0] flush_wait_r;
+
+  assign flush_wait = i_flush_drop_valid && adm_event;
+  assign o_adm_hold = flush_wait && flush_wait_r == WAIT_W'(FLUSH_WAIT - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_wait_r <= '0;
+    end else if (!flush_wait || o_adm_hold) begin
+      flush_wait_r <= '0;
+    end else begin
+      flush_wait_r <= flush_wait_r + 1'b1;
+    end
+  end
 
   // Window decode
   logic [5:0] win_offset;
@@ -244,6 +272,21 @@ module gtm_stats
 
   a_done_answers_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_done |-> !i_win_valid);
+
+  // A flush drop is taken within FLUSH_WAIT + ADM_LATENCY cycles
+  logic [WAIT_W-1:0] flush_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_flush_drop_valid || o_flush_drop_ready) begin
+      flush_age_r <= '0;
+    end else begin
+      flush_age_r <= flush_age_r + 1'b1;
+    end
+  end
+
+  a_flush_drop_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_age_r < WAIT_W'(FLUSH_WAIT + ADM_LATENCY));
 
   a_flush_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

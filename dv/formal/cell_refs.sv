@@ -15,7 +15,10 @@ module cell_refs_formal
 );
 
   localparam int NUM_CELLS = 4;
+  localparam int CELL_IDX_W = 2;
   localparam int RETIRE_DEPTH = 32;
+  localparam int EGR_DEPTH = 8;
+  localparam int EGR_LEVEL = 4;
 
   // Reset in the first cycle, the walk of the entry buffer done after it
   logic rst_n_r = 1'b0;
@@ -70,33 +73,34 @@ module cell_refs_formal
   // Packets issued and not yet freed, and their copies not yet done
   logic    [NUM_CELLS-1:0] live_r;
   copies_t                 left_r      [NUM_CELLS];
-  logic                    rel_ahead_r;
+  logic    [NUM_CELLS-1:0] released_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       live_r <= '0;
-      rel_ahead_r <= 1'b0;
+      released_r <= '0;
       for (int entry = 0; entry < NUM_CELLS; entry++) begin
         left_r[entry] <= '0;
       end
     end else begin
       if (issue_take) begin
-        live_r[i_issue.first_cell[1:0]] <= 1'b1;
-        left_r[i_issue.first_cell[1:0]] <= i_issue.copies;
+        live_r[i_issue.first_cell[CELL_IDX_W-1:0]] <= 1'b1;
+        left_r[i_issue.first_cell[CELL_IDX_W-1:0]] <= i_issue.copies;
       end
       if (i_egr_done_valid) begin
-        left_r[i_egr_done.first_cell[1:0]] <= left_r[i_egr_done.first_cell[1:0]] - 1'b1;
+        left_r[i_egr_done.first_cell[CELL_IDX_W-1:0]] <= left_r[i_egr_done.first_cell[CELL_IDX_W-1:0]] - 1'b1;
       end
       if (flush_take) begin
-        left_r[i_flush_done.first_cell[1:0]] <= left_r[i_flush_done.first_cell[1:0]] - 1'b1;
+        left_r[i_flush_done.first_cell[CELL_IDX_W-1:0]] <= left_r[i_flush_done.first_cell[CELL_IDX_W-1:0]] - 1'b1;
       end
       if (chain_take) begin
-        live_r[chain.first_cell[1:0]] <= 1'b0;
+        live_r[chain.first_cell[CELL_IDX_W-1:0]] <= 1'b0;
       end
       if (rel_take) begin
-        rel_ahead_r <= 1'b1;
-      end else if (chain_take) begin
-        rel_ahead_r <= 1'b0;
+        released_r[u_dut.retire_head.first_cell[CELL_IDX_W-1:0]] <= 1'b1;
+      end
+      if (chain_take) begin
+        released_r[chain.first_cell[CELL_IDX_W-1:0]] <= 1'b0;
       end
     end
   end
@@ -106,77 +110,134 @@ module cell_refs_formal
   always_comb begin
     if (rst_n_r) begin
       assume (!i_issue_valid || (i_issue.first_cell < NUM_CELLS
-          && !live_r[i_issue.first_cell[1:0]] && i_issue.copies != '0
+          && !live_r[i_issue.first_cell[CELL_IDX_W-1:0]] && i_issue.copies != '0
           && i_issue.copies <= NUM_PORTS));
       assume (!i_egr_done_valid || (i_egr_done.first_cell < NUM_CELLS
-          && live_r[i_egr_done.first_cell[1:0]] && left_r[i_egr_done.first_cell[1:0]] != '0));
+          && live_r[i_egr_done.first_cell[CELL_IDX_W-1:0]] && left_r[i_egr_done.first_cell[CELL_IDX_W-1:0]] != '0));
       assume (!i_flush_done_valid || (i_flush_done.first_cell < NUM_CELLS
-          && live_r[i_flush_done.first_cell[1:0]]
-          && left_r[i_flush_done.first_cell[1:0]] != '0));
-      assume (!(issue_take && (i_egr_done_valid || flush_take)));
+          && live_r[i_flush_done.first_cell[CELL_IDX_W-1:0]]
+          && left_r[i_flush_done.first_cell[CELL_IDX_W-1:0]] != '0));
     end
   end
 
-  // The count of every live packet as the pipeline holds it: the RAM, or
-  // the forwarded count that S1 takes one off
-  logic [1:0] issue_cell;
-  logic [1:0] done_cell;
-  copies_t    left_now;
-  logic       counts_ok;
+  // Egress copies done that wait in the unit's FIFO, per packet
+  localparam int EGR_PTR_W = $clog2(EGR_DEPTH);
 
-  assign issue_cell = u_dut.s1_issue_data_r.first_cell[1:0];
-  assign done_cell = u_dut.s1_done_data_r.first_cell[1:0];
-  assign left_now = u_dut.last_we_r && u_dut.last_waddr_r == done_cell ? u_dut.last_wdata_r
-      : u_dut.u_left_ram.g_array.rdata_r;
+  logic [3:0] pending[NUM_CELLS];
+  logic       egr_ok;
 
   always_comb begin
-    counts_ok = !(u_dut.s1_issue_r && u_dut.s1_done_r)
-        && (!u_dut.s1_issue_r || (u_dut.s1_issue_data_r.first_cell < NUM_CELLS
-        && live_r[issue_cell] && left_r[issue_cell] == u_dut.s1_issue_data_r.copies))
-        && (!u_dut.s1_done_r || (u_dut.s1_done_data_r.first_cell < NUM_CELLS
-        && live_r[done_cell] && left_now == u_dut.u_left_ram.g_array.mem_r[done_cell]
-        && left_now == left_r[done_cell] + 1'b1))
-        && (!u_dut.last_we_r
-        || u_dut.u_left_ram.g_array.mem_r[u_dut.last_waddr_r] == u_dut.last_wdata_r);
+    egr_ok = u_dut.u_egr_fifo.count_r <= EGR_LEVEL
+        && u_dut.u_egr_fifo.wr_ptr_r == EGR_PTR_W'(u_dut.u_egr_fifo.rd_ptr_r
+        + EGR_PTR_W'(u_dut.u_egr_fifo.count_r));
     for (int entry = 0; entry < NUM_CELLS; entry++) begin
-      counts_ok = counts_ok && left_r[entry] <= NUM_PORTS && (live_r[entry] || left_r[entry] == '0);
-      if (live_r[entry] && !(u_dut.s1_issue_r && issue_cell == 2'(entry))
-          && !(u_dut.s1_done_r && done_cell == 2'(entry))) begin
-        counts_ok = counts_ok && u_dut.u_left_ram.g_array.mem_r[entry] == left_r[entry];
+      pending[entry] = '0;
+    end
+    for (int index = 0; index < EGR_DEPTH; index++) begin
+      if (4'(EGR_PTR_W'(EGR_PTR_W'(index) - u_dut.u_egr_fifo.rd_ptr_r)) < u_dut.u_egr_fifo.count_r) begin
+        egr_ok = egr_ok && u_dut.u_egr_fifo.mem_r[index][CELL_W-1:0] < NUM_CELLS;
+        for (int entry = 0; entry < NUM_CELLS; entry++) begin
+          if (u_dut.u_egr_fifo.mem_r[index][CELL_IDX_W-1:0] == CELL_IDX_W'(entry)) begin
+            pending[entry] = pending[entry] + 1'b1;
+          end
+        end
       end
     end
   end
 
-  // Every live packet with no copy left is in the retire FIFO once, or
-  // enters it now
+  // Count RAMs as one array over the cells, bank in the low bits
+  copies_t ram_count[NUM_CELLS];
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    for (genvar row = 0; row < NUM_CELLS / NUM_BANKS; row++) begin : g_row
+      assign ram_count[row*NUM_BANKS+bank] = u_dut.g_left_bank[bank].u_left_ram.g_array.mem_r[row];
+    end
+  end
+
+  // The count of every live packet as the pipeline holds it: the RAM, or
+  // the forwarded count that S1 takes one off, with the copies still waiting
+  // in the FIFO on top
+  logic [CELL_IDX_W-1:0] issue_cell;
+  logic [CELL_IDX_W-1:0] done_cell;
+  copies_t               left_now;
+  logic                  counts_ok;
+
+  assign issue_cell = u_dut.s1_issue_data_r.first_cell[CELL_IDX_W-1:0];
+  assign done_cell = u_dut.s1_done_data_r.first_cell[CELL_IDX_W-1:0];
+  assign left_now = u_dut.left_now;
+
+  always_comb begin
+    counts_ok = egr_ok
+        && !(u_dut.s1_issue_r && u_dut.s1_done_r && issue_cell == done_cell)
+        && (!u_dut.s1_issue_r || (u_dut.s1_issue_data_r.first_cell < NUM_CELLS
+        && live_r[issue_cell]
+        && 5'(left_r[issue_cell]) + 5'(pending[issue_cell]) == 5'(u_dut.s1_issue_data_r.copies)))
+        && (!u_dut.s1_done_r || (u_dut.s1_done_data_r.first_cell < NUM_CELLS
+        && live_r[done_cell] && left_now == ram_count[done_cell]
+        && 5'(left_now) == 5'(left_r[done_cell]) + 5'(pending[done_cell]) + 5'd1))
+        && (!u_dut.last_we_r || ram_count[u_dut.last_waddr_r] == u_dut.last_wdata_r)
+        && (!u_dut.last_issue_r || ram_count[u_dut.last_issue_addr_r] == u_dut.last_issue_copies_r);
+    for (int entry = 0; entry < NUM_CELLS; entry++) begin
+      counts_ok = counts_ok && left_r[entry] <= NUM_PORTS
+          && (live_r[entry] || (left_r[entry] == '0 && pending[entry] == '0));
+      if (live_r[entry] && !(u_dut.s1_issue_r && issue_cell == CELL_IDX_W'(entry))
+          && !(u_dut.s1_done_r && done_cell == CELL_IDX_W'(entry))) begin
+        counts_ok = counts_ok && 5'(ram_count[entry]) == 5'(left_r[entry]) + 5'(pending[entry]);
+      end
+    end
+  end
+
+  // Every live packet with no copy left is in the retire FIFO or, released,
+  // in the chain FIFO once, or enters the retire FIFO now
   localparam int RETIRE_PTR_W = $clog2(RETIRE_DEPTH);
+  localparam int CHAIN_DEPTH = 4;
+  localparam int CHAIN_PTR_W = $clog2(CHAIN_DEPTH);
 
   logic [5:0] queued      [NUM_CELLS];
+  logic [5:0] chained     [NUM_CELLS];
   logic       retired_ok;
+  chain_t     chain_entry;
 
   always_comb begin
     retired_ok = u_dut.u_retire_fifo.count_r <= NUM_CELLS
         && u_dut.u_retire_fifo.wr_ptr_r == RETIRE_PTR_W'(u_dut.u_retire_fifo.rd_ptr_r
         + RETIRE_PTR_W'(u_dut.u_retire_fifo.count_r))
-        && rel_ahead_r == u_dut.rel_sent_r
-        && (!u_dut.rel_sent_r || u_dut.u_retire_fifo.count_r != '0);
+        && u_dut.u_chain_fifo.count_r <= CHAIN_DEPTH
+        && u_dut.u_chain_fifo.wr_ptr_r == CHAIN_PTR_W'(u_dut.u_chain_fifo.rd_ptr_r
+        + CHAIN_PTR_W'(u_dut.u_chain_fifo.count_r));
+    chain_entry = '0;
     for (int entry = 0; entry < NUM_CELLS; entry++) begin
-      queued[entry] = '0;
+      queued[entry]  = '0;
+      chained[entry] = '0;
     end
     for (int index = 0; index < RETIRE_DEPTH; index++) begin
       if (6'(RETIRE_PTR_W'(RETIRE_PTR_W'(index) - u_dut.u_retire_fifo.rd_ptr_r))
           < u_dut.u_retire_fifo.count_r) begin
         retired_ok = retired_ok && u_dut.u_retire_fifo.mem_r[index][CELL_W-1:0] < NUM_CELLS;
         for (int entry = 0; entry < NUM_CELLS; entry++) begin
-          if (u_dut.u_retire_fifo.mem_r[index][1:0] == 2'(entry)) begin
+          if (u_dut.u_retire_fifo.mem_r[index][CELL_IDX_W-1:0] == CELL_IDX_W'(entry)) begin
             queued[entry] = queued[entry] + 1'b1;
           end
         end
       end
     end
+    for (int index = 0; index < CHAIN_DEPTH; index++) begin
+      if (6'(CHAIN_PTR_W'(CHAIN_PTR_W'(index) - u_dut.u_chain_fifo.rd_ptr_r))
+          < u_dut.u_chain_fifo.count_r) begin
+        chain_entry = chain_t'(u_dut.u_chain_fifo.mem_r[index]);
+        retired_ok = retired_ok && chain_entry.first_cell < NUM_CELLS;
+        for (int entry = 0; entry < NUM_CELLS; entry++) begin
+          if (chain_entry.first_cell[CELL_IDX_W-1:0] == CELL_IDX_W'(entry)) begin
+            chained[entry] = chained[entry] + 1'b1;
+          end
+        end
+      end
+    end
     for (int entry = 0; entry < NUM_CELLS; entry++) begin
-      retired_ok = retired_ok && queued[entry] + 6'(u_dut.s1_done_r && done_cell == 2'(entry)
-          && left_now == copies_t'(1)) == 6'(live_r[entry] && left_r[entry] == '0);
+      retired_ok = retired_ok && queued[entry] + chained[entry]
+          + 6'(u_dut.s1_done_r && done_cell == CELL_IDX_W'(entry) && left_now == copies_t'(1))
+          == 6'(live_r[entry] && left_r[entry] == '0 && pending[entry] == '0)
+          && chained[entry] == 6'(released_r[entry]);
     end
   end
 
@@ -184,11 +245,11 @@ module cell_refs_formal
     if (rst_n_r) begin
       // A chain is freed once, and only after its last copy
       a_chain_after_copies : assert (!chain_valid || (chain.first_cell < NUM_CELLS
-          && live_r[chain.first_cell[1:0]] && left_r[chain.first_cell[1:0]] == '0));
+          && live_r[chain.first_cell[CELL_IDX_W-1:0]] && left_r[chain.first_cell[CELL_IDX_W-1:0]] == '0));
 
       // Its shared release goes first, once
-      a_release_first : assert (!chain_take || rel_ahead_r);
-      a_release_once : assert (!rel_take || !rel_ahead_r);
+      a_release_first : assert (!chain_take || released_r[chain.first_cell[CELL_IDX_W-1:0]]);
+      a_release_once : assert (!rel_take || !released_r[u_dut.retire_head.first_cell[CELL_IDX_W-1:0]]);
 
       // No packet with every copy done is lost, and none is queued twice
       a_retired_queued : assert (retired_ok);

@@ -65,7 +65,7 @@ void gm_feat_settings(long long cycle)
 
 int gm_feat_write_error(int addr, int data, int strb, int expect_error)
 {
-  expect_error = gm_mcast_write_error(addr, strb, expect_error);
+  expect_error = gm_mcast_write_error(addr, data, strb, expect_error);
   expect_error = gm_wred_write_error(addr, data, expect_error);
   if (ft.stats)
     expect_error = gm_stats_write_error(addr, data, expect_error);

@@ -48,7 +48,7 @@ void gm_feat_write(long long cycle, int addr, int data);
 
 void gm_mcast_build(int built);
 void gm_mcast_reset(long long cycle);
-int gm_mcast_write_error(int addr, int strb, int expect_error);
+int gm_mcast_write_error(int addr, int data, int strb, int expect_error);
 void gm_mcast_write(long long cycle, int addr, int data);
 int gm_mcast_sent(long long cycle, int seq, long long tuser, int framing_error);
 int gm_mcast_adm(long long cycle, long long adm);

@@ -177,10 +177,19 @@ void gm_mcast_reset(long long cycle)
     mc.fifos[index].count = 0;
 }
 
-int gm_mcast_write_error(int addr, int strb, int expect_error)
+/* A multicast queue that another port holds at the same priority is refused */
+int gm_mcast_write_error(int addr, int data, int strb, int expect_error)
 {
   if (mc.built && addr >= 0x0A08 && addr <= 0x0A3F && (addr & 3) == 0)
     return 1;
+  if (mc.built && !expect_error && addr >= 0x0800 && addr < 0x0A00) {
+    int port = (addr - 0x0800) / 32;
+    int prio = (addr & 0x1F) / 4;
+
+    for (int other = 0; other < PORTS; other++)
+      if (other != port && mc.queues[other][prio] == (data & 0xFFF))
+        return 1;
+  }
   (void)strb;
   return expect_error;
 }

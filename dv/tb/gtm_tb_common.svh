@@ -23,6 +23,7 @@ typedef struct {
   int     keep_count;
   int     hdr_offset;
   bit     ipv6;
+  int     copies;
 } packet_t;
 
 typedef struct {

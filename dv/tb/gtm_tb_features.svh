@@ -292,6 +292,9 @@ task automatic run_feature_test();
   case (test_name)
     "mcast": test_mcast();
     "mcast_rate": test_mcast_rate();
+    "mcast_mixed": test_mcast_mixed();
+    "mcast_mapping": test_mcast_mapping();
+    "flush_drops": test_flush_drops();
     "mcast_exhaust": test_mcast_exhaust();
     "mcast_xoff": test_mcast_xoff();
     "wred": test_wred();

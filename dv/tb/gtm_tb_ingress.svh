@@ -44,6 +44,7 @@ function automatic packet_t make_packet(int qid, int iport, int prio, int length
   packet.beats = beats;
   packet.fault_beat = -1;
   packet.keep_count = 0;
+  packet.copies = 1;
 
   case (fault)
     FAULT_LENGTH: begin
@@ -144,7 +145,7 @@ task automatic drive_ingress(bit in_reset);
     ingress_packet = send_queue.pop_front();
     ingress_busy = 1'b1;
     ingress_beat = 0;
-    if (ingress_bits_per_cycle > 0.0) ingress_credit -= 8.0 * ingress_packet.length;
+    if (ingress_bits_per_cycle > 0.0) ingress_credit -= 8.0 * ingress_packet.length * ingress_packet.copies;
     if (random_chance(RNG_INGRESS, ingress_gap_per_mille))
       ingress_gap = random_range(RNG_INGRESS, 1, ingress_gap_max);
     valid = 1'b1;

@@ -466,6 +466,72 @@ task automatic test_flush_full();
   set_ready(0, READY_ALWAYS);
 endtask
 
+// Flush of a backlog of 64-byte packets while every cycle brings a counted
+// drop: 64-byte packets to a queue that was never created arrive at one per
+// cycle. The flush must still count every discarded packet and end within
+// its bound.
+longint counted_drops;
+
+always @(posedge clk)
+  if (rst_n && occ_adm_valid === 1'b1 && !adm_admitted(occ_adm.verdict.code)) counted_drops++;
+
+task automatic test_flush_drops();
+  localparam int FLUSH_QID = 60;
+  localparam int DEAD_QID = 61;
+  localparam int BACKLOG = 2000;
+  longint cycles;
+  longint start_cycle;
+  longint start_drops;
+  int flushed;
+  int held;
+  int bound;
+  real drop_rate;
+  int queues[$];
+
+  require_cmds();
+  set_ready(0, READY_NEVER);
+  enable_ports('1);
+  create_queue(FLUSH_QID, 0, 1);
+  cmd_collect(0);
+
+  phase = "backlog";
+  send_burst(FLUSH_QID, 0, 1, BACKLOG, 64);
+  wait_cycles(200);
+
+  fork
+    begin
+      while (!stop_traffic) offer(make_packet(DEAD_QID, random_range(RNG_TEST, 0, NUM_PORTS - 1), 0, 64, FAULT_NONE));
+    end
+    begin
+      phase = "flush under continuous drops";
+      wait_cycles(500);
+      flushed = gm_flushed();
+      held = gm_queue_cells(FLUSH_QID);
+      start_cycle = cycle;
+      start_drops = counted_drops;
+      cmd_time(OP_FLUSH, FLUSH_QID, cycles);
+      drop_rate = real'(counted_drops - start_drops) / (cycle - start_cycle);
+      flushed = gm_flushed() - flushed;
+      stop_traffic = 1'b1;
+    end
+  join
+  stop_traffic = 1'b0;
+  wait_ingress_idle();
+
+  bound = 16 * flushed + 200;
+  measured($sformatf("flush of %0d 64-byte packets with a counted drop in %.3f of the cycles: %0d cycles (bound 16 per cell plus 200 = %0d)",
+                     flushed, drop_rate, cycles, bound));
+  // Up to eight packets wait at the stalled port's egress and are not flushed
+  if (flushed < held - 8) tb_error($sformatf("the flush discarded %0d packets of the %0d queued", flushed, held));
+  if (cycles > bound) tb_error($sformatf("the flush took %0d cycles, above its bound of %0d", cycles, bound));
+  if (drop_rate < 0.8) tb_error($sformatf("counted drops came in only %.3f of the cycles", drop_rate));
+  set_ready(0, READY_ALWAYS);
+  wait_drained();
+  queues.push_back(FLUSH_QID);
+  queues.push_back(DEAD_QID);
+  stats_check_idle(queues);
+endtask
+
 // Queue moves at the edges of the scheduler: a move meeting an enqueue at
 // each cycle offset, moves at the first and second packet of a visit, moves
 // off a paused and off a shaped-out class, and a move and back

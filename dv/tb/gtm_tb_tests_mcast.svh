@@ -16,6 +16,13 @@ always @(posedge clk)
 
 always @(posedge clk) if (rst_n && occ_adm_valid === 1'b1 && occ_adm.req.mcast) decisions_mcast++;
 
+// Copies done per multicast queue, from the queue releases
+longint mcast_copies_done[MAX_QUEUES];
+
+always @(posedge clk)
+  if (rst_n && occ_rel_valid === 1'b1 && occ_rel.rel_queue && occ_rel.qid >= MCAST_QUEUE_BASE % NUM_QUEUES)
+    mcast_copies_done[occ_rel.qid]++;
+
 // Lossless admissions, and those into headroom
 longint lossless_admits;
 longint lossless_headroom_admits;
@@ -111,12 +118,13 @@ task automatic test_mcast();
   if (gm_mcast_copies(2) == 0 || gm_mcast_copies(4) == 0) tb_error("no copy left, or no packet went to the empty group");
 endtask
 
-// Copies per cycle with back-to-back 64-byte multicast to all 16 ports, then
-// one such packet among 31 unicast packets
+// Copies per cycle with back-to-back 64-byte multicast to all 16 ports and
+// every port ready, then one such packet among 31 unicast packets
 task automatic test_mcast_rate();
-  int window = 4000;
+  int window = 20000;
   longint start_cycle, start_packets, start_decisions, start_egress;
-  real packets_rate, copies_rate, mixed_rate, expected_mixed;
+  real packets_rate, copies_rate, carried, mixed_rate, expected_mixed;
+  int packets;
 
   require_mcast();
   enable_ports('1);
@@ -141,29 +149,148 @@ task automatic test_mcast_rate();
       start_cycle = cycle;
       start_packets = ingress_packets;
       start_decisions = adm_events;
+      start_egress = egress_bytes;
       wait_cycles(window);
-      packets_rate = real'(ingress_packets - start_packets) / (cycle - start_cycle);
+      packets = int'(ingress_packets - start_packets);
+      packets_rate = real'(packets) / (cycle - start_cycle);
       copies_rate = real'(adm_events - start_decisions) / (cycle - start_cycle);
+      carried = gbps(egress_bytes - start_egress, cycle - start_cycle);
       phase = "mixed";
       wait_cycles(2000);
       start_cycle = cycle;
       start_packets = ingress_packets;
-      start_egress = egress_packets;
-      wait_cycles(window);
+      wait_cycles(4000);
       mixed_rate = real'(ingress_packets - start_packets) / (cycle - start_cycle);
       stop_traffic = 1'b1;
     end
   join
 
-  // With n = k = 16 a multicast packet holds the ingress for about 32 cycles
-  expected_mixed = 32.0 / (31.0 + 32.0);
-  measured($sformatf("%0d cycles of 64-byte multicast to 16 ports: %.4f packets/cycle, %.3f copies/cycle (specification: about one packet per n + k = 32 cycles)",
-                     window, packets_rate, copies_rate));
-  measured($sformatf("%0d cycles with one such packet in 32: %.4f packets/cycle at the ingress (%.4f with unicast at one per cycle)",
-                     window, mixed_rate, expected_mixed));
-  if (packets_rate < 1.0 / 36.0) tb_error($sformatf("multicast to 16 ports took %.4f packets/cycle", packets_rate));
+  // A multicast packet to 16 ports holds the packets behind it for about
+  // n + 10 cycles
+  expected_mixed = 32.0 / (31.0 + 16.0 + 10.0);
+  measured($sformatf("%0d cycles of 64-byte multicast to 16 ports: %.4f packets/cycle, %.3f copies/cycle (target one packet in 16 cycles, one copy per cycle), carried %.2f Gb/s (target 200)",
+                     window, packets_rate, copies_rate, carried));
+  measured($sformatf("4000 cycles with one such packet in 32: %.4f packets/cycle at the ingress (%.4f with unicast at one per cycle and 26 cycles per multicast packet)",
+                     mixed_rate, expected_mixed));
+  // One packet at either end of the window may fall outside it
+  if (packets < window / 16 - 1)
+    tb_error($sformatf("multicast to 16 ports took %.4f packets/cycle, target 1/16", packets_rate));
+  if (copies_rate < 1.0 - 16.0 / window) tb_error($sformatf("copies entered at %.3f per cycle, target 1", copies_rate));
+  // The packets in flight at either end of the window are worth well under
+  // 0.5 % of it
+  if (carried < 200.0 * 0.995) tb_error($sformatf("carried %.2f Gb/s, target 200", carried));
   if (mixed_rate < 0.95 * expected_mixed) tb_error($sformatf("unicast between multicast packets took %.4f packets/cycle", mixed_rate));
   mcast_drain_report();
+endtask
+
+// Unicast and multicast of random lengths whose copies add up to 200 Gb/s at
+// the egress, with every port ready. The driver charges a multicast packet
+// once per member, and no admissible packet may drop. Multicast packets are
+// kept under 1,600 bytes, so that the copies in flight at either end of the
+// window stay well under 0.5 % of it.
+task automatic test_mcast_mixed();
+  int window = 400000;
+  longint start_cycle, start_egress, start_ingress;
+  real offered, carried;
+
+  void'($value$plusargs("window=%d", window));
+  require_mcast();
+  enable_ports('1);
+  create_spread_queues(256);
+  create_mcast_queues();
+  create_groups(40);
+  ingress_bits_per_cycle = 200.0e9 / CLOCK_HZ;
+
+  fork
+    begin
+      while (!stop_traffic) begin
+        int iport = random_range(RNG_TEST, 0, NUM_PORTS - 1);
+        int prio = random_range(RNG_TEST, 0, NUM_CLASSES - 1);
+        if (random_chance(RNG_TEST, 250)) begin
+          int group = random_group();
+          packet_t packet = make_mcast_packet(group, iport, prio, random_range(RNG_TEST, 64, 1600));
+          packet.copies = count_members(group_members[group]);
+          offer(packet);
+        end else begin
+          offer(make_packet(random_queue(), iport, prio, random_range(RNG_TEST, 64, MTU_BYTES), FAULT_NONE));
+        end
+      end
+    end
+    begin
+      phase = "mixed traffic at 200 Gb/s";
+      wait_cycles(20000);
+      start_cycle = cycle;
+      start_ingress = ingress_bytes;
+      start_egress = egress_bytes;
+      wait_cycles(window);
+      offered = gbps(ingress_bytes - start_ingress, cycle - start_cycle);
+      carried = gbps(egress_bytes - start_egress, cycle - start_cycle);
+      stop_traffic = 1'b1;
+    end
+  join
+  ingress_bits_per_cycle = 0.0;
+
+  measured($sformatf("%0d cycles: %.2f Gb/s taken at the ingress, copies carried %.2f Gb/s (target 200), %0d drops",
+                     window, offered, carried, gm_dropped(-1)));
+  if (gm_dropped(-1) != 0) tb_error($sformatf("%0d admissible packets or copies dropped", gm_dropped(-1)));
+  if (carried < 200.0 * 0.995) tb_error($sformatf("carried %.2f Gb/s, target 200", carried));
+  mcast_drain_report();
+endtask
+
+// A multicast queue that another port holds at the same priority is refused
+// and changes nothing, and copies still go to one queue per port
+task automatic test_mcast_mapping();
+  int rdata;
+  bit slverr;
+  int queue_of[NUM_PORTS];
+  longint releases[NUM_PORTS];
+
+  require_mcast();
+  enable_ports('1);
+  create_mcast_queues();
+  create_groups(3);
+  for (int port = 0; port < NUM_PORTS; port++) queue_of[port] = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * port;
+
+  phase = "refused mappings";
+  for (int trial = 0; trial < 32; trial++) begin
+    int port = random_range(RNG_TEST, 0, NUM_PORTS - 1);
+    int other = (port + random_range(RNG_TEST, 1, NUM_PORTS - 1)) % NUM_PORTS;
+    int prio = random_range(RNG_TEST, 0, NUM_CLASSES - 1);
+    int taken = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * other + prio;
+    apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * port + 4 * prio, taken, 4'hF, rdata, slverr);
+    if (!slverr) tb_error($sformatf("MCAST_QUEUE[%0d][%0d] took queue %0d of port %0d", port, prio, taken, other));
+    reg_expect(REG_MCAST_QUEUE + 32 * port + 4 * prio, MCAST_QUEUE_BASE % NUM_QUEUES + 8 * port + prio,
+               "a refused MCAST_QUEUE");
+  end
+
+  // The same queue at another priority, a port's own queue again, and a swap
+  // through a free queue are all accepted
+  phase = "accepted mappings";
+  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 1 + 4 * 2, queue_of[0], 4'hF, rdata, slverr);
+  if (slverr) tb_error("the queue of port 0 at priority 0 was refused to port 1 at priority 2");
+  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 1 + 4 * 2, queue_of[1] + 2, 4'hF, rdata, slverr);
+  if (slverr) tb_error("port 1 could not take its own queue back");
+  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 3, queue_of[3], 4'hF, rdata, slverr);
+  if (slverr) tb_error("a write of the queue an entry already holds was refused");
+  set_mcast_queue(4, 0, 100);
+  set_mcast_queue(5, 0, queue_of[4]);
+  set_mcast_queue(4, 0, queue_of[5]);
+  reg_expect(REG_MCAST_QUEUE + 32 * 4, queue_of[5], "MCAST_QUEUE[4][0] after the swap");
+  reg_expect(REG_MCAST_QUEUE + 32 * 5, queue_of[4], "MCAST_QUEUE[5][0] after the swap");
+  queue_of[4] = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * 5;
+  queue_of[5] = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * 4;
+
+  // One copy per port of every packet to all 16 ports, each in its own queue
+  phase = "copies after the refusals";
+  for (int port = 0; port < NUM_PORTS; port++) releases[port] = mcast_copies_done[queue_of[port]];
+  for (int index = 0; index < 20; index++) offer(make_mcast_packet(1, index % NUM_PORTS, 0, 64));
+  mcast_drain_report();
+  for (int port = 0; port < NUM_PORTS; port++)
+    if (mcast_copies_done[queue_of[port]] - releases[port] != 20)
+      tb_error($sformatf("queue %0d of port %0d released %0d copies of 20", queue_of[port], port,
+                         mcast_copies_done[queue_of[port]] - releases[port]));
+  measured($sformatf("32 writes of a queue held by another port refused, 3 writes and a swap accepted, %0d copies of 20 packets to 16 ports in 16 queues",
+                     gm_mcast_copies(0)));
 endtask
 
 // Cells and descriptors run out while copies are admitted, with every port

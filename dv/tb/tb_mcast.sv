@@ -547,8 +547,7 @@ module tb_mcast
       for (int index = 0; index < NUM_CELLS; index++) begin
         if (dut.u_cell_buffer.held_r[index]) $display("  cell %0d held", index);
         if (dut.u_cell_buffer.u_refs.live_r[index])
-          $display("  multicast packet at cell %0d not retired, %0d copies left", index,
-                   dut.u_cell_buffer.u_refs.u_left_ram.g_array.mem_r[index]);
+          $display("  multicast packet at cell %0d not retired, %0d copies left", index, copies_left(index));
       end
     end
     foreach (queue_adm_copies[qid]) begin
@@ -575,6 +574,16 @@ module tb_mcast
     reg_expect(REG_DROP_COUNT, int'(verdict_drops + empty_group_drops + malformed_admitted), "DROP_COUNT");
     reg_expect(REG_LEN_ERROR_COUNT, int'(malformed_sent), "LEN_ERROR_COUNT");
   endtask
+
+  // Count of a multicast packet in the count RAM of its bank
+  function automatic int copies_left(int cell_num);
+    case (cell_num % 4)
+      0: return int'(dut.u_cell_buffer.u_refs.g_left_bank[0].u_left_ram.g_array.mem_r[cell_num/4]);
+      1: return int'(dut.u_cell_buffer.u_refs.g_left_bank[1].u_left_ram.g_array.mem_r[cell_num/4]);
+      2: return int'(dut.u_cell_buffer.u_refs.g_left_bank[2].u_left_ram.g_array.mem_r[cell_num/4]);
+      default: return int'(dut.u_cell_buffer.u_refs.g_left_bank[3].u_left_ram.g_array.mem_r[cell_num/4]);
+    endcase
+  endfunction
 
   function automatic longint copies_of_malformed();
     longint count = 0;

@@ -68,7 +68,9 @@ module tb_cell_refs
   packet_t packets[NUM_CELLS];
   int free_cells[$];
   copy_done_t retire_expected[$];
-  bit rel_seen;
+  copy_done_t released[$];
+  longint releases_ahead;
+  longint issues_beside_egress;
 
   longint cycle;
   int errors;
@@ -192,6 +194,7 @@ module tb_cell_refs
       packets[int'(issue.first_cell)].issued = 1'b1;
       issued_packets++;
       issue_taken = 1'b1;
+      if (egr_done_valid) issues_beside_egress++;
     end
     // The last two copies of a packet offered in one cycle, one from each side
     if (egr_done_valid && flush_done_valid && egr_done.first_cell == flush_done.first_cell) begin
@@ -206,46 +209,41 @@ module tb_cell_refs
     end
   endtask
 
-  // Retired packets: the shared release of the last copy, then the chain
+  // Retired packets: the shared release of the last copy, then the chain.
+  // Releases can run ahead of the chains, in the same order.
   task automatic check_outputs();
     int backlog;
-    backlog = retire_expected.size();
+    backlog = retire_expected.size() + released.size();
     if (backlog > max_backlog) max_backlog = backlog;
 
-    if (chain_valid && !rel_seen) fail("chain before its release");
-    if (chain_valid && chain_ready) begin
-      if (retire_expected.size() == 0) begin
-        fail("chain of a packet that is not retired");
-      end else begin
-        copy_done_t copy;
-        int index;
-        copy = retire_expected.pop_front();
-        index = int'(copy.first_cell);
-        if (chain.first_cell !== copy.first_cell || chain.cells !== copy.cells) begin
-          fail($sformatf("chain %p, expected from %p", chain, copy));
-        end
-        if (packets[index].done != packets[index].copies) fail("chain before the last copy");
-        packets[index].live = 1'b0;
-        free_cells.push_back(index);
-        retired++;
+    if (chain_valid && released.size() == 0) fail("chain before its release");
+    if (chain_valid && chain_ready && released.size() != 0) begin
+      copy_done_t copy;
+      int index;
+      copy = released.pop_front();
+      index = int'(copy.first_cell);
+      if (chain.first_cell !== copy.first_cell || chain.cells !== copy.cells) begin
+        fail($sformatf("chain %p, expected from %p", chain, copy));
       end
-      rel_seen = 1'b0;
+      if (packets[index].done != packets[index].copies) fail("chain before the last copy");
+      packets[index].live = 1'b0;
+      free_cells.push_back(index);
+      retired++;
     end
     if (rel_valid && rel_ready) begin
-      if (rel_seen) fail("second release before the chain");
-      if (chain_valid) fail("release and chain together");
       if (retire_expected.size() == 0) begin
         fail("release of a packet that is not retired");
       end else begin
         copy_done_t copy;
-        copy = retire_expected[0];
+        copy = retire_expected.pop_front();
         if (rel.qid !== copy.qid || rel.iport !== copy.iport || rel.prio !== copy.prio
             || rel.cells !== copy.cells || rel.headroom !== copy.headroom
             || rel.rel_queue !== 1'b0 || rel.rel_shared !== 1'b1) begin
           fail($sformatf("release %p, expected from %p", rel, copy));
         end
+        released.push_back(copy);
+        if (released.size() > 1) releases_ahead++;
       end
-      rel_seen = 1'b1;
     end
   endtask
 
@@ -288,7 +286,9 @@ module tb_cell_refs
     chain_ready = 1'b0;
     issue_taken = 1'b0;
     flush_taken = 1'b0;
-    rel_seen = 1'b0;
+    released.delete();
+    releases_ahead = 0;
+    issues_beside_egress = 0;
     for (int index = 0; index < NUM_CELLS; index++) begin
       packets[index].live = 1'b0;
       free_cells.push_back(index);
@@ -311,10 +311,12 @@ module tb_cell_refs
     $display("MEASURED cell_refs: %0d packets issued, %0d retired", issued_packets, retired);
     $display("MEASURED cell_refs: %0d egress and flush completions of one packet in one cycle, %0d of them its last two copies",
              same_cycle_pairs, same_cycle_last);
-    $display("MEASURED cell_refs: at most %0d retired packets waiting", max_backlog);
+    $display("MEASURED cell_refs: at most %0d retired packets waiting, %0d releases ahead of an earlier chain, %0d issues taken beside an egress copy",
+             max_backlog, releases_ahead, issues_beside_egress);
 
     if (retired != issued_packets) fail("packets not retired");
-    if (retire_expected.size() != 0) fail("retired packets left over");
+    if (retire_expected.size() != 0 || released.size() != 0) fail("retired packets left over");
+    if (releases_ahead == 0 || issues_beside_egress == 0) fail("a case was never reached");
     if (same_cycle_last == 0) fail("the last two copies never finished in one cycle");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

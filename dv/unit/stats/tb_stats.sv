@@ -27,6 +27,7 @@ module tb_stats
   logic      flush_valid;
   qid_t      flush_qid;
   logic      flush_ready;
+  logic      adm_hold;
   logic      win_valid;
   win_req_t  win_req;
   logic      win_ready;
@@ -45,6 +46,7 @@ module tb_stats
       .i_flush_drop_valid(flush_valid),
       .i_flush_drop_qid  (flush_qid),
       .o_flush_drop_ready(flush_ready),
+      .o_adm_hold        (adm_hold),
       .i_win_valid       (win_valid),
       .i_win_req         (win_req),
       .o_win_ready       (win_ready),
@@ -70,6 +72,10 @@ module tb_stats
   int back_to_back_reads;
   int max_wait;
   int flush_waits;
+  int flush_wait_run;
+  int flush_wait_max;
+  int holds;
+  bit held_at[longint];
   longint events;
 
   // Knobs
@@ -116,6 +122,11 @@ module tb_stats
     if (flush_valid && flush_ready) flush_valid = 1'b0;
     tx_valid  = traffic_on && $urandom_range(0, 99) < tx_percent;
     adm_valid = traffic_on && $urandom_range(0, 99) < adm_percent;
+    // Admission decides three cycles after the request that a hold kept out
+    if (held_at.exists(cycle)) begin
+      adm_valid = 1'b0;
+      held_at.delete(cycle);
+    end
     tx = '{qid: pick_queue(), length: len_t'($urandom_range(1, MTU_BYTES))};
     adm = occ_adm_t'({$urandom, $urandom});
     adm.req.qid = pick_queue();
@@ -139,6 +150,12 @@ module tb_stats
     if (adm_valid && adm.verdict.code == ADM_MARK) count(int'(adm.req.qid), 3, 1);
     if (flush_valid && flush_ready) count(int'(flush_qid), 2, 1);
     if (flush_valid && !flush_ready) flush_waits++;
+    flush_wait_run = flush_valid && !flush_ready ? flush_wait_run + 1 : 0;
+    if (flush_wait_run > flush_wait_max) flush_wait_max = flush_wait_run;
+    if (adm_hold) begin
+      holds++;
+      held_at[cycle+3] = 1'b1;
+    end
   endtask
 
   // One cycle: inputs change after the falling edge and are taken at the rising
@@ -291,6 +308,9 @@ module tb_stats
     back_to_back_reads = 0;
     max_wait = 0;
     flush_waits = 0;
+    flush_wait_run = 0;
+    flush_wait_max = 0;
+    holds = 0;
     events = 0;
     traffic_on = 1'b0;
     carry_run = 1'b0;
@@ -359,7 +379,10 @@ module tb_stats
              events, reads, clearing_reads, back_to_back_reads);
     $display("MEASURED statistics longest read wait: %0d cycles, flush drop waits: %0d",
              max_wait, flush_waits);
-    if (back_to_back_reads == 0 || flush_waits == 0) fail("a case was never reached");
+    $display("MEASURED statistics longest flush drop wait: %0d cycles (bound 6), %0d requests held back",
+             flush_wait_max, holds);
+    if (back_to_back_reads == 0 || flush_waits == 0 || holds == 0) fail("a case was never reached");
+    if (flush_wait_max > 6) fail($sformatf("a flush drop waited %0d cycles", flush_wait_max));
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
