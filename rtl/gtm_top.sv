@@ -224,6 +224,11 @@ module gtm_top
   logic flush_drop_valid;
   qid_t flush_drop_qid;
   logic flush_drop_ready;
+  logic stats_adm_hold;
+  logic adm_req_open;
+
+  // The statistics can hold one request back to count a flush drop.
+  assign adm_req_open = adm_req_ready && !stats_adm_hold;
   logic flush_chain_valid;
   chain_t flush_chain;
   logic flush_chain_ready;
@@ -289,7 +294,7 @@ module gtm_top
         .o_pkt_ready      (pkt_req_ready),
         .o_adm_req_valid  (adm_req_valid),
         .o_adm_req        (adm_req),
-        .i_adm_req_ready  (adm_req_ready),
+        .i_adm_req_ready  (adm_req_open),
         .o_copy_valid     (copy_valid),
         .o_copy           (copy),
         .i_copy_room      (copy_room),
@@ -306,7 +311,7 @@ module gtm_top
 
     assign adm_req_valid = pkt_req_valid;
     assign adm_req = pkt_req;
-    assign pkt_req_ready = adm_req_ready;
+    assign pkt_req_ready = adm_req_open;
     assign copy_valid = 1'b0;
     assign copy = '0;
     assign unused_copy_room = copy_room;
@@ -375,7 +380,7 @@ module gtm_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg(cfg),
-      .i_req_valid(adm_req_valid),
+      .i_req_valid(adm_req_valid && !stats_adm_hold),
       .i_req(adm_req),
       .o_req_ready(adm_req_ready),
       .o_verdict_valid(adm_verdict_valid),
@@ -636,6 +641,7 @@ module gtm_top
       .i_flush_drop_valid(flush_drop_valid),
       .i_flush_drop_qid(flush_drop_qid),
       .o_flush_drop_ready(flush_drop_ready),
+      .o_adm_hold(stats_adm_hold),
       .i_win_valid(win_valid[WIN_STATS]),
       .i_win_req(win_req),
       .o_win_ready(win_ready[WIN_STATS]),
