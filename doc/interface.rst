@@ -216,8 +216,9 @@ it arrived whole and well formed.
 enable is 0. The global enable is sampled at the first beat of each packet,
 so a packet that has started is always taken whole. In steady state the
 ingress takes one beat per cycle. It can stall when its beat buffer of 16
-beats is waiting for verdicts, when no buffer bank can take a write, or when
-the enqueue stream is backed up.
+beats is waiting for verdicts, when no buffer bank can take a write, when
+the enqueue stream is backed up, or before a new packet while 16 or more
+drops wait to be counted in ``DROP_COUNT``.
 
 Egress
 ------
@@ -635,11 +636,15 @@ Rate
 ~~~~
 
 Admission takes one request per cycle, and the enqueue stream takes one
-descriptor per cycle. So a multicast packet with ``n`` members and ``k``
+descriptor per cycle. A multicast packet with ``n`` members and ``k``
 admitted copies uses ``n`` request cycles and ``k`` enqueue cycles where a
-unicast packet uses one of each, and the ingress holds the packet that
-follows it for about ``n + k`` cycles. Unicast packets between multicast
-packets still enter at one per cycle.
+unicast packet uses one of each. The requests of one packet overlap the
+enqueues of the packet before it, so back-to-back multicast packets enter
+at one copy per cycle. For example, 64-byte packets to all 16 ports enter
+at one packet every 16 cycles. Unicast packets between multicast packets
+still enter at one per cycle, but a multicast packet holds the packets
+behind it for about ``n + 10`` cycles, because its copies are decided only
+after the packets ahead of it.
 
 Admission of copies
 ~~~~~~~~~~~~~~~~~~~
@@ -764,7 +769,14 @@ index register and a data register.
 ``NUM_QUEUES`` or above is dropped as an arrival to a disabled queue. The
 multicast queues of different ports at one priority must be different
 queues, so that a queue never holds two copies of one packet and never counts
-more cells than the buffer holds. Every
+more cells than the buffer holds. A write of ``MCAST_QUEUE[p][c]`` whose
+``QID`` is held by ``MCAST_QUEUE[q][c]`` of another port ``q`` completes
+with ``o_pslverr`` high and changes nothing. A write of the value that the
+entry already holds, or of a queue that another port holds at another
+priority, is accepted. Every entry holds queue 0 after reset, so software
+sets the entries of every port that its groups use at a priority before it
+sends multicast at that priority, and two ports swap their queues through a
+free queue. Every
 group has no members after reset. The other words of the group window
 (0x0A08 to 0x0A3C) complete with ``o_pslverr`` high and have no effect. A
 read of ``GROUP_MEMBERS`` can hold ``o_pready`` low for a few cycles more
@@ -1368,7 +1380,8 @@ wait in a FIFO of 16 events when a read takes the slot. A read takes the
 next slot unless more than 8 events of its pair are waiting, and then it
 waits for the FIFO to drain to 8. Events arrive at most once per cycle in
 each pair, except that a discard by a flush or delete waits while a decision
-needs the slot, so no event is ever lost. A read therefore waits only while
+needs the slot, so no event is ever lost. Such a discard waits at most 7
+cycles (see Flush, delete and move). A read therefore waits only while
 events arrive in almost every cycle, which the rated 200 Gb/s never needs
 (64-byte packets at 200 Gb/s are 0.7 events per cycle). Under an event in
 every cycle for longer than the window's limit of 1,000 cycles, a read can
@@ -1965,7 +1978,8 @@ of its releases every 12 cycles. A flushed multicast copy can also wait for
 the reference counts. The visits take one decision slot in 16 while moved
 queues wait.
 
-A flush discards at least one packet every 4 cycles, releases at least one
+A flush discards at least one packet every 4 cycles (every 7 cycles while
+every decision is a drop or a mark, see below), releases at least one
 every 12 cycles and hands back at least one cell every 16 cycles, so a
 ``FLUSH`` or ``DELETE`` completes within 16 cycles per discarded cell plus
 200 cycles. For a full buffer (16,384 cells) that is 262,344 cycles
@@ -1974,9 +1988,12 @@ bound holds for unicast traffic of up to 200 Gb/s at the ingress. Chains of
 retired multicast copies share the free engine, and the chains and releases
 of malformed packets go first, so either can make a flush take longer. A
 flush counts each discarded packet in a cycle in which admission counts no
-drop or mark, and traffic of up to 200 Gb/s leaves such cycles. With the
-egress idle the free engine hands back one cell per cycle, and the discards
-set the pace.
+drop or mark. When it has waited four cycles for one, admission skips one
+request, which leaves such a cycle three cycles later. So every discarded
+packet is counted within 7 cycles, however heavy the drops at the ingress,
+and the counting never holds a flush beyond its bound. With the egress
+idle the free engine hands back one cell per cycle, and the discards set
+the pace.
 
 A ``SET_SHAPER`` sets one bucket. ``TARGET`` in ``CMD_ARG1`` names it, and
 ``CMD_ARG0`` names its owner:

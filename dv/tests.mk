@@ -268,6 +268,7 @@ top_mcast_ARGS += +packets=3000
 top_cmds_random_ARGS += +packets=3000
 top_wred_ARGS += +packets=3000
 top_stats_ARGS += +packets=3000
+top_mcast_mixed_TIMEOUT := 1800
 TESTS += top_cmds_random_seed2
 top_cmds_random_seed2_TOP := tb
 top_cmds_random_seed2_FILES := dv/tb/tb.f

@@ -10,7 +10,10 @@
 module gtm_cell_refs
   import gtm_pkg::*;
 #(
-    parameter int NUM_CELLS = 16384
+    parameter int NUM_CELLS   = 16384,
+    parameter int EGR_DEPTH   = 8,
+    parameter int EGR_LEVEL   = 4,
+    parameter int CHAIN_DEPTH = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -44,10 +47,7 @@ module gtm_cell_refs
   localparam int RETIRE_DEPTH = 32;
   localparam int HURRY_LEVEL = 8;
   localparam int RETIRE_CNT_W = $clog2(RETIRE_DEPTH + 1);
-  localparam int EGR_DEPTH = 8;
-  localparam int EGR_LEVEL = 4;
   localparam int EGR_CNT_W = $clog2(EGR_DEPTH + 1);
-  localparam int CHAIN_DEPTH = 4;
   localparam int CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
 
   // A build of one cell per bank keeps a spare row, as a RAM needs two

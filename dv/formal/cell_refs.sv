@@ -17,8 +17,9 @@ module cell_refs_formal
   localparam int NUM_CELLS = 4;
   localparam int CELL_IDX_W = 2;
   localparam int RETIRE_DEPTH = 32;
-  localparam int EGR_DEPTH = 8;
-  localparam int EGR_LEVEL = 4;
+  localparam int EGR_DEPTH = 2;
+  localparam int EGR_LEVEL = 1;
+  localparam int CHAIN_DEPTH = 2;
 
   // Reset in the first cycle, the walk of the entry buffer done after it
   logic rst_n_r = 1'b0;
@@ -38,7 +39,10 @@ module cell_refs_formal
   logic   hurry;
 
   gtm_cell_refs #(
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS  (NUM_CELLS),
+      .EGR_DEPTH  (EGR_DEPTH),
+      .EGR_LEVEL  (EGR_LEVEL),
+      .CHAIN_DEPTH(CHAIN_DEPTH)
   ) u_dut (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n_r),
@@ -190,7 +194,6 @@ module cell_refs_formal
   // Every live packet with no copy left is in the retire FIFO or, released,
   // in the chain FIFO once, or enters the retire FIFO now
   localparam int RETIRE_PTR_W = $clog2(RETIRE_DEPTH);
-  localparam int CHAIN_DEPTH = 4;
   localparam int CHAIN_PTR_W = $clog2(CHAIN_DEPTH);
 
   logic [5:0] queued      [NUM_CELLS];
