@@ -68,7 +68,6 @@ sched_shape_TOP := tb_sched
 sched_shape_FILES := dv/unit/sched/tb_sched.f
 sched_shape_SEED := 1
 sched_shape_ARGS := +shape
-sched_shape_KNOWN := lone shaped queues leave more than 8 cycles after their ideal times and the 25 Gb/s one falls short of its rate
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -296,6 +295,21 @@ top_shape_idle_time16_FILES := dv/tb/tb_time16.f
 top_shape_idle_time16_ARGS := +TEST=shape_idle +watchdog=1500000
 top_shape_idle_time16_SIMS := sim
 
+# Class and port buckets kept closed by 64-byte packets, against an exact
+# bucket model over the decisions' charges. The mixed run adds lengths up to
+# 1,518 bytes, so that the level goes below zero.
+SHAPE_CLOSE_TESTS := shape_close25 shape_close50 shape_close100 shape_close100_cir shape_close50_mixed
+TESTS += $(SHAPE_CLOSE_TESTS:%=top_%)
+$(foreach test,$(SHAPE_CLOSE_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_SIMS := sim))
+top_shape_close25_ARGS := +TEST=shape_close +rate=25 +cir
+top_shape_close50_ARGS := +TEST=shape_close +rate=50 +cir
+top_shape_close100_ARGS := +TEST=shape_close +rate=100
+top_shape_close100_cir_ARGS := +TEST=shape_close +rate=100 +cir_only
+top_shape_close50_mixed_ARGS := +TEST=shape_close +rate=50 +cir +length_max=1518
+
 # Queue shapers and the timing wheel at the top level. shape_rates runs the
 # seven rates at once over the full 850,000 cycles, with 64-byte and with
 # mixed packets. On the 16-bit counter the buckets are refreshed every
@@ -323,3 +337,32 @@ top_shape_sparse_time16_ARGS := +TEST=shape_sparse +watchdog=1500000
 top_shape_sparse_time16_SIMS := sim
 top_shape_rates_TIMEOUT := 1200
 top_shape_rates_mixed_TIMEOUT := 1200
+
+# Queue shapers at the loop-critical rates, class and port buckets closing
+# under a backlog, a shaped queue beside a large quantum, settings and
+# commands of waiting queues, and a reset with queues in the wheel. shape_loop
+# takes the soon window and the rejoin lead of the queue buckets as plusargs.
+QWAIT_TOP_TESTS := shape_loop shape_loop_together shape_lanes_port shape_lanes_class shape_beside shape_set \
+  shape_wait_cmds shape_reset
+TESTS += $(QWAIT_TOP_TESTS:%=top_%)
+$(foreach test,$(QWAIT_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test))\
+  $(eval top_$(test)_SIMS := sim))
+top_shape_loop_ARGS += +window=40000 +soon_window=15 +rejoin_lead=9
+top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_window=15 +rejoin_lead=9 \
+  +round_robin=16
+top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
+top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
+top_shape_beside_ARGS += +window=40000 +fair_window=30000
+top_shape_set_KNOWN := a setting of a queue that waits in the wheel trips the wheel assertions, see the known issues
+
+# These pass with the queue buckets as built, in the simulator
+top_shape_sparse_KNOWN :=
+top_shape_sparse_time16_KNOWN :=
+top_shape_rates_time16_KNOWN :=
+top_shape_hot_KNOWN :=
+top_shape_hot_SIMS := sim
+top_shape_move_KNOWN :=
+top_shape_move_SIMS := sim

@@ -25,12 +25,16 @@ rtl/gtm_ingress_verdict.sv
 rtl/gtm_ingress.sv
 rtl/gtm_mcast.sv
 rtl/gtm_queue_manager.sv
+rtl/gtm_queue_shaper_wait.sv
 rtl/gtm_queue_shaper.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_stats_rmw.sv
 rtl/gtm_stats.sv
 rtl/gtm_sched.sv
 rtl/gtm_shaper_wheel.sv
+rtl/gtm_shaper_refill.sv
+rtl/gtm_shaper_open.sv
+rtl/gtm_shaper_nodes.sv
 rtl/gtm_shaper_lane.sv
 rtl/gtm_shaper.sv
 rtl/gtm_top.sv
