@@ -135,6 +135,9 @@ $(foreach test,$(MCAST_TESTS),$(eval mcast_$(test)_TOP := tb_mcast)\
   $(eval mcast_$(test)_FILES := dv/tb/tb_mcast.f)\
   $(eval mcast_$(test)_ARGS := +TEST=$(test)))
 mcast_random_ARGS += +packets=1000
+# A mutant that stops the enqueues is caught by the idle check after 200,000
+# cycles, which the unoptimized model of a mutant run needs time to reach
+mcast_random_TIMEOUT := 1500
 mcast_exhaust_ARGS += +packets=600
 TESTS += mcast_random_seed2 mcast_exhaust_seed2
 mcast_random_seed2_TOP := tb_mcast
@@ -256,8 +259,8 @@ top_pfc_lossless_lite_FILES := dv/tb/tb_lite.f
 top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
 
 # Top level: multicast, WRED and ECN, the counters and the queue commands
-FEATURE_TESTS := mcast mcast_rate mcast_exhaust mcast_flush mcast_xoff mcast_reserve wred stats \
-  cmds cmds_edges move move_edges cmds_random flush_full
+FEATURE_TESTS := mcast mcast_rate mcast_mixed mcast_mapping mcast_exhaust mcast_flush mcast_xoff \
+  mcast_reserve wred stats cmds cmds_edges move move_edges cmds_random flush_full flush_drops
 TESTS += $(FEATURE_TESTS:%=top_%)
 $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -267,6 +270,7 @@ top_mcast_ARGS += +packets=3000
 top_cmds_random_ARGS += +packets=3000
 top_wred_ARGS += +packets=3000
 top_stats_ARGS += +packets=3000
+top_mcast_mixed_TIMEOUT := 1800
 TESTS += top_cmds_random_seed2
 top_cmds_random_seed2_TOP := tb
 top_cmds_random_seed2_FILES := dv/tb/tb.f
