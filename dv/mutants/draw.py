@@ -188,9 +188,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
+    parser.add_argument("--lines", metavar="FIRST-LAST",
+                        help="draw only from these lines of each file")
+    parser.add_argument("--exact", action="store_true",
+                        help="leave out the files rtl/gtm_UNIT_*.sv")
     parser.add_argument("units", nargs="+", metavar="UNIT=TEST",
-                        help="unit (files rtl/gtm_UNIT.sv and rtl/gtm_UNIT_*.sv) and its test")
+                        help="unit (files rtl/gtm_UNIT.sv, rtl/gtm_UNIT_*.sv or rtl/lib/gtm_UNIT.sv)"
+                        " and its test")
     args = parser.parse_args()
+    first, last = 1, float("inf")
+    if args.lines:
+        first, _, last = args.lines.partition("-")
+        first, last = int(first), int(last)
 
     lines = TABLE.read_text().splitlines()
     rows = [line.split("\t") for line in lines if line and not line.startswith("#")][1:]
@@ -201,13 +210,16 @@ def main():
     details = {}
     for spec in args.units:
         unit, _, test = spec.partition("=")
-        paths = sorted({*ROOT.glob(f"rtl/gtm_{unit}.sv"), *ROOT.glob(f"rtl/gtm_{unit}_*.sv")})
+        paths = {*ROOT.glob(f"rtl/gtm_{unit}.sv"), *ROOT.glob(f"rtl/lib/gtm_{unit}.sv")}
+        if not args.exact:
+            paths |= set(ROOT.glob(f"rtl/gtm_{unit}_*.sv"))
+        paths = sorted(paths)
         if not test or not paths:
             sys.exit(f"draw.py: {spec}: expected UNIT=TEST with files rtl/gtm_{unit}*.sv")
         for path in paths:
             file = str(path.relative_to(ROOT))
             for number, kind, old, news in candidates(path):
-                if (file, old) in taken:
+                if (file, old) in taken or not first <= number <= last:
                     continue
                 key = f"{file}:{number}"
                 pool[kind].append(key)
@@ -221,7 +233,9 @@ def main():
     if len(picked) < args.count:
         print(f"draw.py: only {len(picked)} lines could take a fault", file=sys.stderr)
 
-    added = [f"# draw --seed {args.seed} --count {args.count} {' '.join(args.units)}"]
+    lines_option = f" --lines {args.lines}" if args.lines else ""
+    lines_option += " --exact" if args.exact else ""
+    added = [f"# draw --seed {args.seed} --count {args.count}{lines_option} {' '.join(args.units)}"]
     for key in picked:
         unit, file, number, kind, old, news, test = details[key]
         digest = hashlib.sha256(f"{args.seed}:{key}".encode()).digest()
