@@ -1061,6 +1061,7 @@ module tb_sched;
     @(posedge clk);
     if (init_done || qcfg_ready || act_ready) fail("ready during initialization");
     while (!init_done) @(posedge clk);
+    if (!act_ready) fail("initialization done while activations are refused");
     $display("initialization took %0d cycles", cyc);
 
     // Exact order of service on port 0 straight after reset, so that every
