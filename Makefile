@@ -121,7 +121,8 @@ COVERAGE_GOAL := 90
 # Reason for a figure below the goal, which then counts as a known failure
 COVERAGE_KNOWN :=
 COVERAGE_TESTS ?= $(COVERAGE_TOP_TESTS) $(COVERAGE_UNIT_TESTS)
-COVERAGE_TOP_TESTS ?= top_cmds_random top_mcast top_malformed top_pfc_stop
+COVERAGE_TOP_TESTS ?= top_cmds_random top_mcast top_malformed top_pfc_stop top_move_edges top_pfc_resume \
+  top_mcast_exhaust top_shape_flush top_shape_idle_time16
 COVERAGE_UNIT_TESTS ?= csr admission_wred stats cell_buffer ram_macros egress cell_refs queue_shaper wheel shaper_quick
 COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
 COVERAGE_CXX_OPT := -O0

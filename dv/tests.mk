@@ -298,6 +298,14 @@ top_shape_idle_time16_FILES := dv/tb/tb_time16.f
 top_shape_idle_time16_ARGS := +TEST=shape_idle +watchdog=1500000
 top_shape_idle_time16_SIMS := sim
 
+# Flushes of a shaped queue while it waits in the timing wheel
+TESTS += top_shape_flush
+top_shape_flush_TOP := tb
+top_shape_flush_FILES := dv/tb/tb.f
+top_shape_flush_C := $(GM_C)
+top_shape_flush_ARGS := +TEST=shape_flush
+top_shape_flush_SIMS := verilator sim
+
 # Queue shapers and the timing wheel at the top level. shape_rates runs the
 # seven rates at once over the full 850,000 cycles, with 64-byte and with
 # mixed packets. On the 16-bit counter the buckets are refreshed every

@@ -49,7 +49,7 @@ fi
       --exclusions dv/coverage/exclusions.txt --uncovered "$folder/uncovered.txt"
 } >"$log" 2>&1
 status=$?
-grep '^MEASURED' "$log" | sed 's/^/    /'
+grep -E '^(MEASURED|COVER) ' "$log" | sed 's/^/    /'
 measured=$(grep '^MEASURED' "$log" | sed 's/.*: //' | paste -sd ';' - | sed 's/;/; /g')
 missing=""
 ((${#left_out[@]})) && missing="; left out, since they did not pass: ${left_out[*]}"
@@ -63,6 +63,7 @@ case $status in
       verdict "failed coverage (goal) $measured$missing; log $log"
     fi
     ;;
+  4) verdict "failed coverage (cover) $measured$missing; cover points not hit, see $log" ;;
   *) verdict "failed coverage (error) the figures could not be computed; log $log" ;;
 esac
 exit 0

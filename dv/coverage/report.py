@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged Verilator coverage file."""
+"""Line and branch coverage of the RTL, and the testbench's cover points, from a
+merged Verilator coverage file."""
 
 import argparse
 import fnmatch
@@ -33,8 +34,10 @@ def read_points(path):
             for name in ("f", "l", "t"):
                 if name not in fields:
                     fail(f"{path}:{number}: point without field {name}")
+            # The bins of one covergroup line share its column, so they are
+            # told apart by their full name
             key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"],
-                   fields.get("o", ""))
+                   fields.get("h", "") if fields["t"] == "covergroup" else fields.get("o", ""))
             point = points.setdefault(key, [0, fields.get("S", fields["l"])])
             point[0] += int(match.group(2))
     return points
@@ -148,7 +151,11 @@ def main():
     branches = defaultdict(lambda: [0, 0])
     uncovered = defaultdict(list)
     covers = {}
+    bins = {}
     for (path, line, _, kind, what), (count, listed) in sorted(points.items()):
+        if kind == "covergroup":
+            bins[what] = bins.get(what, 0) + count
+            continue
         if not path.startswith("rtl/"):
             continue
         covered = count > 0
@@ -218,8 +225,20 @@ def main():
         for name, covered in sorted(covers.items()):
             if not covered:
                 print(f"  not hit: {name}")
+
+    # Cover points of the testbench, every bin of which must be hit
+    if not bins:
+        fail("no cover point of the testbench in the coverage data")
+    for name, count in sorted(bins.items()):
+        print(f"COVER {name}: {'hit ' + str(count) + ' times' if count else 'not hit'}")
+    unhit = [name for name, count in bins.items() if not count]
+    print(f"MEASURED cover points of the testbench: {len(bins) - len(unhit)} of {len(bins)} hit")
+
     missed = [name for name, figure in (("lines", line_figure), ("branches", branch_figure))
               if figure < args.goal]
+    if unhit:
+        print(f"cover points not hit: {' '.join(sorted(unhit))}")
+        sys.exit(4)
     if missed:
         print(f"coverage below the goal of {args.goal:g} %: {' and '.join(missed)}")
         sys.exit(3)

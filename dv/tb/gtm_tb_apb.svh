@@ -171,6 +171,7 @@ task automatic cmd_push(int opcode, int arg0, int arg1);
   cmd_arg0_value = arg0;
   cmd_arg1_value = arg1;
   reg_write(REG_CMD, opcode | (cmd_tag & 'hFF) << 8);
+  cover_command(opcode, arg0, arg1);
   cmd_tag++;
   cmd_outstanding++;
 endtask

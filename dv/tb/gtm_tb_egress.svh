@@ -125,6 +125,7 @@ task automatic receive_beat(int port);
       state.ok = 1'b0;
     end
     gm_pkt_recv(cycle, port, state.seq, state.qid, state.length, state.ok);
+    cover_packet_end(state.qid, state.length);
     egress_mark_check(port, state.seq);
     egress_packets++;
     egress_bytes += state.length;

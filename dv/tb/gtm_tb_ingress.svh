@@ -105,6 +105,7 @@ task automatic monitor_ingress();
     gm_pkt_sent(cycle, ingress_packet.seq, longint'(s_tuser),
                 ingress_packet.fault != FAULT_NONE && ingress_packet.fault != FAULT_MCAST);
     ingress_packets++;
+    cover_arrival(ingress_packet.qid);
     ingress_bytes += ingress_packet.length;
     if (ingress_first_accept < 0) ingress_first_accept = cycle;
   end

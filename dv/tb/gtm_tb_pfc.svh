@@ -76,7 +76,10 @@ task automatic monitor_flow_control();
       pfc_last_frame[port] = cycle;
       pfc_frames_sent++;
       for (int prio = 0; prio < NUM_CLASSES; prio++)
-        if (pfc_rx_enable[port][prio]) gm_pfc_frame(cycle, port, prio, int'(pfc_rx_quanta[port][prio]));
+        if (pfc_rx_enable[port][prio]) begin
+          cover_pfc_frame(port, prio, int'(pfc_rx_quanta[port][prio]));
+          gm_pfc_frame(cycle, port, prio, int'(pfc_rx_quanta[port][prio]));
+        end
     end
 
   if ($isunknown(pfc_xoff)) tb_error("o_pfc_xoff is unknown");
@@ -98,6 +101,7 @@ task automatic monitor_flow_control();
       void'(gm_pfc_start(cycle, port, queue_class[qid], seq));
       first_beat_cycle[port][queue_class[qid]] = cycle;
       first_beats[port][queue_class[qid]]++;
+      cover_departure(port, qid);
       void'(gm_shape_departure(cycle, qid, length));
       record_departure(port, queue_class[qid], length);
     end
@@ -114,4 +118,5 @@ task automatic set_shaper(int target, int qid, int port, int cls, longint rate, 
   reg_write(REG_CMD_ARG2, int'(rate));
   reg_write(REG_CMD_ARG3, burst | int'(shaped) << 24);
   cmd_push(OP_SET_SHAPER, qid | port << 16 | cls << 24, target << 24);
+  cover_shaper(target, qid, port, cls, rate, shaped);
 endtask

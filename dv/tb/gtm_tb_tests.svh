@@ -641,7 +641,7 @@ initial begin
     "fair_classes": test_fair(1'b1);
     "pfc_stop", "pfc_resume", "pfc_lossless", "pfc_unstarted", "pfc_lossy", "pfc_reset", "shape_rates",
         "shape_port", "shape_classes", "shape_idle", "shape_fair", "shape_commands", "shape_sparse", "shape_hot",
-        "shape_many", "shape_load", "shape_move": run_flow_shaping_test(test_name);
+        "shape_many", "shape_load", "shape_move", "shape_flush": run_flow_shaping_test(test_name);
     default: run_feature_test();
   endcase
   finish_test();

@@ -485,6 +485,54 @@ task automatic test_shape_move();
   cmd_collect(0);
 endtask
 
+// Flushes of a shaped queue while it waits in the wheel. The queue must send
+// again after each one, and the model counts every flushed packet and sees
+// none of them leave.
+task automatic test_shape_flush();
+  localparam int QID = 191;
+  localparam int PORT = 12;
+  localparam int CLASS = 1;
+  int flushes = 20;
+  longint longest = 0;
+  longint code = gm_shape_rate_code(100.0e6);
+
+  require_cmds();
+  void'($value$plusargs("flushes=%d", flushes));
+  enable_ports(1 << PORT);
+  create_queue(QID, PORT, CLASS);
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, code, 64 + CHARGE_OVERHEAD);
+  cmd_collect(0);
+
+  fork
+    keep_backlogged(QID, 6, 1, 64, 64, 4);
+    begin
+      // Each flush lands within 1,500 cycles of a departure, inside the
+      // wait of 2,856 cycles in the wheel
+      phase = "flushes of a queue in the wheel";
+      while (first_beats[PORT][CLASS] < 3) @(posedge clk);
+      for (int flush = 0; flush < flushes; flush++) begin
+        longint seen = first_beats[PORT][CLASS];
+        longint flushed_at;
+        while (first_beats[PORT][CLASS] == seen) @(posedge clk);
+        wait_cycles(random_range(RNG_TEST, 0, 1500));
+        flush_queue(QID);
+        cmd_collect(0);
+        flushed_at = cycle;
+        seen = first_beats[PORT][CLASS];
+        while (first_beats[PORT][CLASS] == seen && cycle - flushed_at < 20000) @(posedge clk);
+        if (first_beats[PORT][CLASS] == seen) tb_error("the queue sent nothing in 20,000 cycles after its flush");
+        if (cycle - flushed_at > longest) longest = cycle - flushed_at;
+      end
+      stop_traffic = 1'b1;
+    end
+  join
+
+  measured($sformatf("%0d flushes of a queue shaped to 100 Mb/s while in the wheel: %0d packets flushed, the next departure at most %0d cycles after a flush completed (a wait is 2,856 cycles)",
+                     flushes, gm_flushed(), longest));
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+endtask
+
 // Port shapers at 25 and 50 Gb/s on congested ports with two classes each,
 // next to unshaped ports, from 1,518-byte packets so that every departure
 // after a gap opens the bucket again
@@ -767,6 +815,7 @@ task automatic run_flow_shaping_test(string name);
     "shape_many": test_shape_many();
     "shape_load": test_shape_load();
     "shape_move": test_shape_move();
+    "shape_flush": test_shape_flush();
     "shape_port": test_shape_port();
     "shape_classes": test_shape_classes();
     "shape_idle": test_shape_idle();

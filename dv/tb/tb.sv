@@ -157,6 +157,7 @@ module tb
     end
     if (occ_adm_valid) begin
       adm_events++;
+      cover_admission(occ_adm);
       void'(gm_adm(cycle, longint'(occ_adm)));
     end
     if (occ_rel_valid) begin
@@ -203,5 +204,6 @@ module tb
 `include "gtm_tb_tests_mcast.svh"
 `include "gtm_tb_tests_wred.svh"
 `include "gtm_tb_tests_cmds.svh"
+`include "gtm_tb_cover.svh"
 
 endmodule
