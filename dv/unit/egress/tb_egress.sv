@@ -436,9 +436,19 @@ module tb_egress;
     end
     for (int n = 0; n < NUM_NODES; n++) pend_cnt[n] = 0;
     repeat (5) @(posedge clk);
+    if (init_done !== 1'b0) begin
+      $display("TEST FAILED: initialization done in reset");
+      $finish;
+    end
     rst_n <= 1;
     @(posedge clk);
-    while (!init_done) @(posedge clk);
+    for (int wait_cycles = 0; !init_done; wait_cycles++) begin
+      if (wait_cycles == 16) begin
+        $display("TEST FAILED: initialization not done 16 cycles after reset");
+        $finish;
+      end
+      @(posedge clk);
+    end
 
     for (int cyc = 0; cyc < cycles_total; cyc++) begin
       @(negedge clk);
