@@ -221,6 +221,8 @@ $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
 top_smoke_SIMS := verilator sim
 top_smoke_RANDOM_START := gtm_top
 top_random_ARGS += +packets=3000
+# Its coverage run at -O0 takes about 15 minutes
+top_random_TIMEOUT := 1800
 top_malformed_ARGS += +packets=500
 top_exhaust_ARGS += +packets=1500
 top_reset_ARGS += +packets=1000
@@ -303,7 +305,7 @@ TESTS += top_shape_flush
 top_shape_flush_TOP := tb
 top_shape_flush_FILES := dv/tb/tb.f
 top_shape_flush_C := $(GM_C)
-top_shape_flush_ARGS := +TEST=shape_flush
+top_shape_flush_ARGS := +TEST=shape_flush +flushes=6
 top_shape_flush_SIMS := verilator sim
 
 # Queue shapers and the timing wheel at the top level. shape_rates runs the

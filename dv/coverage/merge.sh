@@ -3,6 +3,9 @@
 # write the verdict of the figures against the goal
 #
 # usage: merge.sh RESULT COVERAGE_DIR GOAL KNOWN_REASON TEST...
+#
+# COVER_KNOWN names covergroups or bins that may stay unhit, for the reason
+# in COVER_REASON.
 set -uo pipefail
 
 result=$1
@@ -46,7 +49,8 @@ fi
     rm -rf "$folder/annotated" &&
     verilator_coverage --annotate "$folder/annotated" "$folder/merged.dat" >/dev/null &&
     python3 dv/coverage/report.py "$folder/merged.dat" --goal "$goal" \
-      --exclusions dv/coverage/exclusions.txt --uncovered "$folder/uncovered.txt"
+      --exclusions dv/coverage/exclusions.txt --uncovered "$folder/uncovered.txt" \
+      --known-unhit "${COVER_KNOWN-}"
 } >"$log" 2>&1
 status=$?
 grep -E '^(MEASURED|COVER) ' "$log" | sed 's/^/    /'
@@ -64,6 +68,7 @@ case $status in
     fi
     ;;
   4) verdict "failed coverage (cover) $measured$missing; cover points not hit, see $log" ;;
+  5) verdict "known coverage (cover) $measured$missing; known failure: ${COVER_REASON-}" ;;
   *) verdict "failed coverage (error) the figures could not be computed; log $log" ;;
 esac
 exit 0

@@ -111,6 +111,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--goal", type=float, required=True)
     parser.add_argument("--uncovered", required=True)
+    parser.add_argument("--known-unhit", default="",
+                        help="covergroups or bins that may stay unhit, separated by spaces")
     args = parser.parse_args()
 
     points = read_points(args.merged)
@@ -236,12 +238,18 @@ def main():
 
     missed = [name for name, figure in (("lines", line_figure), ("branches", branch_figure))
               if figure < args.goal]
+    known = set(args.known_unhit.split())
+    unknown = [name for name in unhit
+               if name not in known and name.split(".")[0] not in known]
     if unhit:
         print(f"cover points not hit: {' '.join(sorted(unhit))}")
+    if unknown:
         sys.exit(4)
     if missed:
         print(f"coverage below the goal of {args.goal:g} %: {' and '.join(missed)}")
         sys.exit(3)
+    if unhit:
+        sys.exit(5)
 
 
 if __name__ == "__main__":
