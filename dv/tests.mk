@@ -147,18 +147,12 @@ mcast_exhaust_seed2_FILES := dv/tb/tb_mcast.f
 mcast_exhaust_seed2_ARGS := +TEST=exhaust +packets=600
 mcast_exhaust_seed2_SEED := 2
 
-# Flow control: pause timers at every accumulator phase, XOFF, reset. pfc is
-# the short run that the unit's mutant rows point at, because a row's test
-# runs unoptimized, and pfc_long and pfc_seed2 are the full runs.
-TESTS += pfc pfc_long pfc_seed2
+# Flow control: pause timers at every accumulator phase, XOFF, reset
+TESTS += pfc pfc_seed2
 pfc_TOP := tb_pfc
 pfc_FILES := dv/unit/pfc/tb_pfc.f
 pfc_SEED := 1
-pfc_ARGS := +cycles=40000 +sweep=40000
 pfc_SIMS := verilator sim
-pfc_long_TOP := tb_pfc
-pfc_long_FILES := dv/unit/pfc/tb_pfc.f
-pfc_long_SEED := 1
 pfc_seed2_TOP := tb_pfc
 pfc_seed2_FILES := dv/unit/pfc/tb_pfc.f
 pfc_seed2_SEED := 2
