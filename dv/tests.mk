@@ -217,6 +217,8 @@ $(foreach test,$(TOP_TESTS),$(eval top_$(test)_TOP := tb)\
 top_smoke_SIMS := verilator sim
 top_smoke_RANDOM_START := gtm_top
 top_random_ARGS += +packets=3000
+# Its coverage run at -O0 takes about 15 minutes
+top_random_TIMEOUT := 1800
 top_malformed_ARGS += +packets=500
 top_exhaust_ARGS += +packets=1500
 top_reset_ARGS += +packets=1000
@@ -309,6 +311,13 @@ top_shape_close50_ARGS := +TEST=shape_close +rate=50 +cir
 top_shape_close100_ARGS := +TEST=shape_close +rate=100
 top_shape_close100_cir_ARGS := +TEST=shape_close +rate=100 +cir_only
 top_shape_close50_mixed_ARGS := +TEST=shape_close +rate=50 +cir +length_max=1518
+# Flushes of a shaped queue while it waits in the timing wheel
+TESTS += top_shape_flush
+top_shape_flush_TOP := tb
+top_shape_flush_FILES := dv/tb/tb.f
+top_shape_flush_C := $(GM_C)
+top_shape_flush_ARGS := +TEST=shape_flush +flushes=6
+top_shape_flush_SIMS := verilator sim
 
 # Queue shapers and the timing wheel at the top level. shape_rates runs the
 # seven rates at once over the full 850,000 cycles, with 64-byte and with

@@ -3,6 +3,9 @@
 # write the verdict of the figures against the goal
 #
 # usage: merge.sh RESULT COVERAGE_DIR GOAL KNOWN_REASON TEST...
+#
+# COVER_KNOWN names covergroups or bins that may stay unhit, for the reason
+# in COVER_REASON.
 set -uo pipefail
 
 result=$1
@@ -46,10 +49,11 @@ fi
     rm -rf "$folder/annotated" &&
     verilator_coverage --annotate "$folder/annotated" "$folder/merged.dat" >/dev/null &&
     python3 dv/coverage/report.py "$folder/merged.dat" --goal "$goal" \
-      --exclusions dv/coverage/exclusions.txt --uncovered "$folder/uncovered.txt"
+      --exclusions dv/coverage/exclusions.txt --uncovered "$folder/uncovered.txt" \
+      --known-unhit "${COVER_KNOWN-}"
 } >"$log" 2>&1
 status=$?
-grep '^MEASURED' "$log" | sed 's/^/    /'
+grep -E '^(MEASURED|COVER) ' "$log" | sed 's/^/    /'
 measured=$(grep '^MEASURED' "$log" | sed 's/.*: //' | paste -sd ';' - | sed 's/;/; /g')
 missing=""
 ((${#left_out[@]})) && missing="; left out, since they did not pass: ${left_out[*]}"
@@ -63,6 +67,8 @@ case $status in
       verdict "failed coverage (goal) $measured$missing; log $log"
     fi
     ;;
+  4) verdict "failed coverage (cover) $measured$missing; cover points not hit, see $log" ;;
+  5) verdict "known coverage (cover) $measured$missing; known failure: ${COVER_REASON-}" ;;
   *) verdict "failed coverage (error) the figures could not be computed; log $log" ;;
 esac
 exit 0
