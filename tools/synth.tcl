@@ -52,7 +52,12 @@ read_sdc $sdc
 # Buffer trees for nets that reach many macro tiles, which are otherwise left
 # to layout and would be timed unbuffered
 set_layout_estimate -figures {pin_trees 16}
-synthesize -effort 2 -goal speed
+# Inner stages for the equivalence checker, where the caller asks for them
+set stages {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set stages [list -stages $::env(SYNTH_STAGES)]
+}
+synthesize -effort 2 -goal speed {*}$stages
 write_netlist [file join $out_dir gtm_top.v]
 
 # Summary in plain words; the worst thousand endpoints are printed below it

@@ -28,3 +28,33 @@ SYNTH_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(3) $(2) $(JOBS) $(4) >$(1
   && { ! grep -m5 'SDC-002' $(1)/synth.log || { echo "constraints not applied, see $(1)/synth.log"; false; }; } \
   && sed -n '/^SYNTH-PATHS-BEGIN$$/,/^SYNTH-PATHS-END$$/p' $(1)/synth.log \
      | sed -n 's/^Endpoint \(.*\), slack \([^,]*\), from \(.*\)$$/path \2 \3 \1/p' >>$(1)/summary.txt
+
+# Synthesis as SYNTH_RUN, with the inner stages that guide the equivalence
+# checker written to folder $(1)/stages
+SYNTH_RUN_STAGED = SYNTH_STAGES=$(1)/stages $(SYNTH_RUN)
+
+# Layout through the stock flow of OpenROAD-flow-scripts, with the router in
+# place of OpenROAD. $(1) work folder, $(2) config, $(3) netlist, $(4) folder
+# of the config's SDC and hooks, $(5) threads. The flow's synthesis step only
+# copies the netlist.
+LAYOUT_RUN = env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp \
+  OPENROAD_EXE=$$(command -v laypnr) \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) \
+  GTM_NETLIST=$(abspath $(3)) GTM_PNR_DIR=$(abspath $(4)) NUM_CORES=$(5) finish
+
+# Equivalence of the netlist $(3) to the RTL of file list $(2), in folder $(1),
+# with Liberty files $(4) and the stages of its synthesis in folder $(5). The
+# checker refuses inputs in its working folder, so they go one folder below.
+EQCHECK_RUN = rm -rf $(1) && mkdir -p $(1)/in \
+  && cp $(3) $(1)/in/gtm_top.v && cp -r $(5) $(1)/in/stages \
+  && gatesyn ref --top $(TOP) -D GTM_MACROS $(foreach lib,$(4),--lib $(lib)) \
+     --findings $(1)/in/findings.txt -o $(1)/in/ref.v -f $(2) >$(1)/ref.log 2>&1 \
+  && tools/eqcheck_job.sh $(1)/in $(TOP) i_clk $(4) >$(1)/job.yaml \
+  && cd $(1) && eqcheck --config job.yaml >eqcheck.log 2>&1
+
+# Gate-level run of one test: the netlist $(2) with the PDK's cell models
+# $(3) and the testbench list $(1), from unknown register values, without
+# timing. $(4) C files, $(5) seed, $(6) plusargs.
+GATESIM_RUN = poppy sim --top tb -f $(1) -DGTM_NETLIST $(2) $(3) $(4) -nospecify \
+  --seed $(5) --threads 1 --build-threads $(JOBS) $(6)

@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# Job file of the equivalence checker, printed on stdout. Arguments: input
+# folder (one below the checker's working folder), top, clock, Liberty files.
+set -euo pipefail
+inputs=$(basename "$1")
+top=$2
+clock=$3
+shift 3
+
+libraries=""
+for library in "$@"; do
+  libraries+="${libraries:+, }'$(realpath "$library")'"
+done
+
+cat <<JOB
+input_paths:
+  - ['$inputs/ref.v', '$inputs/ref.v.boxes']
+  - ['$inputs/gtm_top.v', '$inputs/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$libraries]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['$clock']
+hints: ['$inputs/stages']
+report_json: 'report.json'
+budget_wall_s: 5400
+threads: 4
+JOB
