@@ -10,6 +10,10 @@ INDEX = re.compile(r"\[\d+\]")
 CELL_TAG = re.compile(r"\$[^/]*")
 
 
+def fail(message):
+    sys.exit(f"report.py: {message}")
+
+
 def endpoint(name):
     # Every tile of a RAM and every bit or copy of a register or port ends the
     # same path, so name the RAM, register or port once
