@@ -51,6 +51,10 @@ module tb
   logic occ_rel_valid;
   occ_rel_t occ_rel;
 
+  // A synthesized netlist has its parameters built in
+`ifdef GTM_NETLIST
+  gtm_top dut (
+`else
   gtm_top #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_CELLS(NUM_CELLS),
@@ -59,6 +63,7 @@ module tb
       .WRED_EN(WRED_EN),
       .MCAST_EN(MCAST_EN)
   ) dut (
+`endif
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_s_tvalid(s_tvalid),
