@@ -26,7 +26,7 @@ def ram_of(instance):
     return instance.split(".g_macro.")[0] if ".g_macro." in instance else instance
 
 
-def main(path):
+def main(path, build):
     try:
         lines = open(path).read().splitlines()
     except OSError as error:
@@ -59,7 +59,7 @@ def main(path):
     if not shapes:
         fail(f"no macros in {path}")
 
-    print("Full build at 425 MHz, slow corner, as printed by make synth")
+    print(f"{build.capitalize()} build at 425 MHz, slow corner, after synthesis")
     print()
     print(f"Worst setup slack      {figures['worst_slack']:10.1f} ps")
     print(f"Total negative slack   {figures['total_negative_slack']:10.1f} ps")
@@ -90,6 +90,6 @@ def main(path):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 2:
-        fail("usage: report.py SUMMARY")
-    main(sys.argv[1])
+    if len(sys.argv) not in (2, 3):
+        fail("usage: report.py SUMMARY [BUILD]")
+    main(sys.argv[1], sys.argv[2] if len(sys.argv) == 3 else "full")
