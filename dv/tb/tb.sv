@@ -101,6 +101,22 @@ module tb
 
   always #1 clk = ~clk;
 
+`ifdef GTM_NETLIST
+  // Every net of the netlist in the last cycles of the first reset, for the
+  // check that each register that the reset leaves unknown holds data only
+  initial begin
+    string dump_path;
+    if ($value$plusargs("reset_dump=%s", dump_path)) begin
+      repeat (6) @(negedge clk);
+      if (rst_n) $error("reset ended before the register dump");
+      $dumpfile(dump_path);
+      $dumpvars(0, dut);
+      @(negedge clk);
+      $dumpoff;
+    end
+  end
+`endif
+
 `include "gtm_tb_common.svh"
 `include "gtm_tb_ingress.svh"
 `include "gtm_tb_egress.svh"
