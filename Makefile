@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 600
 include tools/tools.mk
 include dv/tests.mk
 
-.PHONY: all ci lint elab test mutants coverage formal synth check-tools clean FORCE
+.PHONY: all ci lint elab test mutants coverage formal synth pnr eqcheck gates check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -184,6 +184,61 @@ synth:
 	@echo "synthesizing the full build, log in $(SYNTH_DIR)/synth.log"
 	@$(call SYNTH_RUN,$(SYNTH_DIR),rtl/gtm_full.f,syn/gtm.sdc,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 	@set -o pipefail; python3 syn/report.py $(SYNTH_DIR)/summary.txt | tee $(SYNTH_DIR)/report.txt
+
+# The reduced build synthesized for layout, for the equivalence check and for
+# the gate-level run, all outside CI
+REDUCED_DIR := $(BUILD)/reduced
+REDUCED_NETLIST := $(REDUCED_DIR)/gtm_top.v
+RTL_SOURCES := $(filter %.sv,$(shell cat rtl/gtm.f))
+
+$(REDUCED_NETLIST): $(RTL_SOURCES) rtl/gtm.f rtl/gtm_reduced.f syn/gtm.sdc tools/synth.tcl
+	@test -n "$(SYNTH_MACRO_LIBS)" || { echo "no macro libraries in $(LIB_DIR)"; exit 1; }
+	@rm -rf $(REDUCED_DIR) && mkdir -p $(REDUCED_DIR)
+	@echo "synthesizing the reduced build, log in $(REDUCED_DIR)/synth.log"
+	@$(call SYNTH_RUN_STAGED,$(REDUCED_DIR),rtl/gtm_reduced.f,syn/gtm.sdc,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
+	@set -o pipefail; python3 syn/report.py $(REDUCED_DIR)/summary.txt reduced | tee $(REDUCED_DIR)/report.txt
+
+# Layout of the reduced build
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 4
+
+pnr: $(REDUCED_NETLIST)
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	@echo "laying out the reduced build, log in $(PNR_DIR)/flow.log"
+	@$(call LAYOUT_RUN,$(PNR_DIR),pnr/config.mk,$(REDUCED_NETLIST),pnr,$(PNR_CORES)) >$(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/flow.log; exit 1; }
+	@set -o pipefail; python3 pnr/report.py $(PNR_DIR)/reports/asap7/gtm_reduced/base \
+	  | tee $(PNR_DIR)/report.txt
+
+# Equivalence of the reduced netlist to the RTL
+EQCHECK_DIR := $(BUILD)/eqcheck
+
+eqcheck: $(REDUCED_NETLIST)
+	@echo "checking the reduced netlist against the RTL, log in $(EQCHECK_DIR)/eqcheck.log"
+	@$(call EQCHECK_RUN,$(EQCHECK_DIR),rtl/gtm_reduced.f,$(REDUCED_NETLIST),$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),$(REDUCED_DIR)/stages) \
+	  && echo "equivalent" || { tail -20 $(EQCHECK_DIR)/eqcheck.log; echo "not proved equivalent"; exit 1; }
+
+# Gate-level run of the reduced netlist from unknown register values. The
+# first test also dumps every net in the reset, and gates.reset checks that
+# each register left unknown is one of dv/gates/unreset.txt.
+GATES_DIR := $(BUILD)/gates
+GATES_TESTS ?= top_smoke top_random_reduced
+GATES_TIMEOUT ?= 7200
+GATES_DUMP := $(GATES_DIR)/reset.vcd
+CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+$(RESULTS)/gates.%: $(REDUCED_NETLIST) FORCE
+	@mkdir -p $(GATES_DIR)
+	@dv/check.sh $@ -t '$(SIM_ERROR_RE)' -s $(GATES_TIMEOUT) -- \
+	  $(call GATESIM_RUN,dv/tb/tb_gates.f,$(REDUCED_NETLIST),$(CELL_MODELS),$($*_C),$(call test_seed,$*),\
+	    +seed=$(call test_seed,$*) $($*_ARGS) $(if $(filter $*,$(firstword $(GATES_TESTS))),+reset_dump=$(GATES_DUMP)))
+
+$(RESULTS)/gates_reset: $(RESULTS)/gates.$(firstword $(GATES_TESTS))
+	@dv/check.sh $@ -- python3 dv/gates/unreset.py $(REDUCED_NETLIST) $(GATES_DUMP) tb.dut dv/gates/unreset.txt
+	@head -1 $@.log | sed 's/^/    /'
+
+gates: $(GATES_TESTS:%=$(RESULTS)/gates.%) $(RESULTS)/gates_reset
+	@dv/summary.sh $^
 
 # Everything that CI runs, with one closing count
 CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(MUTANT_CHECKS) \
