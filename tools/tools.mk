@@ -36,11 +36,13 @@ SYNTH_RUN_STAGED = SYNTH_STAGES=$(1)/stages $(SYNTH_RUN)
 # Layout through the stock flow of OpenROAD-flow-scripts, with the router in
 # place of OpenROAD. $(1) work folder, $(2) config, $(3) netlist, $(4) folder
 # of the config's SDC and hooks, $(5) threads. The flow's synthesis step only
-# copies the netlist. The virtual clock of the port delays follows the arrival
-# of the clock tree at the registers, so that the ports are timed against
-# neighbours with a like tree.
+# copies the netlist. From clock tree synthesis on, the virtual clock of the
+# port delays follows the arrival of the tree at the registers, so that the
+# ports are timed against neighbours with a like tree. The router's own flow
+# variable for this did not act on a run resumed at that step, so a hook
+# does it.
 LAYOUT_RUN = env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp \
-  OPENROAD_EXE=$$(command -v laypnr) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  OPENROAD_EXE=$$(command -v laypnr) PRE_CTS_TCL=$(abspath tools/pnr_align_ports.tcl) \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) \
   GTM_NETLIST=$(abspath $(3)) GTM_PNR_DIR=$(abspath $(4)) NUM_CORES=$(5) finish
