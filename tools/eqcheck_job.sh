@@ -2,10 +2,18 @@
 # Job file of the equivalence checker, printed on stdout. Arguments: input
 # folder (one below the checker's working folder), top, clock, Liberty files.
 set -euo pipefail
+findings=$1/findings.txt
 inputs=$(basename "$1")
 top=$2
 clock=$3
 shift 3
+
+# An x of the reference (findings x, undriven, full_case, parallel_case) lets
+# any value of the netlist pass there, as the reference writer advises
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$findings"; then
+  golden_x=dont_care
+fi
 
 libraries=""
 for library in "$@"; do
@@ -20,7 +28,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libraries]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['$clock']
 hints: ['$inputs/stages']
