@@ -51,6 +51,10 @@ module tb
   logic occ_rel_valid;
   occ_rel_t occ_rel;
 
+  // A synthesized netlist has its parameters built in
+`ifdef GTM_NETLIST
+  gtm_top dut (
+`else
   gtm_top #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_CELLS(NUM_CELLS),
@@ -59,6 +63,7 @@ module tb
       .WRED_EN(WRED_EN),
       .MCAST_EN(MCAST_EN)
   ) dut (
+`endif
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_s_tvalid(s_tvalid),
@@ -95,6 +100,22 @@ module tb
   );
 
   always #1 clk = ~clk;
+
+`ifdef GTM_NETLIST
+  // Every net of the netlist in the last cycles of the first reset, for the
+  // check that each register that the reset leaves unknown holds data only
+  initial begin
+    string dump_path;
+    if ($value$plusargs("reset_dump=%s", dump_path)) begin
+      repeat (6) @(negedge clk);
+      if (rst_n) $error("reset ended before the register dump");
+      $dumpfile(dump_path);
+      $dumpvars(0, dut);
+      @(negedge clk);
+      $dumpoff;
+    end
+  end
+`endif
 
 `include "gtm_tb_common.svh"
 `include "gtm_tb_ingress.svh"
