@@ -17,6 +17,7 @@ root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
 units=$here/units.txt
 waivers=$here/waivers.txt
+unkilled=$here/unkilled.txt
 
 rows() { grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && NF >= 8'; }
 enabled_units() { sed 's/#.*//' "$units" | awk 'NF { print $1 }'; }
@@ -100,12 +101,20 @@ case ${status-}:${cause-} in
     if [[ -n $reason ]]; then
       verdict "known $name (survived) $label; waived: $reason"
     fi
+    reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$unkilled" 2>/dev/null)
+    if [[ -n $reason ]]; then
+      verdict "known $name (survived) $label survives $test; not killed yet: $reason"
+    fi
     verdict "failed $name (survived) $label survives $test"
     ;;
   *:"(build)")
     verdict "failed $name (build) $label does not build, so the row is to be removed; log $work/src/build"
     ;;
   *:"(timeout)")
+    reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$unkilled" 2>/dev/null)
+    if [[ -n $reason ]]; then
+      verdict "known $name (timeout) $label ran into the wall-clock limit, which is no kill; not killed yet: $reason"
+    fi
     verdict "failed $name (timeout) $label ran into the wall-clock limit, which is no kill"
     ;;
   failed:* | known:*)
