@@ -264,8 +264,9 @@ part it needs is named.
        an error for any pop from a closed bucket), queue bucket unit tests
        ``queue_shaper`` and ``queue_shaper_narrow`` (every gate against the
        exact level, deferred charges and voids counted) and top-level test
-       ``shape_hot``. The top-level tests of lone queues at 25, 50 and
-       100 Gb/s one at a time are not registered yet.
+       ``shape_hot``. Top-level tests ``shape_loop`` (lone queues at 25, 50
+       and 100 Gb/s with 64-byte packets one at a time, and waits just past
+       the soon window and the rejoin lead) and ``shape_loop_together``.
    * - R22
      - A 1 Mb/s queue with a 1 MiB burst stores a full cycle 3.57e9 cycles
        ahead, which a 32-bit counter reads as past, so 1 MiB leaves at line
@@ -276,8 +277,9 @@ part it needs is named.
        and a wait in the wheel is cut at a quarter of the counter.
      - Unit test ``queue_shaper_narrow`` (16-bit counter, cut waits, every
        level against the exact one) and top-level test ``shape_sparse`` (a
-       1 Mb/s bucket after 330,000 idle cycles). The largest burst at
-       1 Mb/s across many wraps has no test yet.
+       1 Mb/s bucket after 330,000 idle cycles) and ``shape_sparse_time16``
+       (across wraps of a 16-bit counter). The largest burst at 1 Mb/s
+       across many wraps has no test yet.
    * - R23
      - A queue shaped to 25 Gb/s with a burst of one charge beside an
        unshaped queue with a quantum of 9,216 sends one packet per round of
@@ -287,8 +289,9 @@ part it needs is named.
        it stays at the head and the class is held, with others it waits in
        the wheel and comes back to the front.
      - Unit test ``sched_shape`` (a class of two shaped and two unshaped
-       queues). The top-level test of a shaped queue beside a large quantum
-       is not registered yet.
+       queues) and top-level test ``shape_beside`` (a 25 Gb/s queue beside
+       a quantum of 9,216, rate within 0.05 % with the burst that the
+       specification states, and the fairness bound for both).
    * - R24
      - A ``SET_SHAPER`` of a 1 Mb/s queue waiting after a jumbo packet has
        no effect for 74 ms, and a closed 100 Gb/s queue set to 1 Mb/s later
@@ -298,5 +301,7 @@ part it needs is named.
        flight comes back at once. Its generation tag changes, so its older
        wheel entry is dropped when it returns.
      - Top-level test ``shape_move`` (moves of a queue that waits in the
-       wheel). The top-level tests of settings of waiting queues are not
-       registered yet.
+       wheel), ``shape_wait_cmds`` (moves, flushes and deletes of waiting
+       queues), ``shape_reset`` and ``shape_set`` (settings up and down
+       while held, in flight and in the wheel), which fails on the wheel's
+       assertions and is listed in the README's known issues.
