@@ -1048,6 +1048,18 @@ result when its bucket is set comes back at once, since the setting fills
 the bucket. The queue's generation tag changes, so its older entry in the
 wheel is dropped when it returns, and the queue never comes back twice.
 
+The tag has one bit, so a queue can have only one older entry in the wheel.
+A setting that meets a queue in the wheel while the older entry left by an
+earlier setting is still there does not bring it back. The queue stays until
+its own entry returns, and it is then served with the new setting. That wait
+began under the setting before, so it ends at most ``ceil((L + OVERHEAD) / R)``
+cycles after the completion, with ``L`` the packet that closed the bucket and
+``R`` the rate it was charged at. For example, take a queue that a setting
+brings back from the wheel at 100 Mb/s with a burst of 84 bytes. Its next
+64-byte packet (``OVERHEAD`` 20) closes the bucket for 2,856 cycles. A
+second setting within that wait, while the first one's entry is still in
+the wheel, can leave the queue waiting up to 2,856 cycles.
+
 The departure of a shaped packet is its dequeue decision. For a lone
 backlogged queue on its port (every other bucket unshaped or open, the
 port's ready held high, no other traffic on the port), the decision of
@@ -1081,7 +1093,9 @@ bytes.
 
 After a ``SET_SHAPER`` of a queue completes, the bound starts again: the
 completion takes the place of ``I(0)``, and a backlogged queue whose new
-bucket is full is decided at most 8 cycles after it.
+bucket is full is decided at most 8 cycles after it. For a queue that the
+setting leaves in the wheel (see above), the open cycle of its wait takes
+the place of the completion.
 
 A queue that waits out of its list waits in a timing wheel. The wheel has a
 fine level of 512 one-cycle lists and a coarse level of 256 windows of 256

@@ -369,7 +369,9 @@ module gtm_queue_sched
   logic             [  NUM_QUEUES-1:0] cut_r;
   logic             [  NUM_QUEUES-1:0] front_r;
   logic [WHEEL_TAG_W-1:0]              tag_r              [NUM_QUEUES];
+  logic             [  NUM_QUEUES-1:0] stale_r;
   logic                                expire_current;
+  logic                                stale_drop;
   logic                                set_refile;
   logic                                set_rejoin_valid_r;
   qid_t                                set_rejoin_qid_r;
@@ -1148,6 +1150,7 @@ module gtm_queue_sched
   // An expiry whose tag is not its queue's current one is stale, left by a
   // setting that brought the queue back early, and is dropped.
   assign expire_current = i_expire_tag == tag_r[qaddr_t'(i_expire_qid)];
+  assign stale_drop = i_expire_valid && !expire_current;
   assign expire_rejoin = !cut_r[qaddr_t'(i_expire_qid)];
   assign o_expire_ready = !expire_current
       || !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready);
@@ -1169,9 +1172,14 @@ module gtm_queue_sched
   // A setting of a queue that waits in the wheel brings it back at once: the
   // bucket is full again. Its tag changes, so that its entry in the wheel
   // is dropped when it returns. A queue in flight meets the setting through
-  // its closed reply, which then names a past cycle.
+  // its closed reply, which then names a past cycle. While that stale entry
+  // is still out, a further setting leaves the queue in the wheel until its
+  // own entry returns. With one tag bit, flipping the tag again would file
+  // the queue under the node of the stale entry, which would then return as
+  // a current one.
   assign set_refile = i_set_done && wheel_r[qaddr_t'(i_set_qid)]
-      && !(expire_take && i_expire_qid == i_set_qid);
+      && !(expire_take && i_expire_qid == i_set_qid)
+      && (!stale_r[qaddr_t'(i_set_qid)] || stale_drop && i_expire_qid == i_set_qid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1194,6 +1202,21 @@ module gtm_queue_sched
       tag_r[qaddr_t'(i_set_qid)] <= tag_r[qaddr_t'(i_set_qid)] + 1'b1;
     end
   end
+
+  // Queues with a stale entry out in the wheel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else begin
+      if (stale_drop) begin
+        stale_r[qaddr_t'(i_expire_qid)] <= 1'b0;
+      end
+      if (set_refile) begin
+        stale_r[qaddr_t'(i_set_qid)] <= 1'b1;
+      end
+    end
+  end
+
   // Queues back from the wheel, whose buckets open when the mark leaves.
   // The update keeps such a queue listed, also one cycle after the mark
   // left, while the bucket flag is written.
@@ -1469,6 +1492,10 @@ module gtm_queue_sched
   a_expire_from_wheel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_expire_valid && expire_current |-> wheel_r[qaddr_t'(i_expire_qid)]);
+
+  a_stale_drop_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stale_drop |-> stale_r[qaddr_t'(i_expire_qid)]);
 
   a_opened_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
