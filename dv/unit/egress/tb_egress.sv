@@ -305,6 +305,36 @@ module tb_egress;
     end
   end
 
+  // Beat arbiter order. The requests are read inside the design, because a
+  // port's request also depends on its beat FIFO, and the port granted must
+  // be the first requester at or after the one past the last winner, wrapping
+  // around. The grant shows as the port of the next beat on the stream.
+  int rr_next = 0;
+  int rr_expect = -1;
+  int n_grant_checks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_next = 0;
+      rr_expect = -1;
+    end else begin
+      automatic logic [NUM_PORTS-1:0] requests = dut.u_beats.req;
+      automatic int winner = -1;
+      if (rr_expect >= 0) begin
+        if (!m_tvalid || int'(m_tdest) != rr_expect)
+          fail($sformatf("beat arbiter granted port %0d, round robin gives port %0d",
+                         m_tvalid ? int'(m_tdest) : -1, rr_expect));
+        n_grant_checks++;
+      end
+      for (int k = 0; k < NUM_PORTS && winner < 0; k++) begin
+        automatic int p = (rr_next + k) % NUM_PORTS;
+        if (requests[p]) winner = p;
+      end
+      rr_expect = winner;
+      if (winner >= 0) rr_next = (winner + 1) % NUM_PORTS;
+    end
+  end
+
   // Output checks
   int pend_total;
   int stats_first_paused;
@@ -469,6 +499,8 @@ module tb_egress;
     $display("packets %0d beats %0d releases %0d frees %0d in %0d cycles (beats per cycle %0.3f)",
              sent_pkts, sent_beats, rels, frees, cycles_total, real'(sent_beats) / cycles_total);
     $display("order checks %0d take checks %0d cancels with retire %0d resets %0d", n_order_checks, n_take_checks, n_cancel_started, n_resets);
+    $display("beat arbiter grants checked %0d", n_grant_checks);
+    if (n_grant_checks == 0) fail("no grant of the beat arbiter was checked");
     $display("cancels %0d dead beats %0d staged drops %0d aborts %0d stalls %0d", n_cancel, n_dead, n_drop, n_abort, n_stall);
     $display("MEASURED egress packets marked: %0d, with the mark in the second beat: %0d, left unmarked: %0d",
              n_marked, n_marked_second, n_unmarkable);
