@@ -50,6 +50,10 @@ module tb_sched;
   logic                                   peek_more;
   logic                                   peek_present;
   logic                                   pop_valid;
+  logic                                   frozen_valid = 1'b0;
+  qid_t                                   frozen_qid = '0;
+  int                                     frozen_pops = 0;
+  int                                     frozen_picks = 0;
   qid_t                                   pop_qid;
   logic                                   pop_desc_valid;
   desc_t                                  pop_desc;
@@ -88,8 +92,8 @@ module tb_sched;
       .o_pop_qid        (pop_qid),
       .i_pop_desc_valid (pop_desc_valid),
       .i_pop_desc       (pop_desc),
-      .i_frozen_valid   (1'b0),
-      .i_frozen_qid     ('0),
+      .i_frozen_valid   (frozen_valid),
+      .i_frozen_qid     (frozen_qid),
       .i_pick_hold      (1'b0),
       .o_move_done      (),
       .i_pause          (pause),
@@ -453,10 +457,16 @@ module tb_sched;
     if (pop_valid && sh_on[int'(pop_qid)] && qm_q[int'(pop_qid)].size() != 0)
       shape_pop(int'(pop_qid), qm_q[int'(pop_qid)][0].len);
 
+    if (frozen_valid && peek_prev && peek_prev_qid == frozen_qid) frozen_picks++;
+
     // Pop of the pick before, the packet length goes out two cycles later
     if (pop_valid) begin
       int   qid = int'(pop_qid);
       pkt_t pkt;
+      if (frozen_valid) begin
+        if (pop_qid == frozen_qid) fail($sformatf("pop of queue %0d while a flush holds it", qid));
+        else frozen_pops++;
+      end
       if (!peek_prev || peek_prev_qid != pop_qid) fail("pop without a peek of that queue");
       if (qm_q[qid].size() == 0) begin
         fail($sformatf("pop of empty queue %0d", qid));
@@ -1387,6 +1397,34 @@ module tb_sched;
       if (delete_cycles >= 2000) fail("the delete of a queue on a stalled port never completed");
     end
     drain("moves off a stalled port");
+
+    // Flush of a queue whose next pick is in flight. The queue is frozen in
+    // the cycle after one of its pops, while the other queue of its class
+    // keeps sending, and it must not be served until the freeze ends. Its
+    // packets then leave in order as usual.
+    gen_queues.delete();
+    create(1950, 4, 3, 9216, LEN_SHORT);
+    create(1951, 4, 3, 9216, LEN_SHORT);
+    gen_queues.push_back(1950);
+    gen_queues.push_back(1951);
+    gen_mode = GEN_DEEP;
+    gen_depth = 6;
+    for (int trial = 0; trial < 20; trial++) begin
+      int pops_before;
+      do @(posedge clk); while (!(pop_valid && pop_qid == qid_t'(1950)));
+      @(negedge clk);
+      frozen_qid = qid_t'(1950);
+      frozen_valid = 1'b1;
+      pops_before = frozen_pops;
+      wait_cycles(40 + trial * 7);
+      @(negedge clk);
+      frozen_valid = 1'b0;
+      if (frozen_pops == pops_before) fail("the other queue of the class sent nothing during a flush");
+    end
+    drain("flush with a pick in flight");
+    $display("MEASURED flush with a pick in flight: 20 freezes, %0d picks of the frozen queue and %0d pops of the other queue meanwhile",
+             frozen_picks, frozen_pops);
+    if (frozen_picks == 0) fail("no pick of the frozen queue met a flush");
 
     // Weighted shares on a congested port. The port sends 32 bytes per cycle
     // (a quarter of the beats), so it mostly holds its eight pending packets
