@@ -150,7 +150,7 @@ mcast_exhaust_seed2_ARGS := +TEST=exhaust +packets=600
 mcast_exhaust_seed2_SEED := 2
 
 # Flow control: pause timers at every accumulator phase, XOFF, reset
-TESTS += pfc pfc_seed2
+TESTS += pfc pfc_seed2 pfc_xoff
 pfc_TOP := tb_pfc
 pfc_FILES := dv/unit/pfc/tb_pfc.f
 pfc_SEED := 1
@@ -158,6 +158,10 @@ pfc_SIMS := verilator sim
 pfc_seed2_TOP := tb_pfc
 pfc_seed2_FILES := dv/unit/pfc/tb_pfc.f
 pfc_seed2_SEED := 2
+pfc_xoff_TOP := tb_pfc
+pfc_xoff_FILES := dv/unit/pfc/tb_pfc.f
+pfc_xoff_SEED := 1
+pfc_xoff_ARGS := +xoff_only +cycles=20000
 
 # Class and port shaper engine against its own exact bucket model, at the
 # default counter width and at a width that wraps many times in the test

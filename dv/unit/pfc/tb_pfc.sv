@@ -416,6 +416,62 @@ module tb_pfc;
     end
   endtask
 
+  // Directed XOFF hysteresis on a few pairs: rise at XOFF by shared cells,
+  // descriptors or headroom, hold between the thresholds, fall at XON exactly
+  task automatic xoff_expect(int p, int c, bit value, string what);
+    step(2);
+    if (xoff[p][c] !== value)
+      fail($sformatf("xoff of port %0d priority %0d is %b after %s", p, c, xoff[p][c], what));
+  endtask
+
+  task automatic directed_xoff();
+    int pairs[3][2] = '{'{0, 3}, '{7, 0}, '{15, 7}};
+    foreach (pairs[k]) begin
+      int p = pairs[k][0];
+      int c = pairs[k][1];
+      cfg.prio[c].lossless = 1'b1;
+      cfg.prio[c].xoff = cell_cnt_t'(100);
+      cfg.prio[c].xon = cell_cnt_t'(40);
+      pg_occ[p][c] = '0;
+      pg_desc[p][c] = '0;
+      xoff_expect(p, c, 0, "no cells");
+
+      pg_occ[p][c].shared = cell_cnt_t'(99);
+      xoff_expect(p, c, 0, "shared one below XOFF");
+      pg_occ[p][c].shared = cell_cnt_t'(100);
+      xoff_expect(p, c, 1, "shared at XOFF");
+      pg_occ[p][c].shared = cell_cnt_t'(70);
+      xoff_expect(p, c, 1, "shared between the thresholds");
+      pg_occ[p][c].shared = cell_cnt_t'(41);
+      xoff_expect(p, c, 1, "shared one above XON");
+      pg_occ[p][c].shared = cell_cnt_t'(40);
+      xoff_expect(p, c, 0, "shared at XON");
+      pg_occ[p][c].shared = cell_cnt_t'(70);
+      xoff_expect(p, c, 0, "shared back between the thresholds");
+
+      pg_desc[p][c] = cell_cnt_t'(100);
+      xoff_expect(p, c, 1, "descriptors at XOFF");
+      pg_desc[p][c] = cell_cnt_t'(40);
+      xoff_expect(p, c, 1, "descriptors at XON with shared above it");
+      pg_occ[p][c].shared = cell_cnt_t'(40);
+      xoff_expect(p, c, 0, "both at XON");
+
+      pg_occ[p][c].headroom = cell_cnt_t'(1);
+      pg_occ[p][c].shared = '0;
+      xoff_expect(p, c, 1, "one headroom cell");
+      pg_occ[p][c].headroom = '0;
+      xoff_expect(p, c, 0, "headroom empty");
+
+      pg_occ[p][c].shared = cell_cnt_t'(120);
+      xoff_expect(p, c, 1, "shared above XOFF");
+      cfg.prio[c].lossless = 1'b0;
+      xoff_expect(p, c, 0, "a lossy priority");
+      pg_occ[p][c] = '0;
+      pg_desc[p][c] = '0;
+      step();
+    end
+  endtask
+
   // Reset in the middle of pauses, with a frame and a window access in the
   // first cycle after it
   task automatic reset_mid_pause();
@@ -457,12 +513,18 @@ module tb_pfc;
     step(2);
 
     for (int p = 0; p < NUM_PORTS; p++) check_read(p);
-    directed_expiry();
-    phase_sweep();
-    directed_frames();
-    random_traffic(cycles_random);
-    reset_mid_pause();
-    random_traffic(cycles_random / 4);
+    // XOFF only, without the pause timers' long phase sweep
+    if ($test$plusargs("xoff_only")) begin
+      directed_xoff();
+      random_traffic(cycles_random);
+    end else begin
+      directed_expiry();
+      phase_sweep();
+      directed_frames();
+      random_traffic(cycles_random);
+      reset_mid_pause();
+      random_traffic(cycles_random / 4);
+    end
 
     $display("checked pause in %0d cycles and xoff in %0d cycles", pause_checks, xoff_checks);
     if (errors == 0) $display("TEST PASSED");
