@@ -1375,9 +1375,43 @@ void gm_apply_settings(long long cycle)
   apply_due_settings(cycle);
 }
 
+/* A copy decided while a create or delete of its queue is in flight may find
+   the queue either way, as a unicast packet does */
+int gmc_live_choices(int qid, long long sent, int choices[2])
+{
+  const struct queue *queue;
+  int count = 1;
+
+  if (qid < 0 || qid >= gm.num_queues) {
+    choices[0] = 0;
+    return 1;
+  }
+  queue = &gm.queues[qid];
+  choices[0] = (queue->live || queue->live_seen) && !gm_cmds_dead(qid);
+  if ((!queue->live_seen &&
+       (queue->create_pending || (queue->live && sent <= queue->create_read_cycle))) ||
+      gm_cmds_delete_free(qid))
+    choices[count++] = !choices[0];
+  return count;
+}
+
+void gmc_live_chosen(int qid, int live, int code)
+{
+  if (qid < 0 || qid >= gm.num_queues)
+    return;
+  if (!live && gm_cmds_delete_free(qid))
+    gm_cmds_dead_seen(qid);
+  if (live && code != ADM_DROP_DISABLED)
+    gm.queues[qid].live_seen = 1;
+}
+
 int gmc_decide(int qid, int iport, int prio, int cells, int ecn, int later_copy)
 {
-  int live = gmc_queue_live(qid);
+  return gmc_decide_live(gmc_queue_live(qid), qid, iport, prio, cells, ecn, later_copy);
+}
+
+int gmc_decide_live(int live, int qid, int iport, int prio, int cells, int ecn, int later_copy)
+{
   int pool = gm.cfg.pool[prio];
   long long room, threshold;
   int code;

@@ -33,6 +33,9 @@ void gmc_apply_settings(long long cycle);
 /* Verdict (code << 1 | headroom) of a request, as a unicast packet or as a
    multicast copy decided after the packet's first admitted copy */
 int gmc_decide(int qid, int iport, int prio, int cells, int ecn, int later_copy);
+int gmc_decide_live(int live, int qid, int iport, int prio, int cells, int ecn, int later_copy);
+int gmc_live_choices(int qid, long long sent, int choices[2]);
+void gmc_live_chosen(int qid, int live, int code);
 void gmc_take(int qid, int iport, int prio, int cells, int headroom, int shared);
 void gmc_give(long long cycle, int qid, int iport, int prio, int cells, int headroom,
               int queue_share, int shared);

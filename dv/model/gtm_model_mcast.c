@@ -25,6 +25,7 @@ struct copy {
   int received;
   int skipped;
   int flushed;
+  unsigned overtaken_ports;
   long long decided;
 };
 
@@ -49,6 +50,8 @@ struct mpacket {
   int done;
   int shared_released;
   int last_qid;
+  int uncertain;
+  int shared_owed;
   long long done_order;
   struct copy copies[PORTS];
 };
@@ -274,6 +277,18 @@ void gm_mcast_unicast_decided(long long cycle, int arrival)
   }
 }
 
+static int copy_verdict(const struct mpacket *packet, int qid, int live)
+{
+  int later = packet->model_shared;
+  int expected = gmc_decide_live(live, qid, packet->iport, packet->prio, packet->cells, packet->ecn,
+                                 later);
+  int code = expected >> 1;
+
+  if (later && (code == GMC_ADMIT || code == GMC_MARK))
+    expected = code << 1 | packet->model_headroom;
+  return expected;
+}
+
 int gm_mcast_adm(long long cycle, long long adm)
 {
   int verdict = (int)(adm & 0x1F);
@@ -287,6 +302,7 @@ int gm_mcast_adm(long long cycle, long long adm)
   struct mpacket *packet = waiting_packet();
   struct copy *copy;
   int port, expected, code, model_code, later, entry;
+  int live[2], choices, choice, chosen;
 
   if (!mc.built) {
     gmc_error(cycle, "multicast request for queue %d in a build without multicast", qid);
@@ -317,10 +333,17 @@ int gm_mcast_adm(long long cycle, long long adm)
 
   /* The model's verdict decides its counts */
   later = packet->model_shared;
-  expected = gmc_decide(qid, packet->iport, packet->prio, packet->cells, packet->ecn, later);
+  choices = gmc_live_choices(qid, packet->sent_cycle, live);
+  chosen = live[0];
+  expected = copy_verdict(packet, qid, live[0]);
+  for (choice = 1; choice < choices && verdict != expected; choice++)
+    if (copy_verdict(packet, qid, live[choice]) == verdict) {
+      chosen = live[choice];
+      expected = verdict;
+    }
   model_code = expected >> 1;
-  if (later && (model_code == GMC_ADMIT || model_code == GMC_MARK))
-    expected = model_code << 1 | packet->model_headroom;
+  if (verdict == expected)
+    gmc_live_chosen(qid, chosen, model_code);
   if (!gmc_lossless(packet->prio))
     gm_wred_evaluated();
   if (verdict != expected)
@@ -365,8 +388,13 @@ int gm_mcast_adm(long long cycle, long long adm)
 static void note_done(struct mpacket *packet, int port)
 {
   packet->last_qid = packet->copies[port].qid;
-  if (packet->done == packet->admitted)
+  if (packet->done == packet->admitted) {
     packet->done_order = mc.done_packets++;
+    if (packet->shared_owed) {
+      packet->shared_owed = 0;
+      packet->shared_released = 1;
+    }
+  }
 }
 
 /* Shared releases come in the order in which the packets' last copies were
@@ -381,7 +409,7 @@ static int shared_release(long long cycle, int qid, int iport, int prio, int cel
 
     if (packet->admitted == 0 || packet->shared_released || packet->done != packet->admitted)
       continue;
-    if (first == NULL || packet->done_order < first->done_order)
+    if (!packet->uncertain && (first == NULL || packet->done_order < first->done_order))
       first = packet;
     if (packet->iport != iport || packet->prio != prio || packet->cells != cells ||
         packet->headroom != headroom)
@@ -393,7 +421,9 @@ static int shared_release(long long cycle, int qid, int iport, int prio, int cel
       other = packet;
     }
   }
-  if (match == NULL && other != NULL) {
+  if (match == NULL && other != NULL && other->uncertain) {
+    match = other;
+  } else if (match == NULL && other != NULL) {
     gmc_error(cycle, "shared release (queue %d, port %d, priority %d, %d cells, headroom %d) names "
               "a queue other than that of the last copy of any packet whose copies are done; taken "
               "as seq %d, whose last copy was in queue %d", qid, iport, prio, cells, headroom,
@@ -407,10 +437,33 @@ static int shared_release(long long cycle, int qid, int iport, int prio, int cel
     return 1;
   }
   match->shared_released = 1;
-  if (match != first) {
+  if (match != first && first != NULL && !match->uncertain) {
     gmc_error(cycle, "shared release of multicast seq %d comes before that of seq %d, whose last "
               "copy was done earlier", match->seq, first->seq);
     return 1;
+  }
+  return 0;
+}
+
+/* A discard that another copy of the queue, alike in every count and not yet
+   left, could equally have caused. Until the copies leave, the model cannot
+   tell which packet is done, so the order of its shared release is not
+   checked. */
+static int discard_in_doubt(const struct mpacket *packet, int qid)
+{
+  int index, port;
+
+  for (index = mc.first_open; index < mc.count; index++) {
+    const struct mpacket *other = &mc.packets[index];
+
+    if (other == packet || other->admitted == 0 || other->shared_released ||
+        other->iport != packet->iport || other->prio != packet->prio ||
+        other->cells != packet->cells || other->headroom != packet->headroom)
+      continue;
+    for (port = 0; port < PORTS; port++)
+      if (other->copies[port].admitted && !other->copies[port].released &&
+          !other->copies[port].received && other->copies[port].qid == qid)
+        return 1;
   }
   return 0;
 }
@@ -425,46 +478,70 @@ int gm_mcast_rel(long long cycle, int rel)
   int prio = rel >> 10 & 7;
   int iport = rel >> 13 & 0xF;
   int qid = rel >> 17 & 0xFFF;
-  int index, port;
+  int index, port, pass;
 
   if (!mc.built || (shared && queue_share && mc.count == mc.first_open))
     return -1;
   if (shared && !queue_share)
     return shared_release(cycle, qid, iport, prio, cells, headroom);
 
-  for (index = mc.first_open; index < mc.count; index++) {
-    struct mpacket *packet = &mc.packets[index];
+  /* A copy that has left is released before any that has not, so a flush
+     that discards younger copies while an older one is still leaving takes
+     the younger ones */
+  for (pass = 0; pass < 2; pass++)
+    for (index = mc.first_open; index < mc.count; index++) {
+      struct mpacket *packet = &mc.packets[index];
 
-    if (packet->admitted == 0 || packet->shared_released || packet->iport != iport ||
-        packet->prio != prio || packet->cells != cells || packet->headroom != headroom)
-      continue;
+      if (packet->admitted == 0 || packet->shared_released || packet->iport != iport ||
+          packet->prio != prio || packet->cells != cells || packet->headroom != headroom)
+        continue;
 
-    /* The last copy of a malformed packet releases both shares at once */
-    if (shared && queue_share && !(packet->framing_error && packet->done + 1 == packet->admitted))
-      continue;
-    for (port = 0; port < PORTS; port++) {
-      struct copy *copy = &packet->copies[port];
+      /* The last copy of a malformed packet releases both shares at once */
+      if (shared && queue_share && !(packet->framing_error && packet->done + 1 == packet->admitted))
+        continue;
+      for (port = 0; port < PORTS; port++) {
+        struct copy *copy = &packet->copies[port];
 
-      if (copy->admitted && !copy->released && copy->qid == qid)
-        break;
+        if (copy->admitted && !copy->released && copy->qid == qid && (pass || copy->received))
+          break;
+      }
+      if (port == PORTS)
+        continue;
+      if (pass && !packet->copies[port].received && discard_in_doubt(packet, qid))
+        packet->uncertain = 1;
+      packet->copies[port].released = 1;
+      packet->done++;
+      gmc_give(cycle, qid, iport, prio, cells, headroom, 1, shared);
+      note_flushed(cycle, packet, port);
+      note_done(packet, port);
+      if (shared)
+        packet->shared_released = 1;
+      return 0;
     }
-    if (port == PORTS)
-      continue;
-    packet->copies[port].released = 1;
-    packet->done++;
-    gmc_give(cycle, qid, iport, prio, cells, headroom, 1, shared);
-    note_flushed(cycle, packet, port);
-    note_done(packet, port);
-    if (shared)
-      packet->shared_released = 1;
-    return 0;
-  }
   if (shared && queue_share)
     return -1;
   gmc_error(cycle, "%s release (queue %d, port %d, priority %d, %d cells, headroom %d) matches no "
             "multicast packet", shared ? "shared" : "queue", qid, iport, prio, cells, headroom);
   gmc_give(cycle, qid, iport, prio, cells, headroom, queue_share, shared);
   return 1;
+}
+
+static int copy_on_port(const struct mpacket *packet, const struct copy *copy, int port)
+{
+  if (!gm_cmds_touched(copy->qid))
+    return gmc_queue_port(copy->qid) == port;
+  return gm_cmds_ports(copy->qid, packet->sent_cycle) >> port & 1;
+}
+
+static int fifo_position(const struct copy *copy)
+{
+  const struct queue_fifo *fifo = &mc.fifos[copy->qid & 0xFFF];
+  int position;
+
+  for (position = 0; position < fifo->count; position++)
+    if (entry_copy(fifo->entries[position]) == copy)
+      return position;
+  return -1;
 }
 
 static struct mpacket *find_seq(int seq)
@@ -477,13 +554,51 @@ static struct mpacket *find_seq(int seq)
   return NULL;
 }
 
+/* A copy whose queue release was taken as a discard has now left, so the
+   release belonged to a younger copy of its queue that has not left, with
+   the same counts. That copy takes the release, and this one waits for its
+   own, which comes after its last beat. */
+static void hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy)
+{
+  struct mpacket *other;
+  int index, port;
+
+  for (index = mc.first_open; index < mc.count; index++) {
+    other = &mc.packets[index];
+    if (other == packet || other->admitted == 0 || other->shared_released ||
+        other->framing_error || other->iport != packet->iport || other->prio != packet->prio ||
+        other->cells != packet->cells || other->headroom != packet->headroom)
+      continue;
+    for (port = 0; port < PORTS; port++) {
+      struct copy *younger = &other->copies[port];
+
+      if (!younger->admitted || younger->released || younger->received ||
+          younger->qid != copy->qid || !gm_cmds_flushable(copy->qid, other->sent_cycle))
+        continue;
+      copy->released = 0;
+      packet->done--;
+      if (packet->shared_released) {
+        packet->shared_released = 0;
+        other->shared_owed = 1;
+      }
+      packet->uncertain = 1;
+      other->uncertain = 1;
+      younger->released = 1;
+      other->done++;
+      note_flushed(cycle, other, port);
+      note_done(other, port);
+      return;
+    }
+  }
+}
+
 /* Returns the errors found, or -1 for a unicast packet */
 int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int data_ok)
 {
   struct mpacket *packet;
   struct queue_fifo *fifo;
   struct copy *copy = NULL;
-  int member, position, older;
+  int member, position, older, kept;
 
   if (!mc.built || mc.count == 0 || (packet = find_seq(seq)) == NULL)
     return -1;
@@ -493,14 +608,16 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
     gmc_error(cycle, "multicast seq %d left with group %d and length %d, sent with group %d and "
               "length %d", seq, qid, length, packet->group, packet->length);
 
-  /* The copy is the one whose queue is on this port */
+  /* The copy is one whose queue can send on this port. After moves, two
+     copies of the packet can share a port, and the one at the head of its
+     queue is taken first. */
   for (member = 0; member < PORTS; member++) {
     struct copy *candidate = &packet->copies[member];
 
-    if (candidate->admitted && !candidate->received && gmc_queue_port(candidate->qid) == port) {
+    if (!candidate->admitted || candidate->received || !copy_on_port(packet, candidate, port))
+      continue;
+    if (copy == NULL || fifo_position(candidate) == 0)
       copy = candidate;
-      break;
-    }
   }
   if (copy == NULL) {
     gmc_error(cycle, "multicast seq %d left by port %d, where it has no admitted copy that has not "
@@ -513,6 +630,7 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
     copy->flushed = 0;
     mc.copies_flushed--;
     gm_stats_flushed(cycle, copy->qid, -1);
+    hand_release_on(cycle, packet, copy);
   }
   if (packet->framing_error)
     gmc_error(cycle, "copy of malformed multicast seq %d left by port %d", seq, port);
@@ -521,25 +639,34 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
               seq, port, copy->qid);
   gm_stats_sent(cycle, copy->qid, packet->length);
 
-  /* First in, first out, except for copies a flush took */
-  fifo = &mc.fifos[copy->qid];
-  for (position = 0; position < fifo->count; position++)
-    if (entry_copy(fifo->entries[position]) == copy)
-      break;
-  if (position == fifo->count)
-    return 0;
-  for (older = 0; older < position; older++) {
-    struct copy *skipped = entry_copy(fifo->entries[older]);
+  if (copy->overtaken_ports >> port & 1)
+    gmc_error(cycle, "copy of multicast seq %d left by port %d after a younger copy of queue %d on "
+              "that port", seq, port, copy->qid);
 
-    skipped->skipped = 1;
-    if (!gm_cmds_may_skip(copy->qid, mc.packets[fifo->entries[older] / PORTS].sent_cycle,
-                          packet->sent_cycle))
+  /* First in, first out on each port, except for copies a flush took. An
+     older copy dequeued to its old port before a move stays in the queue. */
+  fifo = &mc.fifos[copy->qid];
+  position = fifo_position(copy);
+  if (position < 0)
+    return 0;
+  for (older = 0, kept = 0; older < position; older++) {
+    int entry = fifo->entries[older];
+    struct copy *waiting = entry_copy(entry);
+    long long older_sent = mc.packets[entry / PORTS].sent_cycle;
+
+    if (gm_cmds_may_overtake(copy->qid, older_sent, packet->sent_cycle, port)) {
+      waiting->overtaken_ports |= 1u << port;
+      fifo->entries[kept++] = entry;
+      continue;
+    }
+    waiting->skipped = 1;
+    if (!gm_cmds_may_skip(copy->qid, older_sent, packet->sent_cycle))
       gmc_error(cycle, "copy of multicast seq %d left queue %d before the older seq %d", seq,
-                copy->qid, mc.packets[fifo->entries[older] / PORTS].seq);
+                copy->qid, mc.packets[entry / PORTS].seq);
   }
-  memmove(fifo->entries, fifo->entries + position + 1,
+  memmove(fifo->entries + kept, fifo->entries + position + 1,
           (size_t)(fifo->count - position - 1) * sizeof *fifo->entries);
-  fifo->count -= position + 1;
+  fifo->count -= position + 1 - kept;
   return 0;
 }
 
