@@ -262,7 +262,7 @@ top_pfc_lossless_lite_ARGS := +TEST=pfc_lossless +packets=1000
 
 # Top level: multicast, WRED and ECN, the counters and the queue commands
 FEATURE_TESTS := mcast mcast_rate mcast_mixed mcast_mapping mcast_exhaust mcast_flush mcast_xoff \
-  mcast_reserve wred stats cmds cmds_edges move move_edges cmds_random flush_full flush_drops
+  mcast_reserve mcast_cmds_random wred stats cmds cmds_edges move move_edges cmds_random flush_full flush_drops
 TESTS += $(FEATURE_TESTS:%=top_%)
 $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -270,6 +270,15 @@ $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_mcast_ARGS += +packets=3000
 top_cmds_random_ARGS += +packets=3000
+top_mcast_cmds_random_ARGS += +packets=3000
+top_mcast_cmds_random_SIMS := sim
+TESTS += top_mcast_cmds_random_seed2
+top_mcast_cmds_random_seed2_TOP := tb
+top_mcast_cmds_random_seed2_FILES := dv/tb/tb.f
+top_mcast_cmds_random_seed2_C := $(GM_C)
+top_mcast_cmds_random_seed2_ARGS := +TEST=mcast_cmds_random +packets=3000
+top_mcast_cmds_random_seed2_SEED := 2
+top_mcast_cmds_random_seed2_SIMS := sim
 top_wred_ARGS += +packets=3000
 top_stats_ARGS += +packets=3000
 top_mcast_mixed_TIMEOUT := 1800

@@ -303,6 +303,7 @@ task automatic run_feature_test();
     "move": test_move();
     "cmds_random": test_cmds_random();
     "mcast_flush": test_mcast_flush();
+    "mcast_cmds_random": test_mcast_cmds_random();
     "mcast_reserve": test_mcast_reserve();
     "flush_full": test_flush_full();
     "move_edges": test_move_edges();

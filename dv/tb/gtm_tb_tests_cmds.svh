@@ -397,6 +397,86 @@ task automatic test_mcast_flush();
   if (gm_mcast_copies(3) == 0) tb_error("no multicast copy was flushed");
 endtask
 
+// Random flush, delete and move of the multicast queues of priorities 0 to
+// 3 while multicast and unicast traffic runs. The groups take ports 0 to 7,
+// and the multicast queue of port p moves only between ports p and p + 8,
+// so no two copies of one packet ever share a port and the egress tells
+// them apart. Each run of 1,536 multicast packets differs in ingress port,
+// priority and cells, which is all that a release names, so every release
+// finds its own copy. A deleted queue is created again, on one of its two ports, by
+// the next command that picks it.
+task automatic test_mcast_cmds_random();
+  int queues[$];
+  bit deleted[int];
+  int commands = 0;
+
+  require_cmds();
+  require_mcast();
+  set_ready_random();
+  ingress_gap_per_mille = 200;
+  ingress_gap_max = 6;
+  enable_ports('1);
+  create_spread_queues(16);
+  create_mcast_queues();
+  for (int group = 1; group < 24; group++) begin
+    int members = group == 1 ? 'hFF : random_range(RNG_TEST, 1, 'hFF);
+    group_members[group] = members;
+    set_group(group, members);
+    mcast_groups.push_back(group);
+  end
+  for (int port = 0; port < 8; port++)
+    for (int prio = 0; prio < 4; prio++) queues.push_back(MCAST_QUEUE_BASE % NUM_QUEUES + 8 * port + prio);
+
+  fork
+    begin
+      int sent_mcast = 0;
+      for (int index = 0; index < packet_count; index++) begin
+        int iport = random_range(RNG_TEST, 0, NUM_PORTS - 1);
+        if (random_chance(RNG_TEST, 700)) begin
+          int cells = (sent_mcast / 64) % 24 + 1;
+          offer(make_mcast_packet(random_group(), sent_mcast % 16, (sent_mcast / 16) % 4,
+                                  random_range(RNG_TEST, 128 * cells - 64, 128 * cells)));
+          sent_mcast++;
+        end else
+          offer(make_packet(random_queue(), iport, random_range(RNG_TEST, 0, NUM_CLASSES - 1), random_length(),
+                            FAULT_NONE));
+      end
+      stop_traffic = 1'b1;
+    end
+    begin
+      while (!stop_traffic) begin
+        int qid = queues[random_range(RNG_TEST, 0, queues.size() - 1)];
+        int port = (qid - MCAST_QUEUE_BASE % NUM_QUEUES) / 8 + 8 * random_range(RNG_TEST, 0, 1);
+        wait_cycles(random_range(RNG_TEST, 0, 200));
+        if (deleted.exists(qid) && deleted[qid]) begin
+          create_queue(qid, port, random_range(RNG_TEST, 0, NUM_CLASSES - 1));
+          deleted[qid] = 1'b0;
+        end else begin
+          case (random_range(RNG_TEST, 0, 9))
+            0, 1, 2, 3: flush_queue(qid);
+            4, 5, 6: move_queue(qid, port, random_range(RNG_TEST, 0, NUM_CLASSES - 1));
+            default: begin
+              delete_queue(qid);
+              deleted[qid] = 1'b1;
+            end
+          endcase
+        end
+        commands++;
+        if (random_chance(RNG_TEST, 300)) cmd_collect(0);
+      end
+      cmd_collect(0);
+    end
+  join
+
+  mcast_drain_report();
+  wait_drained();
+  measured($sformatf("%0d random commands on multicast queues with %0d failures, %0d copies flushed",
+                     commands, cmd_failures, gm_mcast_copies(3)));
+  if (cmd_failures != 0) tb_error($sformatf("%0d commands failed", cmd_failures));
+  if (gm_mcast_copies(3) == 0) tb_error("no multicast copy was flushed");
+  if (stats_built) stats_check_idle(queues);
+endtask
+
 // A flush of a queue that holds nearly the whole buffer, while 64-byte
 // packets at 200 Gb/s to the fifteen other ports keep the egress busy. The
 // queue's priority is lossless in a pool of all but 512 cells, so no queue
