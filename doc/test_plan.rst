@@ -21,7 +21,9 @@ that still fail are listed in the known issues of the README.
        with one release per discarded packet
      - none
    * - Random flush, delete and move commands on multicast queues under
-       random multicast traffic
+       random multicast traffic in which copies in flight can be alike in
+       ingress port, priority and cells, and moves that put two copies of
+       one packet on one port (``mcast_cmds_random`` keeps both apart)
      - Every copy leaves once or is counted dropped, and cells are
        conserved at idle
      - R18
