@@ -155,6 +155,9 @@ pfc_TOP := tb_pfc
 pfc_FILES := dv/unit/pfc/tb_pfc.f
 pfc_SEED := 1
 pfc_SIMS := verilator sim
+# The mutant rows that only the full run kills build it unoptimized, where it
+# runs past the default limit
+pfc_TIMEOUT := 1800
 pfc_seed2_TOP := tb_pfc
 pfc_seed2_FILES := dv/unit/pfc/tb_pfc.f
 pfc_seed2_SEED := 2
