@@ -11,8 +11,8 @@
 # the design's evaluation, keep OPT_FAST.
 SEQUENCE_CXX_OPT ?= -O0
 
-sequence_sources := $(shell grep -l '_eval_initial__TOP__Vtiming' \
-  $(addsuffix .cpp,$(filter $(VM_PREFIX)___024root__%,$(VM_CLASSES_FAST))) 2>/dev/null)
+sequence_sources := $(shell grep -l '_eval_initial__TOP__[A-Za-z0-9_]*Vtiming' \
+  $(addsuffix .cpp,$(VM_CLASSES_FAST)) 2>/dev/null)
 sequence_objects := $(sequence_sources:.cpp=.o)
 
 $(sequence_objects): OPT_FAST := $(SEQUENCE_CXX_OPT)
