@@ -20,6 +20,7 @@ waivers=$here/waivers.txt
 unkilled=$here/unkilled.txt
 
 rows() { grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && NF >= 8'; }
+reason_in() { awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$1" 2>/dev/null; }
 enabled_units() { sed 's/#.*//' "$units" | awk 'NF { print $1 }'; }
 is_enabled() { enabled_units | grep -qx "$1"; }
 
@@ -97,11 +98,11 @@ test_result=$work/src/build/results/test.$test.verilator
 read -r status _ cause detail <"$test_result" 2>/dev/null
 case ${status-}:${cause-} in
   passed:*)
-    reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers" 2>/dev/null)
+    reason=$(reason_in "$waivers")
     if [[ -n $reason ]]; then
       verdict "known $name (survived) $label; waived: $reason"
     fi
-    reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$unkilled" 2>/dev/null)
+    reason=$(reason_in "$unkilled")
     if [[ -n $reason ]]; then
       verdict "known $name (survived) $label survives $test; not killed yet: $reason"
     fi
@@ -111,7 +112,7 @@ case ${status-}:${cause-} in
     verdict "failed $name (build) $label does not build, so the row is to be removed; log $work/src/build"
     ;;
   *:"(timeout)")
-    reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$unkilled" 2>/dev/null)
+    reason=$(reason_in "$unkilled")
     if [[ -n $reason ]]; then
       verdict "known $name (timeout) $label ran into the wall-clock limit, which is no kill; not killed yet: $reason"
     fi
