@@ -70,6 +70,9 @@ else
 fi
 echo "$verdict" >"$result"
 echo "$verdict"
+# Wall-clock and processor seconds of the check, for the timing of the run
+read -r _ _ child_user child_sys < <(times | tail -1 | tr 'ms' '  ' | awk '{ printf "x x %d %d\n", $1 * 60 + $2, $3 * 60 + $4 }')
+echo "$name wall $SECONDS cpu $((child_user + child_sys))" >"$result.time"
 if [[ -n $error_re ]]; then
   grep '^MEASURED' "$log" | sed 's/^/    /'
 fi

@@ -53,7 +53,14 @@ name=$(basename "$result")
 mkdir -p "$(dirname "$result")"
 rm -f "$result"
 
+# The verdict, after the copy of the tree is removed: a hundred copies with
+# their models would fill the disk. The logs that a verdict names are kept.
 verdict() {
+  if [[ -n ${work-} && -d $work/src ]]; then
+    cp -f "$work/src/build/verilator/"*/build.log "$work/build.log" 2>/dev/null
+    cp -f "$work/src/build/results/test.$test.verilator.log" "$work/test.log" 2>/dev/null
+    rm -rf "$work/src"
+  fi
   echo "$1" >"$result"
   echo "$1"
   exit 0
@@ -109,7 +116,7 @@ case ${status-}:${cause-} in
     verdict "failed $name (survived) $label survives $test"
     ;;
   *:"(build)")
-    verdict "failed $name (build) $label does not build, so the row is to be removed; log $work/src/build"
+    verdict "failed $name (build) $label does not build, so the row is to be removed; log $work/build.log"
     ;;
   *:"(timeout)")
     reason=$(reason_in "$unkilled")
@@ -122,6 +129,6 @@ case ${status-}:${cause-} in
     verdict "passed $name (killed) $label by $test: $cause ${detail%%; log *}"
     ;;
   *)
-    verdict "failed $name (missing) no verdict from $test, see $work/make.log"
+    verdict "failed $name (missing) no verdict from $test, see $work/make.log and $work/test.log"
     ;;
 esac
