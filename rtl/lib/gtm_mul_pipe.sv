@@ -1,7 +1,7 @@
 // Pipelined unsigned multiplier of the bucket pipelines. The product of an
-// operand of up to 48 bits and one of up to 32 bits is built from six 16-bit
-// partial products, summed by weight over three stages, then shifted right by
-// SHIFT and, with ROUND_UP set, rounded up. The result leaves
+// operand of up to 48 bits and one of up to 32 bits is built from 24 partial
+// products of 8 by 8 bits, summed by weight over four stages, then shifted
+// right by SHIFT and, with ROUND_UP set, rounded up. The result leaves
 // SHAPER_MUL_LATENCY cycles after its operands, which must come from
 // registers.
 module gtm_mul_pipe
@@ -20,6 +20,11 @@ module gtm_mul_pipe
 );
 
   localparam int PROD_W = 80;
+  localparam int COL_W = 34;
+
+  function automatic int column_of(int weight);
+    return weight / 2 > 3 ? 3 : weight / 2;
+  endfunction
 
   if (A_W < 1 || A_W > 48 || B_W < 1 || B_W > 32) begin : g_bad_width
     $error("gtm_mul_pipe takes operands of at most 48 and 32 bits");
@@ -29,23 +34,24 @@ module gtm_mul_pipe
     $error("gtm_mul_pipe: SHIFT and OUT_W must lie inside the 80-bit product");
   end
 
-  logic [    47:0] a;
-  logic [    31:0] b;
-  logic [    31:0] part_r      [3][2];
-  logic [    31:0] col0_r;
-  logic [    32:0] col1_r;
-  logic [    32:0] col2_r;
-  logic [    31:0] col3_r;
-  logic [    32:0] low_r;
-  logic [    33:0] mid_r;
-  logic [    31:0] top_r;
-  logic [    31:0] prod_low_r;
-  logic [    16:0] mid_low_r;
-  logic [    34:0] mid_high_r;
+  logic [      47:0] a;
+  logic [      31:0] b;
+  logic [      15:0] part_r     [6] [4];
+  logic [ COL_W-1:0] col        [4];
+  logic [      31:0] col0_r;
+  logic [      32:0] col1_r;
+  logic [      32:0] col2_r;
+  logic [      31:0] col3_r;
+  logic [      32:0] low_r;
+  logic [      33:0] mid_r;
+  logic [      31:0] top_r;
+  logic [      31:0] prod_low_r;
+  logic [      16:0] mid_low_r;
+  logic [      34:0] mid_high_r;
   logic [PROD_W-1:0] prod;
   logic [PROD_W-1:0] prod_r;
   logic [PROD_W-1:0] shifted;
-  logic            sticky;
+  logic              sticky;
 
   // Operands widened by assignment, since a cast of a full-width operand is
   // refused by lint
@@ -56,21 +62,35 @@ module gtm_mul_pipe
     b[B_W-1:0] = i_b;
   end
 
-  // Partial products
+  // Partial products of 8 by 8 bits, because products of 16 by 16 bits from
+  // the operand registers missed the clock in the full build
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < 3; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        part_r[i][j] <= 32'(a[16*i+:16]) * 32'(b[16*j+:16]);
+    for (int i = 0; i < 6; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        part_r[i][j] <= 16'(a[8*i+:8]) * 16'(b[8*j+:8]);
       end
     end
   end
 
-  // Weights 0, 16, 32 and 48
+  // Columns of weight 0, 16, 32 and 48. A product of weight 8 (i + j) goes
+  // into the column at or below it, and the one of weight 64 into the last.
+  always_comb begin
+    for (int column = 0; column < 4; column++) begin
+      col[column] = '0;
+    end
+    for (int i = 0; i < 6; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        col[column_of(i+j)] = col[column_of(i+j)] +
+            (COL_W'(part_r[i][j]) << (8 * (i + j) - 16 * column_of(i + j)));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    col0_r <= part_r[0][0];
-    col1_r <= 33'(part_r[0][1]) + 33'(part_r[1][0]);
-    col2_r <= 33'(part_r[1][1]) + 33'(part_r[2][0]);
-    col3_r <= part_r[2][1];
+    col0_r <= 32'(col[0]);
+    col1_r <= 33'(col[1]);
+    col2_r <= 33'(col[2]);
+    col3_r <= 32'(col[3]);
   end
 
   // Bits 0 to 32, and the column of weight 32 with the upper half of weight 16
