@@ -65,6 +65,7 @@ module gtm_shaper_nodes
   localparam int IDX_W = $clog2(NUM_BUCKETS);
   localparam int MARGIN_W = INFLIGHT_W + 1;
   localparam int WIDE_W = LEVEL_W + 2;
+  localparam int NARROW_W = MARGIN_W + 2;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [TIME_W-1:0] time_t;
@@ -72,6 +73,7 @@ module gtm_shaper_nodes
   typedef logic [INFLIGHT_W-1:0] inflight_t;
   typedef logic signed [MARGIN_W-1:0] margin_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [NARROW_W-1:0] narrow_t;
 
   // Flags
   logic      [    NUM_BUCKETS-1:0] shaped_r;
@@ -107,7 +109,7 @@ module gtm_shaper_nodes
   logic                            charge_none;
   logic                            charge_counted;
   logic                            charge_same;
-  wide_t                           charged_margin;
+  narrow_t                         charged_margin;
   margin_t                         charged_margin_sat;
   inflight_t                       charged_inflight;
 
@@ -151,8 +153,14 @@ module gtm_shaper_nodes
   assign charge_same = charge_counted && !charge_none && i_result_valid
       && i_result_idx == i_charge_idx;
 
-  assign charged_margin = wide_t'(margin_r[i_charge_idx]) - charge_len - charge_overhead;
-  assign charged_margin_sat = charge_none ? margin_r[i_charge_idx] : saturate(charged_margin);
+  // A margin less a charge can only saturate low, so the late charge bytes
+  // go through an add of the margin's width plus two bits and a sign test.
+  assign charged_margin = narrow_t'(margin_r[i_charge_idx]) - narrow_t'(i_charge_len)
+      - narrow_t'($signed(
+      i_charge_overhead
+  ));
+  assign charged_margin_sat = charge_none ? margin_r[i_charge_idx]
+      : charged_margin[NARROW_W-1] ? margin_t'(-1) : margin_t'(charged_margin);
   assign charged_inflight = charge_none ? inflight_r[i_charge_idx]
       : inflight_r[i_charge_idx] + inflight_t'(i_charge_len) + inflight_t'($signed(
       i_charge_overhead
