@@ -70,10 +70,12 @@ else
 fi
 echo "$verdict" >"$result"
 echo "$verdict"
-# Wall-clock and processor seconds of the check, for the timing of the run
-read -r _ _ child_user child_sys < <(times | tail -1 | tr 'ms' '  ' | awk '{ printf "x x %d %d\n", $1 * 60 + $2, $3 * 60 + $4 }')
-echo "$name wall $SECONDS cpu $((child_user + child_sys))" >"$result.time"
-if [[ -n $error_re ]]; then
-  grep '^MEASURED' "$log" | sed 's/^/    /'
-fi
+# Wall-clock and processor seconds of the check, for the timing of the run.
+# The builtin writes to a file because a subshell would count from zero.
+times >"$result.times"
+awk -v name="$name" -v wall="$SECONDS" 'END {
+  gsub(/[ms]/, " "); split($0, field, " ")
+  printf "%s wall %d cpu %d\n", name, wall, field[1] * 60 + field[2] + field[3] * 60 + field[4]
+}' "$result.times" >"$result.time"
+rm -f "$result.times"
 exit 0
