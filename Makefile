@@ -61,9 +61,7 @@ VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
 
-# Optimization of the model's C++ (Verilator's own when empty). Mutant runs
-# set -O0, which compiles about five times faster, because each of their
-# models runs once and its run is short beside the build.
+# Optimization of the model's C++ (Verilator's own when empty)
 SIM_CXX_OPT ?=
 sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
 
@@ -80,10 +78,13 @@ sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),\
 # installs it where it can). Every model compiles the same Verilator runtime
 # files with the same flags, and each mutant builds a model of its own, so
 # these are compiled once for each set of flags. The cache sits in the build
-# folder, which the mutant runs share through the environment.
+# folder, which the mutant runs share through the environment: a mutant's model
+# is built with the flags of the design's own, so only the files of the
+# mutated module compile again.
 CCACHE := $(shell command -v ccache)
 ifneq ($(CCACHE),)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_MAXSIZE ?= 20G
 endif
 objcache_flags = $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)")
 DPI_CFLAGS := -std=gnu11 -O2 -Idv/model \

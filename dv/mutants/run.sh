@@ -98,9 +98,10 @@ OLD=$old NEW=$new LINE=$line awk '
   verdict "failed $name (gone) the line of $label is gone, so the row is to be removed"
 mv "$work/mutated" "$work/src/$file"
 
-# Test run on the copy, with its own build folder and an unoptimized model
+# Test run on the copy, with its own build folder. The model is built with the
+# flags of the design's own, whose files the compiler cache then holds.
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$work/src" --no-print-directory \
-  BUILD=build JOBS="${JOBS:-2}" SIM_CXX_OPT=-O0 "build/results/test.$test.verilator" >"$work/make.log" 2>&1
+  BUILD=build JOBS="${JOBS:-2}" "build/results/test.$test.verilator" >"$work/make.log" 2>&1
 test_result=$work/src/build/results/test.$test.verilator
 read -r status _ cause detail <"$test_result" 2>/dev/null
 case ${status-}:${cause-} in
