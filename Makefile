@@ -61,9 +61,7 @@ VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
 
-# Optimization of the model's C++ (Verilator's own when empty). Mutant runs
-# set -O0, which compiles about five times faster, because each of their
-# models runs once and its run is short beside the build.
+# Optimization of the model's C++ (Verilator's own when empty)
 SIM_CXX_OPT ?=
 sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
 
@@ -80,10 +78,13 @@ sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),\
 # installs it where it can). Every model compiles the same Verilator runtime
 # files with the same flags, and each mutant builds a model of its own, so
 # these are compiled once for each set of flags. The cache sits in the build
-# folder, which the mutant runs share through the environment.
+# folder, which the mutant runs share through the environment: a mutant's model
+# is built with the flags of the design's own, so only the files of the
+# mutated module compile again.
 CCACHE := $(shell command -v ccache)
 ifneq ($(CCACHE),)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_MAXSIZE ?= 20G
 endif
 objcache_flags = $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)")
 DPI_CFLAGS := -std=gnu11 -O2 -Idv/model \
@@ -97,7 +98,7 @@ bench_objects = $(foreach source,$($(BENCH_TEST_$(1))_C),$(abspath $(VERILATOR_D
 $(VERILATOR_DIR)/%/status: FORCE
 	@mkdir -p $(@D)/dpi
 	@echo "building $* under Verilator"
-	@TIMEFORMAT='wall %0R cpu %0U+%0S'; { time ( for source in $($(BENCH_TEST_$*)_C); do \
+	@TIMEFORMAT='wall %0R cpu %0U+%0S'; { time { ( for source in $($(BENCH_TEST_$*)_C); do \
 	    object=$(@D)/dpi/$$(basename $$source .c).o; \
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
@@ -106,7 +107,7 @@ $(VERILATOR_DIR)/%/status: FORCE
 	    $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
 	    --top-module $($(BENCH_TEST_$*)_TOP) \
 	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
-	) >$(@D)/build.log 2>&1; echo $$? >$@; } 2>$(@D)/build.time
+	) >$(@D)/build.log 2>&1; echo $$? >$@; }; } 2>$(@D)/build.time
 
 $(RESULTS)/test.%.verilator: $$(VERILATOR_DIR)/$$(BENCH_$$*)/status
 	@dv/check.sh $@ -t '%Error|%Fatal' -b $< $(call test_flags,$*) -- \
@@ -156,7 +157,7 @@ COVERAGE_CXX_OPT := -O0
 $(COVERAGE_DIR)/%/status: FORCE
 	@mkdir -p $(@D)/dpi
 	@echo "building $* under Verilator with coverage"
-	@TIMEFORMAT='wall %0R cpu %0U+%0S'; { time ( for source in $($(BENCH_TEST_$*)_C); do \
+	@TIMEFORMAT='wall %0R cpu %0U+%0S'; { time { ( for source in $($(BENCH_TEST_$*)_C); do \
 	    object=$(@D)/dpi/$$(basename $$source .c).o; \
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
@@ -166,7 +167,7 @@ $(COVERAGE_DIR)/%/status: FORCE
 	    --top-module $($(BENCH_TEST_$*)_TOP) -f $($(BENCH_TEST_$*)_FILES) \
 	    $(foreach source,$($(BENCH_TEST_$*)_C),$(abspath $(@D)/dpi/$(notdir $(source:.c=.o)))) \
 	    --Mdir $(@D) -o sim -j $(JOBS) \
-	) >$(@D)/build.log 2>&1; echo $$? >$@; } 2>$(@D)/build.time
+	) >$(@D)/build.log 2>&1; echo $$? >$@; }; } 2>$(@D)/build.time
 
 $(RESULTS)/coverage.%: $$(COVERAGE_DIR)/$$(BENCH_$$*)/status
 	@mkdir -p $(COVERAGE_DIR)/data && rm -f $(COVERAGE_DIR)/data/$*.dat
