@@ -172,8 +172,11 @@ function automatic void cover_admission(occ_adm_t event_record);
 endfunction
 
 // The scheduler's record of queues in the wheel is seen only inside the
-// block, so this point reads it where a flush enters the queues
+// block, so this point reads it where a flush enters the queues. A netlist
+// has no such names, so the gate-level run leaves it out.
+`ifndef GTM_NETLIST
 always @(posedge clk) begin
   if (rst_n && dut.enq_valid && dut.enq_ready && dut.enq.op == ENQ_FLUSH)
     cover_flush_in_wheel.sample(dut.u_sched.u_queue_sched.wheel_r[int'(dut.enq.qid)]);
 end
+`endif

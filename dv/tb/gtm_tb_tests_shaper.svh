@@ -841,7 +841,8 @@ function automatic void close_charge(int slot, int bytes);
 endfunction
 
 // The decision's charge as it enters the shaper, in the cycle after the
-// decision
+// decision. A netlist has no such names, so the gate-level run leaves it out.
+`ifndef GTM_NETLIST
 always @(posedge clk) begin
   if (close_buckets.size() != 0 && dut.u_shaper.i_charge_valid) begin
     int node;
@@ -859,6 +860,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 // Long-run rate of one watched bucket's charges from a cycle on, as the
 // slope of the charged bytes over the charge cycles by least squares. Bits
