@@ -30,6 +30,10 @@ rtl/gtm_mcast.sv
 rtl/gtm_queue_flush.sv
 rtl/gtm_queue_manager.sv
 rtl/gtm_queue_shaper_wait.sv
+rtl/gtm_queue_shaper_refill.sv
+rtl/gtm_queue_shaper_open.sv
+rtl/gtm_queue_shaper_look.sv
+rtl/gtm_queue_shaper_bucket.sv
 rtl/gtm_queue_shaper.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_stats_rmw.sv

@@ -13,9 +13,9 @@ service: depth 32
 smtbmc yices
 
 [script]
-lists: read_slang -D SYNTHESIS gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_ram_sp.sv gtm_rr_arb.sv gtm_mul_pipe.sv gtm_class_port_sched.sv gtm_queue_sched.sv gtm_queue_shaper_wait.sv gtm_queue_shaper.sv gtm_shaper_wheel.sv gtm_sched.sv sched_lists.sv --top sched_lists_formal
-rotate: read_slang -D SYNTHESIS -G NUM_QUEUES=2 -G USED_PORTS=1 -G USED_CLASSES=1 gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_ram_sp.sv gtm_rr_arb.sv gtm_mul_pipe.sv gtm_class_port_sched.sv gtm_queue_sched.sv gtm_queue_shaper_wait.sv gtm_queue_shaper.sv gtm_shaper_wheel.sv gtm_sched.sv sched_lists.sv --top sched_lists_formal
-service: read_slang -D SYNTHESIS -G SERVICE=1 -G NUM_QUEUES=2 -G USED_PORTS=1 -G USED_CLASSES=1 -G SERVICE_BOUND=6 gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_ram_sp.sv gtm_rr_arb.sv gtm_mul_pipe.sv gtm_class_port_sched.sv gtm_queue_sched.sv gtm_queue_shaper_wait.sv gtm_queue_shaper.sv gtm_shaper_wheel.sv gtm_sched.sv sched_lists.sv --top sched_lists_formal
+lists: read_slang -D SYNTHESIS gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_ram_sp.sv gtm_rr_arb.sv gtm_mul_pipe.sv gtm_class_port_sched.sv gtm_queue_sched.sv gtm_queue_shaper_wait.sv gtm_queue_shaper_refill.sv gtm_queue_shaper_open.sv gtm_queue_shaper_look.sv gtm_queue_shaper_bucket.sv gtm_queue_shaper.sv gtm_shaper_wheel.sv gtm_sched.sv sched_lists.sv --top sched_lists_formal
+rotate: read_slang -D SYNTHESIS -G NUM_QUEUES=2 -G USED_PORTS=1 -G USED_CLASSES=1 gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_ram_sp.sv gtm_rr_arb.sv gtm_mul_pipe.sv gtm_class_port_sched.sv gtm_queue_sched.sv gtm_queue_shaper_wait.sv gtm_queue_shaper_refill.sv gtm_queue_shaper_open.sv gtm_queue_shaper_look.sv gtm_queue_shaper_bucket.sv gtm_queue_shaper.sv gtm_shaper_wheel.sv gtm_sched.sv sched_lists.sv --top sched_lists_formal
+service: read_slang -D SYNTHESIS -G SERVICE=1 -G NUM_QUEUES=2 -G USED_PORTS=1 -G USED_CLASSES=1 -G SERVICE_BOUND=6 gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_ram_sp.sv gtm_rr_arb.sv gtm_mul_pipe.sv gtm_class_port_sched.sv gtm_queue_sched.sv gtm_queue_shaper_wait.sv gtm_queue_shaper_refill.sv gtm_queue_shaper_open.sv gtm_queue_shaper_look.sv gtm_queue_shaper_bucket.sv gtm_queue_shaper.sv gtm_shaper_wheel.sv gtm_sched.sv sched_lists.sv --top sched_lists_formal
 prep -top sched_lists_formal
 memory_map
 opt -fast
@@ -30,6 +30,10 @@ rtl/lib/gtm_mul_pipe.sv
 rtl/gtm_class_port_sched.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_queue_shaper_wait.sv
+rtl/gtm_queue_shaper_refill.sv
+rtl/gtm_queue_shaper_open.sv
+rtl/gtm_queue_shaper_look.sv
+rtl/gtm_queue_shaper_bucket.sv
 rtl/gtm_queue_shaper.sv
 rtl/gtm_shaper_wheel.sv
 rtl/gtm_sched.sv

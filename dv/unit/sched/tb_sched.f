@@ -5,6 +5,10 @@ rtl/lib/gtm_ram_1r1w.sv
 rtl/gtm_class_port_sched.sv
 rtl/lib/gtm_mul_pipe.sv
 rtl/gtm_queue_shaper_wait.sv
+rtl/gtm_queue_shaper_refill.sv
+rtl/gtm_queue_shaper_open.sv
+rtl/gtm_queue_shaper_look.sv
+rtl/gtm_queue_shaper_bucket.sv
 rtl/gtm_queue_shaper.sv
 rtl/gtm_shaper_wheel.sv
 rtl/gtm_queue_sched.sv
