@@ -102,6 +102,7 @@ module gtm_queue_shaper_look
   soon_t                   gate_vec;
   logic       [SPAN_W-1:0] gate_idx;
   next_open_t              gate_next;
+  next_open_t              next_seen;
 
   assign y_soon = i_y_soon;
   assign y_next_open = '{valid: i_y_next_valid, cycle: i_y_next_cycle};
@@ -238,12 +239,22 @@ module gtm_queue_shaper_look
     end
   end
 
-  // Foresight for the charge of this update, from the hot charge before it
+  // Foresight for the charge of this update, from the hot charge before it.
+  // The history is read by compare, so that no age can index past its end.
+  always_comb begin
+    next_seen = '0;
+    for (int age = 1; age <= NEXT_SPAN; age++) begin
+      if (look_age_r == age_t'(age)) begin
+        next_seen = next_hist_r[age];
+      end
+    end
+  end
+
   always_comb begin
     gate_next = '0;
     if (look_hit_r && look_hist_hot_r && look_age_r >= look_y_age
         && look_age_r <= age_t'(NEXT_SPAN)) begin
-      gate_next = look_age_r == look_y_age ? y_next_open : next_hist_r[look_age_r];
+      gate_next = look_age_r == look_y_age ? y_next_open : next_seen;
     end
   end
 
