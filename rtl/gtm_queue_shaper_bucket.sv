@@ -312,12 +312,14 @@ module gtm_queue_shaper_bucket
   // Hot refill: rate times at most 31 cycles, from five shifted copies. The
   // elapsed time of a hot charge is the age of the latest operation, known
   // from the look-up, which keeps the forwarded record off this path. A
-  // full record has no age and gets no refill.
+  // full record has no age and gets no refill. A hot charge is never an
+  // operation of our own, so its rate comes from the RAM without the mux of
+  // a setting.
   always_comb begin
     hot_prod = '0;
     for (int bit_index = 0; bit_index < AGE_W; bit_index++) begin
       if (i_look_age[bit_index]) begin
-        hot_prod = hot_prod + ((RATE_W + AGE_W)'(issue_params.rate) << bit_index);
+        hot_prod = hot_prod + ((RATE_W + AGE_W)'(params_rdata.rate) << bit_index);
       end
     end
   end
@@ -529,6 +531,10 @@ module gtm_queue_shaper_bucket
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue.valid && issue.hot |-> issue_elapsed == time_t'(i_look_age)
       || !i_look_hit && record_rdata.full && base.level == level_t'({issue_params.burst, FRAC_W'(0)}));
+
+  // A hot charge takes its rate straight from the RAM
+  a_hot_not_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !i_hold_op_valid);
 
   // A deferred charge always enters the level stage in the next cycle
   a_level_slot_free :
