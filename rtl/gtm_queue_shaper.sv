@@ -296,7 +296,7 @@ module gtm_queue_shaper
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_look_valid  (i_look_valid),
-      .i_look_qid    (i_look_qid),
+      .i_look_qaddr  (qaddr_t'(i_look_qid)),
       .i_hold        (hold_r),
       .i_shaped      (shaped_r[qaddr_t'(i_look_qid)]),
       .i_late_open   (late_open_r[qaddr_t'(i_look_qid)]),

@@ -21,7 +21,7 @@ module gtm_queue_shaper_look
 
     // Pick cycle: the look-up, and the queue's flags
     input logic i_look_valid,
-    input qid_t i_look_qid,
+    input logic [QADDR_W-1:0] i_look_qaddr,
     input logic i_hold,
     input logic i_shaped,
     input logic i_late_open,
@@ -114,7 +114,7 @@ module gtm_queue_shaper_look
     look_hist_hot = 1'b0;
     look_deferred = 1'b0;
     for (int age = HIST - 1; age >= 1; age--) begin
-      if (hist_r[age].valid && hist_r[age].qaddr == qaddr_t'(i_look_qid)) begin
+      if (hist_r[age].valid && hist_r[age].qaddr == i_look_qaddr) begin
         look_hit = 1'b1;
         look_age = age_t'(age + 1);
         look_hist_hot = hist_r[age].hot;
