@@ -67,6 +67,9 @@ module gtm_queue_shaper_look
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [AGE_W-1:0] age_t;
   typedef logic [OPEN_SPAN:0] soon_t;
+  // Open flags as read by the cycle index, padded to a power of two so that
+  // no index passes their end
+  typedef logic [2**SPAN_W-1:0] gate_t;
 
   typedef struct packed {
     logic              valid;
@@ -95,16 +98,16 @@ module gtm_queue_shaper_look
   hist_t                   hist_r           [     1:HIST];
   soon_t                   soon_hist_r      [1:OPEN_SPAN];
   next_open_t              next_hist_r      [1:NEXT_SPAN];
-  soon_t                   y_soon;
+  gate_t                   y_soon;
   next_open_t              y_next_open;
   logic                    gate_exact;
-  soon_t                   gate_hist;
-  soon_t                   gate_vec;
+  gate_t                   gate_hist;
+  gate_t                   gate_vec;
   logic       [SPAN_W-1:0] gate_idx;
   next_open_t              gate_next;
   next_open_t              next_seen;
 
-  assign y_soon = i_y_soon;
+  assign y_soon = gate_t'(i_y_soon);
   assign y_next_open = '{valid: i_y_next_valid, cycle: i_y_next_cycle};
 
   // Look-up, in the pick cycle
@@ -188,10 +191,10 @@ module gtm_queue_shaper_look
     end
     soon_hist_r[1] <= '0;
     if (i_y_valid && i_y_hot) begin
-      soon_hist_r[HOT_Y_AGE+1+int'(i_y_deferred)] <= y_soon;
+      soon_hist_r[HOT_Y_AGE+1+int'(i_y_deferred)] <= i_y_soon;
     end
     if (i_y_valid && !i_y_hot) begin
-      soon_hist_r[COLD_Y_AGE+1] <= y_soon;
+      soon_hist_r[COLD_Y_AGE+1] <= i_y_soon;
     end
   end
 
@@ -201,7 +204,7 @@ module gtm_queue_shaper_look
     gate_hist = '0;
     for (int age = HOT_Y_AGE + 1; age <= OPEN_SPAN; age++) begin
       if (look_age_r == age_t'(age)) begin
-        gate_hist = soon_hist_r[age];
+        gate_hist = gate_t'(soon_hist_r[age]);
       end
     end
   end
