@@ -446,6 +446,10 @@ module tb_queue_shaper
     cycle = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+
+    // Nothing to hold for out of reset
+    @(negedge clk);
+    if (hold) error("picks held out of reset");
     @(posedge clk);
     while (!init_done) @(posedge clk);
 
