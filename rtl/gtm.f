@@ -31,6 +31,11 @@ rtl/gtm_queue_flush.sv
 rtl/gtm_queue_manager.sv
 rtl/gtm_queue_shaper_wait.sv
 rtl/gtm_queue_shaper.sv
+rtl/gtm_queue_sched_setting.sv
+rtl/gtm_queue_sched_loop.sv
+rtl/gtm_queue_sched_act.sv
+rtl/gtm_queue_sched_visit.sv
+rtl/gtm_queue_sched_away.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_stats_rmw.sv
 rtl/gtm_stats.sv

@@ -263,12 +263,12 @@ module sched_lists_formal
 
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      link[queue] = u_dut.u_queue_sched.u_link_ram.g_array.mem_r[queue];
+      link[queue] = u_dut.u_queue_sched.u_loop.u_link_ram.g_array.mem_r[queue];
     end
-    if (u_dut.u_queue_sched.rotate_wr_r.valid) begin
-      link[u_dut.u_queue_sched.rotate_wr_r.addr] = u_dut.u_queue_sched.rotate_wr_r.data;
+    if (u_dut.u_queue_sched.u_loop.rotate_wr_r.valid) begin
+      link[u_dut.u_queue_sched.u_loop.rotate_wr_r.addr] = u_dut.u_queue_sched.u_loop.rotate_wr_r.data;
     end
-    member = u_dut.u_queue_sched.append_tog_r ^ u_dut.u_queue_sched.leave_tog_r;
+    member = u_dut.u_queue_sched.u_away.append_tog_r ^ u_dut.u_queue_sched.u_away.leave_tog_r;
   end
 
   // Every listed queue is reached once from its head, the walk of count
@@ -281,20 +281,20 @@ module sched_lists_formal
     node = '0;
     for (int other = 0; other < NUM_NODES; other++) begin
       if (32'(other % NUM_CLASSES) >= USED_CLASSES || 32'(other / NUM_CLASSES) >= USED_PORTS) begin
-        lists_ok = lists_ok && u_dut.u_queue_sched.count_r[other] == '0;
+        lists_ok = lists_ok && u_dut.u_queue_sched.u_loop.count_r[other] == '0;
       end
     end
     for (int port = 0; port < USED_PORTS; port++) begin
       for (int cls = 0; cls < USED_CLASSES; cls++) begin
         node = node_of(port_t'(port), class_t'(cls));
-        lists_ok = lists_ok && 32'(u_dut.u_queue_sched.count_r[node]) <= NUM_QUEUES;
-        walk = u_dut.u_queue_sched.head_r[node];
+        lists_ok = lists_ok && 32'(u_dut.u_queue_sched.u_loop.count_r[node]) <= NUM_QUEUES;
+        walk = u_dut.u_queue_sched.u_loop.head_r[node];
         for (int step = 0; step < STEPS; step++) begin
-          if (32'(step) < 32'(u_dut.u_queue_sched.count_r[node])) begin
+          if (32'(step) < 32'(u_dut.u_queue_sched.u_loop.count_r[node])) begin
             lists_ok = lists_ok && 32'(walk) < NUM_QUEUES && !listed[queue_t'(walk)];
             listed[queue_t'(walk)] = 1'b1;
-            if (32'(step) + 1 == 32'(u_dut.u_queue_sched.count_r[node])) begin
-              lists_ok = lists_ok && walk == u_dut.u_queue_sched.tail_r[node];
+            if (32'(step) + 1 == 32'(u_dut.u_queue_sched.u_loop.count_r[node])) begin
+              lists_ok = lists_ok && walk == u_dut.u_queue_sched.u_loop.tail_r[node];
             end
             walk = link[queue_t'(walk)];
           end

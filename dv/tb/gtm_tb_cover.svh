@@ -175,5 +175,5 @@ endfunction
 // block, so this point reads it where a flush enters the queues
 always @(posedge clk) begin
   if (rst_n && dut.enq_valid && dut.enq_ready && dut.enq.op == ENQ_FLUSH)
-    cover_flush_in_wheel.sample(dut.u_sched.u_queue_sched.wheel_r[int'(dut.enq.qid)]);
+    cover_flush_in_wheel.sample(dut.u_sched.u_queue_sched.u_away.wheel_r[int'(dut.enq.qid)]);
 end

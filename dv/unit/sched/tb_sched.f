@@ -7,6 +7,11 @@ rtl/lib/gtm_mul_pipe.sv
 rtl/gtm_queue_shaper_wait.sv
 rtl/gtm_queue_shaper.sv
 rtl/gtm_shaper_wheel.sv
+rtl/gtm_queue_sched_setting.sv
+rtl/gtm_queue_sched_loop.sv
+rtl/gtm_queue_sched_act.sv
+rtl/gtm_queue_sched_visit.sv
+rtl/gtm_queue_sched_away.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_sched.sv
 dv/unit/sched/tb_sched.sv

@@ -551,25 +551,25 @@ module tb_sched;
     end
 
     // Coverage of link port meetings
-    if (dut.u_queue_sched.act_r.valid && dut.u_queue_sched.act_blocked) begin
+    if (dut.u_queue_sched.u_act.act_r.valid && dut.u_queue_sched.act_blocked) begin
       act_blocked_by_rotate++;
     end
-    if (dut.u_queue_sched.act_joins) begin
+    if (dut.u_queue_sched.u_loop.act_joins) begin
       act_joins_update++;
     end
 
     // Coverage of the forwarding paths
-    if (dut.u_queue_sched.upd_valid_r) begin
-      if (dut.u_queue_sched.link_wr_prev_r.valid
-          && dut.u_queue_sched.link_wr_prev_r.addr == dut.u_queue_sched.upd_addr) begin
+    if (dut.u_queue_sched.u_loop.upd_valid_r) begin
+      if (dut.u_queue_sched.u_loop.link_wr_prev_r.valid
+          && dut.u_queue_sched.u_loop.link_wr_prev_r.addr == dut.u_queue_sched.u_loop.upd_addr) begin
         link_forwarded++;
       end
-      if (dut.u_queue_sched.deficit_wr_prev_r.valid
-          && dut.u_queue_sched.deficit_wr_prev_r.addr == dut.u_queue_sched.upd_addr) begin
+      if (dut.u_queue_sched.u_loop.deficit_wr_prev_r.valid
+          && dut.u_queue_sched.u_loop.deficit_wr_prev_r.addr == dut.u_queue_sched.u_loop.upd_addr) begin
         deficit_forwarded++;
       end
-      if (dut.u_queue_sched.upd_leave && dut.u_queue_sched.upd_single
-          && dut.u_queue_sched.act_joins) begin
+      if (dut.u_queue_sched.upd_leave && dut.u_queue_sched.u_loop.upd_single
+          && dut.u_queue_sched.u_loop.act_joins) begin
         empty_meets_append++;
       end
     end

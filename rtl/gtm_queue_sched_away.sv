@@ -1,0 +1,454 @@
+// Membership of the class lists, and the queues out of them. The update
+// sends a shaped queue out, in flight until its bucket replies or in the
+// wheel until its entry expires, and the reply or expiry brings it back
+// through the activation path. An activation that finds its queue out is
+// remembered until then. This block also files the queues in the wheel and
+// marks the buckets of those it returns as open.
+module gtm_queue_sched_away
+  import gtm_pkg::*;
+#(
+    parameter  int NUM_QUEUES  = 4096,
+    parameter  int TIME_W      = 32,
+    parameter  int SOON_WAIT_W = 4,
+    parameter  int NEXT_W      = 5,
+    localparam int QADDR_W     = $clog2(NUM_QUEUES)
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [TIME_W-1:0] i_time,
+
+    // Membership changes
+    input logic i_act_append,
+    input logic [QADDR_W-1:0] i_act_addr,
+    input logic i_upd_leave,
+    input qid_t i_upd_qid,
+
+    // Membership and flags looked up
+    input  logic [   QADDR_W-1:0] i_qcfg_addr,
+    output logic                  o_qcfg_listed,
+    output logic                  o_act_listed,
+    input  logic [   QADDR_W-1:0] i_act_read_addr,
+    output logic                  o_act_read_listed,
+    output logic                  o_act_read_away,
+    output logic                  o_act_read_pending,
+    output logic [NUM_QUEUES-1:0] o_listed,
+
+    // Queue sent out by the update
+    input  logic                   i_upd_away,
+    input  logic                   i_upd_void_leave,
+    input  logic                   i_upd_park,
+    input  logic                   i_upd_parks,
+    input  logic                   i_upd_serve_park,
+    input  logic                   i_peek_more,
+    input  logic [SOON_WAIT_W-1:0] i_open_wait,
+    input  logic [     NEXT_W-1:0] i_next_wait,
+    output logic                   o_upd_opening,
+
+    // Queue back through the activation stage, or created
+    input logic i_act_rejoin_pop,
+    input logic i_act_absorb,
+    input logic i_qcfg_create,
+    input logic [QADDR_W-1:0] i_qcfg_create_addr,
+
+    // Queues coming back, taken by the activation path
+    input  logic i_rejoin_load,
+    output logic o_rejoin_empty,
+    output qid_t o_rejoin_qid,
+    output logic o_rejoin_front,
+    output logic o_replies_backed_up,
+
+    // Bucket replies for queues in flight, and refreshes after a cut wait
+    input  logic              i_open_valid,
+    input  qid_t              i_open_qid,
+    input  logic              i_open_front,
+    input  logic              i_closed_valid,
+    input  qid_t              i_closed_qid,
+    input  logic [TIME_W-1:0] i_closed_time,
+    input  logic              i_closed_cut,
+    output logic              o_refresh_valid,
+    output qid_t              o_refresh_qid,
+    input  logic              i_refresh_ready,
+
+    // Setting of a queue bucket, as it completes
+    input logic i_set_done,
+    input qid_t i_set_qid,
+
+    // Timing wheel
+    output logic                   o_insert_valid,
+    output qid_t                   o_insert_qid,
+    output logic [WHEEL_TAG_W-1:0] o_insert_tag,
+    output logic [     TIME_W-1:0] o_insert_time,
+    input  logic                   i_insert_ready,
+    input  logic                   i_expire_valid,
+    input  qid_t                   i_expire_qid,
+    input  logic [WHEEL_TAG_W-1:0] i_expire_tag,
+    output logic                   o_expire_ready,
+
+    // Bucket of a queue back from the wheel, open from the next cycle on
+    output logic o_opened_valid,
+    output qid_t o_opened_qid
+);
+
+  // Queues coming back and queues going to the wheel wait here. Picks stop
+  // while either holds more than its limit, which leaves room for every
+  // bucket reply still in the pipeline.
+  localparam int REJOIN_DEPTH = 32;
+  localparam int REJOIN_LIMIT = 16;
+  localparam int INSERT_DEPTH = 16;
+  localparam int INSERT_LIMIT = 1;
+  // A queue is filed in the wheel this many cycles ahead of its open cycle:
+  // the wheel returns an entry at least 3 cycles after its time, and the
+  // first update that can serve a returned queue comes 6 cycles after its
+  // expiry. Its bucket is marked open two cycles before that update.
+  localparam int WHEEL_RETURN = 3;
+  localparam int REJOIN_LEAD = WHEEL_RETURN + 6;
+  localparam int OPEN_MARK_DELAY = REJOIN_LEAD - WHEEL_RETURN - 2;
+  localparam int PARK_DEPTH = 4;
+  localparam int PARK_LIMIT = 1;
+
+  typedef logic [QADDR_W-1:0] qaddr_t;
+  typedef logic [TIME_W-1:0] time_t;
+
+  typedef struct packed {
+    qid_t                   qid;
+    logic [WHEEL_TAG_W-1:0] tag;
+    logic [TIME_W-1:0]      time_at;
+  } insert_t;
+
+  typedef struct packed {
+    qid_t qid;
+    logic front;
+  } rejoin_t;
+
+  typedef struct packed {
+    logic valid;
+    qid_t qid;
+  } open_mark_t;
+
+  qaddr_t                                  upd_addr;
+
+  // Membership, one toggle per writer
+  logic       [            NUM_QUEUES-1:0] append_tog_r;
+  logic       [            NUM_QUEUES-1:0] leave_tog_r;
+
+  // Queues out of their lists: in flight or in the wheel, whether they hold
+  // packets, whether their wheel wait was cut and whether they return to the
+  // front. These stay flip-flops because the replies, the expiry and the
+  // activation stage each read them for a different queue in one cycle.
+  logic       [            NUM_QUEUES-1:0] away_r;
+  logic       [            NUM_QUEUES-1:0] wheel_r;
+  logic       [            NUM_QUEUES-1:0] pending_r;
+  logic       [            NUM_QUEUES-1:0] cut_r;
+  logic       [            NUM_QUEUES-1:0] front_r;
+  logic       [           WHEEL_TAG_W-1:0] tag_r              [         NUM_QUEUES];
+  logic       [            NUM_QUEUES-1:0] stale_r;
+  logic                                    expire_current;
+  logic                                    stale_drop;
+  logic                                    set_refile;
+  logic                                    set_rejoin_valid_r;
+  qid_t                                    set_rejoin_qid_r;
+  logic                                    set_push;
+  logic                                    open_take;
+  logic                                    closed_take;
+  logic                                    expire_take;
+  logic                                    expire_rejoin;
+  logic                                    rejoin_push;
+  rejoin_t                                 rejoin_push_data;
+  logic                                    rejoin_full;
+  logic                                    rejoin_empty;
+  logic       [$clog2(REJOIN_DEPTH+1)-1:0] rejoin_count;
+  rejoin_t                                 rejoin_head;
+  logic                                    insert_full;
+  logic                                    insert_empty;
+  logic       [$clog2(INSERT_DEPTH+1)-1:0] insert_count;
+  insert_t                                 insert_head;
+  logic       [                TIME_W-1:0] insert_push_time;
+  open_mark_t                              open_mark_r        [1:OPEN_MARK_DELAY+1];
+  logic       [                TIME_W-1:0] park_time;
+  logic                                    park_full;
+  logic                                    park_empty;
+  logic       [  $clog2(PARK_DEPTH+1)-1:0] park_count;
+  insert_t                                 park_head;
+
+  assign upd_addr = qaddr_t'(i_upd_qid);
+
+  // Membership
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      append_tog_r <= '0;
+      leave_tog_r  <= '0;
+    end else begin
+      if (i_act_append) begin
+        append_tog_r[i_act_addr] <= !append_tog_r[i_act_addr];
+      end
+      if (i_upd_leave) begin
+        leave_tog_r[upd_addr] <= !leave_tog_r[upd_addr];
+      end
+    end
+  end
+
+  assign o_listed = append_tog_r ^ leave_tog_r;
+  assign o_qcfg_listed = append_tog_r[i_qcfg_addr] ^ leave_tog_r[i_qcfg_addr];
+  assign o_act_listed = append_tog_r[i_act_addr] ^ leave_tog_r[i_act_addr];
+  assign o_act_read_listed = append_tog_r[i_act_read_addr] ^ leave_tog_r[i_act_read_addr];
+  assign o_act_read_away = away_r[i_act_read_addr];
+  assign o_act_read_pending = pending_r[i_act_read_addr];
+
+  // Replies and expiries
+  assign open_take = i_open_valid && away_r[qaddr_t'(i_open_qid)] && !wheel_r[qaddr_t'(i_open_qid)];
+  assign closed_take = i_closed_valid && away_r[qaddr_t'(i_closed_qid)]
+      && !wheel_r[qaddr_t'(i_closed_qid)];
+  // An expiry whose tag is not its queue's current one is stale, left by a
+  // setting that brought the queue back early, and is dropped.
+  assign expire_current = i_expire_tag == tag_r[qaddr_t'(i_expire_qid)];
+  assign stale_drop = i_expire_valid && !expire_current;
+  assign expire_rejoin = !cut_r[qaddr_t'(i_expire_qid)];
+  assign o_expire_ready = !expire_current
+      || !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready);
+  assign expire_take = i_expire_valid && o_expire_ready && expire_current;
+  assign o_refresh_valid = i_expire_valid && expire_current && !expire_rejoin && !set_rejoin_valid_r;
+  assign o_refresh_qid = i_expire_qid;
+  assign set_push = set_rejoin_valid_r && !open_take;
+  assign rejoin_push = open_take || expire_take && expire_rejoin || set_push;
+  always_comb begin
+    if (open_take) begin
+      rejoin_push_data = '{qid: i_open_qid, front: i_open_front};
+    end else if (set_push) begin
+      rejoin_push_data = '{qid: set_rejoin_qid_r, front: front_r[qaddr_t'(set_rejoin_qid_r)]};
+    end else begin
+      rejoin_push_data = '{qid: i_expire_qid, front: front_r[qaddr_t'(i_expire_qid)]};
+    end
+  end
+
+  // A setting of a queue that waits in the wheel brings it back at once: the
+  // bucket is full again. Its tag changes, so that its entry in the wheel
+  // is dropped when it returns. A queue in flight meets the setting through
+  // its closed reply, which then names a past cycle. While that stale entry
+  // is still out, a further setting leaves the queue in the wheel until its
+  // own entry returns. With one tag bit, flipping the tag again would file
+  // the queue under the node of the stale entry, which would then return as
+  // a current one.
+  assign set_refile = i_set_done && wheel_r[qaddr_t'(i_set_qid)]
+      && !(expire_take && i_expire_qid == i_set_qid)
+      && (!stale_r[qaddr_t'(i_set_qid)] || stale_drop && i_expire_qid == i_set_qid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_rejoin_valid_r <= 1'b0;
+      set_rejoin_qid_r   <= '0;
+    end else if (set_refile) begin
+      set_rejoin_valid_r <= 1'b1;
+      set_rejoin_qid_r   <= i_set_qid;
+    end else if (set_push) begin
+      set_rejoin_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        tag_r[queue] <= '0;
+      end
+    end else if (set_refile) begin
+      tag_r[qaddr_t'(i_set_qid)] <= tag_r[qaddr_t'(i_set_qid)] + 1'b1;
+    end
+  end
+
+  // Queues with a stale entry out in the wheel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else begin
+      if (stale_drop) begin
+        stale_r[qaddr_t'(i_expire_qid)] <= 1'b0;
+      end
+      if (set_refile) begin
+        stale_r[qaddr_t'(i_set_qid)] <= 1'b1;
+      end
+    end
+  end
+
+  // Queues back from the wheel, whose buckets open when the mark leaves.
+  // The update keeps such a queue listed, also one cycle after the mark
+  // left, while the bucket flag is written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= OPEN_MARK_DELAY + 1; stage++) begin
+        open_mark_r[stage] <= '0;
+      end
+    end else begin
+      open_mark_r[1] <= '{valid: expire_take && expire_rejoin, qid: i_expire_qid};
+      for (int stage = 2; stage <= OPEN_MARK_DELAY + 1; stage++) begin
+        open_mark_r[stage] <= open_mark_r[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    o_upd_opening = 1'b0;
+    for (int stage = 1; stage <= OPEN_MARK_DELAY + 1; stage++) begin
+      if (open_mark_r[stage].valid && open_mark_r[stage].qid == i_upd_qid) begin
+        o_upd_opening = 1'b1;
+      end
+    end
+  end
+
+  assign o_opened_valid = open_mark_r[OPEN_MARK_DELAY].valid;
+  assign o_opened_qid = open_mark_r[OPEN_MARK_DELAY].qid;
+
+  assign o_replies_backed_up = rejoin_count > $bits(
+      rejoin_count
+  )'(REJOIN_LIMIT) || insert_count > $bits(
+      insert_count
+  )'(INSERT_LIMIT) || park_count > $bits(
+      park_count
+  )'(PARK_LIMIT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      away_r    <= '0;
+      wheel_r   <= '0;
+      pending_r <= '0;
+      cut_r     <= '0;
+      front_r   <= '0;
+    end else begin
+      if (i_upd_away) begin
+        away_r[upd_addr]    <= 1'b1;
+        pending_r[upd_addr] <= i_peek_more || i_upd_void_leave || i_upd_park;
+        front_r[upd_addr]   <= i_upd_void_leave || i_upd_parks;
+      end
+      if (i_upd_parks) begin
+        wheel_r[upd_addr] <= 1'b1;
+        cut_r[upd_addr]   <= 1'b0;
+      end
+      if (closed_take) begin
+        wheel_r[qaddr_t'(i_closed_qid)] <= 1'b1;
+        cut_r[qaddr_t'(i_closed_qid)]   <= i_closed_cut;
+      end
+      if (expire_take) begin
+        wheel_r[qaddr_t'(i_expire_qid)] <= 1'b0;
+      end
+      if (set_refile) begin
+        wheel_r[qaddr_t'(i_set_qid)] <= 1'b0;
+        cut_r[qaddr_t'(i_set_qid)]   <= 1'b0;
+      end
+      if (i_act_rejoin_pop) begin
+        away_r[i_act_addr]    <= 1'b0;
+        pending_r[i_act_addr] <= 1'b0;
+      end
+      if (i_act_absorb) begin
+        pending_r[i_act_addr] <= 1'b1;
+      end
+      if (i_qcfg_create) begin
+        pending_r[i_qcfg_create_addr] <= 1'b0;
+      end
+    end
+  end
+
+  gtm_fifo #(
+      .DEPTH(REJOIN_DEPTH),
+      .WIDTH($bits(rejoin_t))
+  ) u_rejoin_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rejoin_push),
+      .i_data (rejoin_push_data),
+      .o_full (rejoin_full),
+      .i_pop  (i_rejoin_load),
+      .o_data (rejoin_head),
+      .o_empty(rejoin_empty),
+      .o_count(rejoin_count)
+  );
+
+  assign o_rejoin_empty = rejoin_empty;
+  assign o_rejoin_qid   = rejoin_head.qid;
+  assign o_rejoin_front = rejoin_head.front;
+
+  gtm_fifo #(
+      .DEPTH(INSERT_DEPTH),
+      .WIDTH($bits(insert_t))
+  ) u_insert_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (closed_take),
+      .i_data ({i_closed_qid, tag_r[qaddr_t'(i_closed_qid)], insert_push_time}),
+      .o_full (insert_full),
+      .i_pop  (o_insert_valid && i_insert_ready && park_empty),
+      .o_data (insert_head),
+      .o_empty(insert_empty),
+      .o_count(insert_count)
+  );
+
+  // A cut wait is filed at the cut, where the refresh takes over
+  assign insert_push_time = i_closed_cut ? i_closed_time : i_closed_time - time_t'(REJOIN_LEAD);
+
+  // Parked queues, filed ahead of the closed replies
+  assign park_time = i_time - time_t'(REJOIN_LEAD)
+      + (i_upd_serve_park ? time_t'(i_next_wait) : time_t'(i_open_wait));
+
+  gtm_fifo #(
+      .DEPTH(PARK_DEPTH),
+      .WIDTH($bits(insert_t))
+  ) u_park_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_upd_parks),
+      .i_data ({i_upd_qid, tag_r[upd_addr], park_time}),
+      .o_full (park_full),
+      .i_pop  (i_insert_ready && !park_empty),
+      .o_data (park_head),
+      .o_empty(park_empty),
+      .o_count(park_count)
+  );
+
+  assign o_insert_valid = !park_empty || !insert_empty;
+  assign o_insert_qid   = park_empty ? insert_head.qid : park_head.qid;
+  assign o_insert_tag   = park_empty ? insert_head.tag : park_head.tag;
+  assign o_insert_time  = park_empty ? insert_head.time_at : park_head.time_at;
+
+`ifndef SYNTHESIS
+  a_listed_not_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_listed & away_r) == '0);
+
+  a_wheel_only_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wheel_r & ~away_r) == '0);
+
+  a_pending_only_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ~away_r) == '0);
+
+  a_away_from_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_away |-> i_upd_leave);
+
+  a_expire_from_wheel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_expire_valid && expire_current |-> wheel_r[qaddr_t'(i_expire_qid)]);
+
+  a_stale_drop_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stale_drop |-> stale_r[qaddr_t'(i_expire_qid)]);
+
+  a_opened_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_set_done |-> int'(i_set_qid) < NUM_QUEUES)
+      and (i_expire_valid |-> int'(i_expire_qid) < NUM_QUEUES));
+
+  a_one_set_rejoin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_refile |-> !set_rejoin_valid_r);
+
+  a_rejoin_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin_push |-> !rejoin_full);
+
+  a_insert_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (closed_take |-> !insert_full) and (i_upd_parks |-> !park_full));
+
+  a_one_reply_each :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(open_take && closed_take && i_open_qid == i_closed_qid));
+
+  a_append_not_member :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_act_append |-> !(append_tog_r[i_act_addr] ^ leave_tog_r[i_act_addr]));
+`endif
+
+endmodule

@@ -1,0 +1,277 @@
+// Moves and migration visits of the queue stage. A move takes its new node
+// at once, and a queue still in its old list is marked moved, as is a queue
+// whose delete waits for it to leave its list. A marked queue leaves its old
+// list when it reaches the head there. A node that holds marked queues gets
+// a visit of its own every 16 cycles, so it migrates even when the class
+// stage cannot pick that node.
+module gtm_queue_sched_visit
+  import gtm_pkg::*;
+#(
+    parameter  int NUM_QUEUES = 4096,
+    localparam int QADDR_W    = $clog2(NUM_QUEUES)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_busy,
+
+    // Delete requests and the membership of their queue
+    input logic  i_qcfg_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input qcfg_t i_qcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic  i_qcfg_listed,
+
+    // Move in the activation stage
+    input logic i_move_pop,
+    input logic [QADDR_W-1:0] i_act_addr,
+    input node_t i_act_node,
+    input node_t i_move_node,
+    input logic i_act_listed,
+
+    // Update stage
+    input  qid_t  i_upd_qid,
+    input  node_t i_upd_node,
+    input  logic  i_upd_leave,
+    input  logic  i_upd_migrate,
+    output logic  o_upd_moved,
+    output logic  o_upd_evict,
+
+    // Queue waiting to migrate, taken by the activation path
+    output logic o_migrate_valid,
+    output qid_t o_migrate_qid,
+    input  logic i_migrate_load,
+
+    // Visit slot and its node
+    output logic  o_visit_hold,
+    output node_t o_visit_node,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NUM_QUEUES-1:0] i_listed
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int COUNT_W = $clog2(NUM_QUEUES + 1);
+  localparam int VISIT_PERIOD = 16;
+  localparam int VISIT_GAP_W = $clog2(VISIT_PERIOD);
+
+  typedef logic [QADDR_W-1:0] qaddr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Change of a moved flag, applied one cycle after it is decided
+  typedef struct packed {
+    logic   valid;
+    qaddr_t addr;
+    node_t  node;
+  } moved_event_t;
+
+  qaddr_t                         qcfg_in_addr;
+  node_t                          qcfg_in_node;
+  qaddr_t                         upd_addr;
+  logic                           move_member;
+  logic         [ NUM_QUEUES-1:0] moved_r;
+  logic         [ NUM_QUEUES-1:0] moved_nxt;
+  count_t                         moved_count_r   [NUM_NODES];
+  count_t                         moved_count_nxt [NUM_NODES];
+  logic         [  NUM_NODES-1:0] moved_held_r;
+  moved_event_t                   moved_set_r;
+  moved_event_t                   moved_mark_r;
+  moved_event_t                   moved_clear_r;
+  logic                           move_set;
+  logic                           act_moved;
+  logic                           qcfg_moved;
+  logic                           upd_moved;
+  logic                           migrate_valid_r;
+  qid_t                           migrate_qid_r;
+  logic         [VISIT_GAP_W-1:0] visit_gap_r;
+  logic                           visit_want;
+  node_t                          visit_want_node;
+  logic                           visit_hold_r;
+  node_t                          visit_node_r;
+  logic                           upd_evict;
+  logic                           evict_mark;
+  logic                           evict_valid_r;
+  qid_t                           evict_qid_r;
+
+  assign qcfg_in_addr = qaddr_t'(i_qcfg.qid);
+  assign qcfg_in_node = node_of(i_qcfg.port, i_qcfg.cls);
+  assign upd_addr = qaddr_t'(i_upd_qid);
+
+  // A queue still in its old list is marked. Its membership is taken now,
+  // since the update of this cycle may drop it.
+  assign move_member = i_act_listed && !(i_upd_leave && upd_addr == i_act_addr)
+      && i_act_node != i_move_node;
+
+  // A delete waits for its queue to leave its class list, which a flush has
+  // emptied. The queue is marked like a moved one, so that the visits reach it
+  // even when its class is never picked, and it leaves without activation.
+  assign evict_mark = i_qcfg_valid && !i_qcfg.enable && !i_init_busy && !evict_valid_r
+      && i_qcfg_listed
+      && !(i_upd_leave && upd_addr == qcfg_in_addr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evict_valid_r <= 1'b0;
+      evict_qid_r   <= '0;
+    end else if (evict_mark) begin
+      evict_valid_r <= 1'b1;
+      evict_qid_r   <= i_qcfg.qid;
+    end else if (i_upd_leave && upd_evict) begin
+      evict_valid_r <= 1'b0;
+    end
+  end
+
+  assign upd_evict = evict_valid_r && i_upd_qid == evict_qid_r;
+  assign o_upd_evict = upd_evict;
+
+  // Moved flags and per-class counts. Every change is registered first and
+  // applied in the next cycle, to keep the 4,096 flag enables and the count
+  // arithmetic off the path from the queue manager's read. Until then the
+  // flag is forwarded from the registered change. A flag that is cleared
+  // belongs to a queue that just left its list, so nothing reads it in the
+  // cycle before the clear lands.
+  assign upd_moved = moved_r[upd_addr]
+      || moved_set_r.valid && moved_set_r.addr == upd_addr
+      || moved_mark_r.valid && moved_mark_r.addr == upd_addr;
+  assign o_upd_moved = upd_moved;
+  assign act_moved = moved_r[i_act_addr]
+      || moved_set_r.valid && moved_set_r.addr == i_act_addr
+      || moved_mark_r.valid && moved_mark_r.addr == i_act_addr;
+  assign qcfg_moved = moved_r[qcfg_in_addr]
+      || moved_set_r.valid && moved_set_r.addr == qcfg_in_addr
+      || moved_mark_r.valid && moved_mark_r.addr == qcfg_in_addr;
+  assign move_set = i_move_pop && move_member && !act_moved;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_set_r   <= '0;
+      moved_mark_r  <= '0;
+      moved_clear_r <= '0;
+    end else begin
+      moved_set_r   <= '{valid: move_set, addr: i_act_addr, node: i_act_node};
+      moved_mark_r  <= '{valid: evict_mark && !qcfg_moved, addr: qcfg_in_addr, node: qcfg_in_node};
+      moved_clear_r <= '{valid: i_upd_leave && upd_moved, addr: upd_addr, node: i_upd_node};
+    end
+  end
+
+  always_comb begin
+    moved_nxt = moved_r;
+    if (moved_set_r.valid) begin
+      moved_nxt[moved_set_r.addr] = 1'b1;
+    end
+    if (moved_mark_r.valid) begin
+      moved_nxt[moved_mark_r.addr] = 1'b1;
+    end
+    if (moved_clear_r.valid) begin
+      moved_nxt[moved_clear_r.addr] = 1'b0;
+    end
+  end
+
+  for (genvar node = 0; node < NUM_NODES; node++) begin : g_moved_count
+    logic [1:0] gained;
+
+    assign gained = 2'(moved_set_r.valid && moved_set_r.node == node_t'(node))
+        + 2'(moved_mark_r.valid && moved_mark_r.node == node_t'(node));
+    assign moved_count_nxt[node] = moved_count_r[node] + count_t'(gained)
+        - count_t'(moved_clear_r.valid && moved_clear_r.node == node_t'(node));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_r <= '0;
+      moved_held_r <= '0;
+      for (int node = 0; node < NUM_NODES; node++) begin
+        moved_count_r[node] <= '0;
+      end
+    end else begin
+      moved_r <= moved_nxt;
+      for (int node = 0; node < NUM_NODES; node++) begin
+        moved_count_r[node] <= moved_count_nxt[node];
+        moved_held_r[node]  <= moved_count_nxt[node] != '0;
+      end
+    end
+  end
+
+  // A migrating queue waits here for the activation path, ahead of the FIFO
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      migrate_valid_r <= 1'b0;
+      migrate_qid_r   <= '0;
+    end else if (i_upd_migrate && !upd_evict) begin
+      migrate_valid_r <= 1'b1;
+      migrate_qid_r   <= i_upd_qid;
+    end else if (i_migrate_load) begin
+      migrate_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_migrate_valid = migrate_valid_r;
+  assign o_migrate_qid   = migrate_qid_r;
+
+  // Migration visits, in turn over the nodes that hold moved queues: the
+  // first such node after the last one visited, else the lowest
+  always_comb begin
+    visit_want = 1'b0;
+    visit_want_node = '0;
+    for (int node = NUM_NODES - 1; node >= 0; node--) begin
+      if (moved_held_r[node]) begin
+        visit_want = 1'b1;
+        visit_want_node = node_t'(node);
+      end
+    end
+    for (int node = NUM_NODES - 1; node >= 0; node--) begin
+      if (moved_held_r[node] && node_t'(node) > visit_node_r) begin
+        visit_want_node = node_t'(node);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      visit_gap_r  <= '0;
+      visit_hold_r <= 1'b0;
+      visit_node_r <= '0;
+    end else begin
+      visit_hold_r <= visit_want && visit_gap_r == '0 && !visit_hold_r;
+      if (visit_want && visit_gap_r == '0 && !visit_hold_r) begin
+        visit_node_r <= visit_want_node;
+      end
+      if (visit_want && visit_gap_r == '0 && !visit_hold_r) begin
+        visit_gap_r <= VISIT_GAP_W'(VISIT_PERIOD - 2);
+      end else if (visit_gap_r != '0) begin
+        visit_gap_r <= visit_gap_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_visit_hold = visit_hold_r;
+  assign o_visit_node = visit_node_r;
+
+`ifndef SYNTHESIS
+  // A flag whose clear is pending belongs to a queue that has just left
+  logic [NUM_QUEUES-1:0] moved_leaving;
+  int moved_total;
+
+  always_comb begin
+    moved_leaving = '0;
+    if (moved_clear_r.valid) begin
+      moved_leaving[moved_clear_r.addr] = 1'b1;
+    end
+    moved_total = 0;
+    for (int node = 0; node < NUM_NODES; node++) begin
+      moved_total += int'(moved_count_r[node]);
+    end
+  end
+
+  a_moved_only_members :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (moved_r & ~i_listed & ~moved_leaving) == '0);
+
+  a_moved_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) moved_total == $countones(moved_r));
+
+  a_cleared_flag_was_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      moved_clear_r.valid |-> moved_r[moved_clear_r.addr]);
+`endif
+
+endmodule
