@@ -125,50 +125,58 @@ module gtm_queue_sched_away
     qid_t qid;
   } open_mark_t;
 
-  qaddr_t                                  upd_addr;
+  qaddr_t upd_addr;
 
   // Membership, one toggle per writer
-  logic       [            NUM_QUEUES-1:0] append_tog_r;
-  logic       [            NUM_QUEUES-1:0] leave_tog_r;
+  logic [NUM_QUEUES-1:0] append_tog_r;
+  logic [NUM_QUEUES-1:0] leave_tog_r;
 
-  // Queues out of their lists: in flight or in the wheel, whether they hold
-  // packets, whether their wheel wait was cut and whether they return to the
-  // front. These stay flip-flops because the replies, the expiry and the
-  // activation stage each read them for a different queue in one cycle.
-  logic       [            NUM_QUEUES-1:0] away_r;
-  logic       [            NUM_QUEUES-1:0] wheel_r;
-  logic       [            NUM_QUEUES-1:0] pending_r;
-  logic       [            NUM_QUEUES-1:0] cut_r;
-  logic       [            NUM_QUEUES-1:0] front_r;
-  logic       [           WHEEL_TAG_W-1:0] tag_r              [         NUM_QUEUES];
-  logic       [            NUM_QUEUES-1:0] stale_r;
-  logic                                    expire_current;
-  logic                                    stale_drop;
-  logic                                    set_refile;
-  logic                                    set_rejoin_valid_r;
-  qid_t                                    set_rejoin_qid_r;
-  logic                                    set_push;
-  logic                                    open_take;
-  logic                                    closed_take;
-  logic                                    expire_take;
-  logic                                    expire_rejoin;
-  logic                                    rejoin_push;
-  rejoin_t                                 rejoin_push_data;
-  logic                                    rejoin_full;
-  logic                                    rejoin_empty;
-  logic       [$clog2(REJOIN_DEPTH+1)-1:0] rejoin_count;
-  rejoin_t                                 rejoin_head;
-  logic                                    insert_full;
-  logic                                    insert_empty;
-  logic       [$clog2(INSERT_DEPTH+1)-1:0] insert_count;
-  insert_t                                 insert_head;
-  logic       [                TIME_W-1:0] insert_push_time;
-  open_mark_t                              open_mark_r        [1:OPEN_MARK_DELAY+1];
-  logic       [                TIME_W-1:0] park_time;
-  logic                                    park_full;
-  logic                                    park_empty;
-  logic       [  $clog2(PARK_DEPTH+1)-1:0] park_count;
-  insert_t                                 park_head;
+  // Queues out of their lists. Every flag below stays in flip-flops, because
+  // each is read in the cycle in which its queue number arrives, where a RAM
+  // behind the wrappers answers one cycle later, and because more queues
+  // read or write it in one cycle than such a RAM has ports.
+  // In flight or in the wheel, read for both replies and the activation stage
+  logic [NUM_QUEUES-1:0] away_r;
+  // In the wheel, read for both replies and the bucket setting
+  logic [NUM_QUEUES-1:0] wheel_r;
+  // Holds packets, written by the update, the activation stage and a create
+  logic [NUM_QUEUES-1:0] pending_r;
+  // Wait cut short, which the expiry's ready needs in its own cycle
+  logic [NUM_QUEUES-1:0] cut_r;
+  // Back to the front, read for the expiry and a setting's return
+  logic [NUM_QUEUES-1:0] front_r;
+  // Tag of the current wheel entry, read for the expiry, a closed reply and a
+  // park
+  logic [NUM_QUEUES-1:0][WHEEL_TAG_W-1:0] tag_r;
+  // Stale entry out, which a setting's return needs in its own cycle
+  logic [NUM_QUEUES-1:0] stale_r;
+  logic expire_current;
+  logic stale_drop;
+  logic set_refile;
+  logic set_rejoin_valid_r;
+  qid_t set_rejoin_qid_r;
+  logic set_push;
+  logic open_take;
+  logic closed_take;
+  logic expire_take;
+  logic expire_rejoin;
+  logic rejoin_push;
+  rejoin_t rejoin_push_data;
+  logic rejoin_full;
+  logic rejoin_empty;
+  logic [$clog2(REJOIN_DEPTH+1)-1:0] rejoin_count;
+  rejoin_t rejoin_head;
+  logic insert_full;
+  logic insert_empty;
+  logic [$clog2(INSERT_DEPTH+1)-1:0] insert_count;
+  insert_t insert_head;
+  logic [TIME_W-1:0] insert_push_time;
+  open_mark_t open_mark_r[1:OPEN_MARK_DELAY+1];
+  logic [TIME_W-1:0] park_time;
+  logic park_full;
+  logic park_empty;
+  logic [$clog2(PARK_DEPTH+1)-1:0] park_count;
+  insert_t park_head;
 
   assign upd_addr = qaddr_t'(i_upd_qid);
 
@@ -244,13 +252,18 @@ module gtm_queue_sched_away
     end
   end
 
+  // Each tag steps on its own, so that no read of the tags at the set queue
+  // is needed. That read made synthesis build a copy of the whole read for
+  // every tag.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      tag_r <= '0;
+    end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        tag_r[queue] <= '0;
+        if (set_refile && qaddr_t'(i_set_qid) == qaddr_t'(queue)) begin
+          tag_r[queue] <= tag_r[queue] + 1'b1;
+        end
       end
-    end else if (set_refile) begin
-      tag_r[qaddr_t'(i_set_qid)] <= tag_r[qaddr_t'(i_set_qid)] + 1'b1;
     end
   end
 
