@@ -1,7 +1,7 @@
-// Queue settings of the queue stage. A setting request is registered, its queue's live bit is looked up in the
-// next cycle, and it is applied and acknowledged in the first cycle after
-// that in which the deficit write port is free, since a create writes the
-// first quantum through it.
+// Queue settings of the queue stage. A setting request is registered, its
+// queue's live bit is looked up in the next cycle, and it is applied and
+// acknowledged in the first cycle after that in which the deficit write port
+// is free, since a create writes the first quantum through it.
 module gtm_queue_sched_setting
   import gtm_pkg::*;
 #(

@@ -561,11 +561,13 @@ module tb_sched;
     // Coverage of the forwarding paths
     if (dut.u_queue_sched.u_loop.upd_valid_r) begin
       if (dut.u_queue_sched.u_loop.link_wr_prev_r.valid
-          && dut.u_queue_sched.u_loop.link_wr_prev_r.addr == dut.u_queue_sched.u_loop.upd_addr) begin
+          && dut.u_queue_sched.u_loop.link_wr_prev_r.addr
+          == dut.u_queue_sched.u_loop.upd_addr) begin
         link_forwarded++;
       end
       if (dut.u_queue_sched.u_loop.deficit_wr_prev_r.valid
-          && dut.u_queue_sched.u_loop.deficit_wr_prev_r.addr == dut.u_queue_sched.u_loop.upd_addr) begin
+          && dut.u_queue_sched.u_loop.deficit_wr_prev_r.addr
+          == dut.u_queue_sched.u_loop.upd_addr) begin
         deficit_forwarded++;
       end
       if (dut.u_queue_sched.upd_leave && dut.u_queue_sched.u_loop.upd_single
