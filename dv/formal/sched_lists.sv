@@ -301,8 +301,8 @@ module sched_lists_formal
         end
       end
     end
-    lists_ok = lists_ok && listed == member && (listed & u_dut.u_queue_sched.away_r) == '0
-        && (u_dut.u_queue_sched.wheel_r & ~u_dut.u_queue_sched.away_r) == '0;
+    lists_ok = lists_ok && listed == member && (listed & u_dut.u_queue_sched.u_away.away_r) == '0
+        && (u_dut.u_queue_sched.u_away.wheel_r & ~u_dut.u_queue_sched.u_away.away_r) == '0;
   end
 
   // Queues the scheduler holds: from the activation it takes to the pop
