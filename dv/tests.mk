@@ -391,3 +391,11 @@ top_shape_hot_KNOWN :=
 top_shape_hot_SIMS := sim
 top_shape_move_KNOWN :=
 top_shape_move_SIMS := sim
+
+# Two settings of a shaped queue within one wait in the wheel
+TESTS += top_shape_set_twice
+top_shape_set_twice_TOP := tb
+top_shape_set_twice_FILES := dv/tb/tb.f
+top_shape_set_twice_C := $(GM_C)
+top_shape_set_twice_ARGS := +TEST=shape_set_twice
+top_shape_set_twice_SIMS := sim

@@ -1712,6 +1712,97 @@ task automatic test_shape_wait_cmds();
   expect_drained('{queues[0], queues[1]}, 20000);
 endtask
 
+// Two settings within one wait of a 100 Mb/s queue (burst of one charge,
+// 2,856 cycles per 64-byte charge). The first meets the queue in the wheel
+// and brings it back at once, so it sends one packet and is filed again
+// while its older entry still waits. The second comes before that older
+// entry returns. It does not bring the queue back, which then waits for its
+// own entry, at most one wait of the old rate after the completion. Every
+// setting starts a new bucket that the departures must keep to, and a queue
+// served from both entries would exceed it or fall behind.
+task automatic test_shape_set_twice();
+  localparam int QID = 245;
+  localparam int PORT = 7;
+  localparam int CLASS = 4;
+  real second_rates[2] = '{1.0e9, 100.0e6};
+  int rounds = 4;
+  int settle = 40;
+  int first_bound = 100;
+  int variation = 4;
+  longint slow = gm_shape_rate_code(100.0e6);
+  int wait_slow = charge_wait(slow);
+  longint worst_first;
+  real worst_over;
+  real worst_behind;
+  longint first_after[2] = '{0, 0};
+
+  void'($value$plusargs("rounds=%d", rounds));
+  enable_ports(1 << PORT);
+  create_queue(QID, PORT, CLASS);
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, slow, 64 + CHARGE_OVERHEAD);
+  cmd_collect(0);
+  shape_epochs[0].delete();
+  record_queue_stream(0, QID);
+  add_epoch(0, "creation", slow, 64 + CHARGE_OVERHEAD, 300, 0, 1'b1, 1'b1);
+
+  fork
+    feed_backlog(QID, PORT, CLASS, 64, 8);
+    begin
+      for (int round = 0; round < rounds; round++) begin
+        longint second = gm_shape_rate_code(second_rates[round % 2]);
+        longint departed;
+        int count;
+
+        // The second departure comes after any older entry of the last
+        // setting has returned
+        phase = "a setting that brings a waiting queue back";
+        wait_departures(0, 2, 3 * wait_slow);
+        departed = cycle;
+        wait_cycles(random_range(RNG_TEST, 50, 500));
+        count = stream_count[0];
+        set_shaper(SHAPER_QUEUE, QID, 0, 0, slow, 64 + CHARGE_OVERHEAD);
+        cmd_collect(0);
+        add_epoch(0, "first setting", slow, 64 + CHARGE_OVERHEAD, settle, first_bound, 1'b0, 1'b1);
+        wait_departures(0, 1, first_bound);
+        if (stream_count[0] > count && stream_cycles[0][stream_count[0] - 1] - shape_epochs[0][$].start > first_after[0])
+          first_after[0] = stream_cycles[0][stream_count[0] - 1] - shape_epochs[0][$].start;
+
+        phase = "a setting while the older entry waits";
+        wait_cycles(random_range(RNG_TEST, 50, 500));
+        count = stream_count[0];
+        set_shaper(SHAPER_QUEUE, QID, 0, 0, second, 64 + CHARGE_OVERHEAD);
+        cmd_collect(0);
+        if (cycle > departed + wait_slow - 100)
+          tb_error($sformatf("the second setting completed at cycle %0d, too late for the older entry of the wait from cycle %0d",
+                             cycle, departed));
+        add_epoch(0, "second setting", second, 64 + CHARGE_OVERHEAD, settle, wait_slow + first_bound, 1'b0, 1'b1);
+        wait_departures(0, 1, wait_slow + first_bound);
+        if (stream_count[0] > count && stream_cycles[0][stream_count[0] - 1] - shape_epochs[0][$].start > first_after[1])
+          first_after[1] = stream_cycles[0][stream_count[0] - 1] - shape_epochs[0][$].start;
+        wait_departures(0, 3, 4 * wait_slow);
+
+        if (second != slow) begin
+          phase = "back to 100 Mb/s";
+          set_shaper(SHAPER_QUEUE, QID, 0, 0, slow, 64 + CHARGE_OVERHEAD);
+          cmd_collect(0);
+          add_epoch(0, "setting back", slow, 64 + CHARGE_OVERHEAD, settle, first_bound, 1'b0, 1'b1);
+        end
+      end
+      wait_departures(0, 2, 3 * wait_slow);
+      stop_stream(0);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  void'(check_epochs(0, variation, worst_first, worst_over, worst_behind));
+  measured($sformatf("%0d rounds of two settings within one wait of %0d cycles: %0d departures, first departure %0d cycles after a setting that meets the queue in the wheel (bound %0d) and %0d after one that meets it while its older entry waits (bound %0d), worst excess over the bucket %0s bytes (bound 0), worst lag %0s cycles beyond the bound (bound 0)",
+                     rounds, wait_slow, stream_count[0], first_after[0], first_bound, first_after[1],
+                     wait_slow + first_bound, worst_text(worst_over), worst_text(worst_behind)));
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+  expect_drained('{QID}, 20000);
+endtask
+
 // Shaped queues waiting in the wheel when a reset comes, a packet offered in
 // the first cycle after the reset, then the same queue numbers created and
 // shaped again. A queue coming back from a wait of before the reset would
@@ -1839,6 +1930,7 @@ task automatic run_flow_shaping_test(string name);
     "shape_set": test_shape_set();
     "shape_wait_cmds": test_shape_wait_cmds();
     "shape_reset": test_shape_reset();
+    "shape_set_twice": test_shape_set_twice();
     default: fail($sformatf("unknown test %s", name));
   endcase
   gm_pfc_report();
