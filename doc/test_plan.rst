@@ -4,9 +4,102 @@ Test plan
 The tests that run are listed with their checks in the testbench's own
 description (``dv/README.rst``) and in ``dv/tests.mk``, and every finding of
 the design review names the registered tests that cover it (see
-``doc/design_review.rst``). This page lists the cases that still wait for a
-test. The queue shaping tests that cover R4 to R8 are registered, and those
-that still fail are listed in the known issues of the README.
+``doc/design_review.rst``). This page maps the rules of queue shaping to the
+tests that check them, and lists the cases that still wait for a test.
+
+Shaping rules and their tests
+-----------------------------
+
+The table takes each rule of Gunma-TM interface, Shaping (Buckets, Class and
+port buckets, Queue buckets) that gives verification a number or a bound,
+with the design review rows R20 to R24. A top-level test sees only the
+ports, so it checks a rule through the departures at the egress, the
+command completions and the shaper window. Where a rule changes nothing at
+the ports, the table says so and names the unit test that comes closest.
+The status is that of the simulator runs that ``dv/tests.mk`` registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 30 38
+
+   * - Rule
+     - Tests
+     - What is checked, and what is not
+   * - A bucket that stays idle is refreshed at least once every
+       2^(``TIME_W`` - 2) cycles and is exactly full when next used
+     - ``shape_idle``, ``shape_idle_time16`` (port bucket),
+       ``shape_sparse``, ``shape_sparse_time16`` (queue bucket), unit tests
+       ``shaper_narrow`` and ``queue_shaper_narrow``
+     - The level read back, and the departures after the idle time, against
+       the exact bucket. The largest burst at 1 Mb/s across many wraps (R22)
+       has no test.
+   * - Soon window: a lone queue whose bucket opens within 15 cycles stays
+       at its class head, and the class's next decision is this queue's, in
+       the open cycle
+     - ``shape_loop`` (25, 50 and 100 Gb/s, waits of 11.4, 5.7 and 2.9
+       cycles, and a wait of 16, one past the window), ``shape_hot``,
+       unit test ``sched_shape``
+     - Every departure within 8 cycles (plus 4 of the egress) of its ideal
+       time and never before it. The window itself is not seen at the
+       ports. A design with a smaller window passes as long as the wheel
+       path meets the same bound.
+   * - Rejoin lead: a queue that waits in the wheel is filed 9 cycles ahead
+       of its open cycle, and its bucket is never marked open early
+     - ``shape_loop`` (a wait of 16 cycles), ``shape_rates_time16``,
+       ``shape_sparse``, ``shape_loop_together``
+     - The same bound, for waits past the soon window. The case of
+       ``shape_loop`` at a wait of 10 cycles (``+rejoin_lead``) falls within
+       the soon window, so a lone queue there stays in its class and never
+       meets the wheel.
+   * - A queue with other queues behind it waits in the wheel even for a
+       short wait, comes back to the front, and a wait shorter than the
+       rejoin lead ends up to 9 cycles late
+     - ``shape_beside`` (25 Gb/s, a wait of 11.4 cycles), ``shape_fair``,
+       unit test ``sched_shape``
+     - Rate within 0.05 % and the fairness bound. No top-level test bounds
+       the lateness of such a wait, and none runs a wait shorter than the
+       rejoin lead beside other queues.
+   * - A closing costs at most one voided decision
+     - none at the top level. Unit test ``queue_shaper`` counts voided
+       picks without a bound.
+     - A voided decision sends and charges nothing, so the ports do not
+       show it (see the cases below).
+   * - A class or port sends at most one packet past the decision that
+       takes its bucket below zero, and opens at most 24 cycles after its
+       level is back to zero
+     - ``shape_lanes_port``, ``shape_lanes_class`` (at the egress),
+       ``shape_close25``, ``shape_close50``, ``shape_close100``,
+       ``shape_close100_cir``, ``shape_close50_mixed`` (at the shaper's
+       input), ``shape_port``, unit test ``shaper``
+     - At most one packet past a closing and the rate within 0.05 % with a
+       burst of the largest charge plus 24 cycles of the rate. The 24-cycle
+       opening bound is checked in the unit test only.
+   * - ``SET_SHAPER`` of a queue fills its bucket, every decision after the
+       completion is charged to it, and a queue that waits (held, in flight
+       or in the wheel) comes back at once
+     - ``shape_set``, ``shape_wait_cmds``, ``shape_set_twice``
+     - The first departure within 100 cycles of the completion (decision
+       and the delay to the first beat), and every later departure within
+       the new bucket. The hold of all decisions for 6 cycles is not seen
+       at the ports and has no test.
+   * - A setting that meets a queue in the wheel while the older entry of
+       an earlier setting still waits does not bring it back, and the wait
+       ends at most ``ceil((L + OVERHEAD) / R)`` cycles after the completion
+     - ``shape_set_twice``
+     - Two settings within one wait of 2,856 cycles (100 Mb/s), the second
+       to 1 Gb/s or again to 100 Mb/s. The first departure after the second
+       setting within 2,856 plus 100 cycles, and every departure within
+       the new bucket and at most 9 plus 4 cycles behind it.
+   * - Flush, delete and move of a waiting queue, and a reset, never return
+       the queue twice
+     - ``shape_wait_cmds``, ``shape_move``, ``shape_flush``,
+       ``shape_reset`` (a known failure on its lateness bound)
+     - Every departure within the bucket, at most 9 plus 4 cycles behind
+       it, in order and once. A queue returned twice shows only where it
+       breaks one of these, because a pick of a closed bucket is voided.
+
+Cases waiting for a test
+------------------------
 
 .. list-table::
    :header-rows: 1
@@ -20,16 +113,18 @@ that still fail are listed in the known issues of the README.
      - The flush completes within 16 cycles per discarded cell plus 200,
        with one release per discarded packet
      - none
-   * - Random flush, delete and move commands on multicast queues under
-       random multicast traffic in which copies in flight can be alike in
-       ingress port, priority and cells, and moves that put two copies of
-       one packet on one port (``mcast_cmds_random`` keeps both apart)
-     - Every copy leaves once or is counted dropped, and cells are
-       conserved at idle
-     - R18
    * - A pick of a lone queue that finds its bucket still closed, at 25, 50
-       and 100 Gb/s with 64-byte packets
+       and 100 Gb/s with 64-byte packets and with longer next packets
      - The pick is voided, pops and charges nothing, and happens at most
        once per closing. The ports show only the departures, so this needs
-       the queue bucket's unit testbench.
-     - none
+       the queue scheduler and the queue buckets in one unit testbench.
+     - R21
+   * - A shaped queue beside backlogged queues in its class at 50 and
+       100 Gb/s, whose waits are shorter than the rejoin lead
+     - Each wait ends at most 9 cycles after its open cycle
+     - R23
+   * - A queue bucket of 1 Mb/s with the largest burst, across many wraps
+       of a 16-bit counter
+     - Exactly full after the idle time, and every departure against the
+       exact bucket
+     - R22
