@@ -399,3 +399,11 @@ top_shape_set_twice_FILES := dv/tb/tb.f
 top_shape_set_twice_C := $(GM_C)
 top_shape_set_twice_ARGS := +TEST=shape_set_twice
 top_shape_set_twice_SIMS := sim
+
+# Decisions lost to voided picks of a shaped queue beside a backlog
+TESTS += top_shape_voids
+top_shape_voids_TOP := tb
+top_shape_voids_FILES := dv/tb/tb.f
+top_shape_voids_C := $(GM_C)
+top_shape_voids_ARGS := +TEST=shape_voids
+top_shape_voids_SIMS := sim

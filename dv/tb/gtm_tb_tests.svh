@@ -642,7 +642,7 @@ initial begin
     "pfc_stop", "pfc_resume", "pfc_lossless", "pfc_unstarted", "pfc_lossy", "pfc_reset", "shape_rates",
         "shape_port", "shape_classes", "shape_idle", "shape_fair", "shape_commands", "shape_sparse", "shape_hot",
         "shape_many", "shape_load", "shape_move", "shape_close", "shape_loop", "shape_lanes", "shape_beside",
-        "shape_set", "shape_wait_cmds", "shape_reset", "shape_flush", "shape_set_twice":
+        "shape_set", "shape_wait_cmds", "shape_reset", "shape_flush", "shape_set_twice", "shape_voids":
       run_flow_shaping_test(test_name);
     default: run_feature_test();
   endcase

@@ -1803,6 +1803,88 @@ task automatic test_shape_set_twice();
   expect_drained('{QID}, 20000);
 endtask
 
+// Decisions lost to voided picks. Unshaped 64-byte traffic on ports 0 to 14
+// keeps the scheduler at one decision per cycle from a backlog, beside a
+// queue on port 15 shaped to 25 Gb/s with a burst of one charge. A voided
+// pick takes a decision and sends nothing, so it shows as a packet missing
+// at the egress against a run without the shaped queue. With 64-byte
+// packets the open cycle is foreseen exactly and no pick may be voided.
+// With 128-byte packets (one beat as well) the foreseen cycle is early, and
+// each closing may cost one voided pick.
+task automatic test_shape_voids();
+  localparam int SHAPED_QID = 440;
+  localparam int SHAPED_PORT = 15;
+  int window = 4000;
+  int tolerance = 20;
+  int lengths[3] = '{0, 64, 128};
+  longint code = gm_shape_rate_code(25.0e9);
+  int unshaped[$];
+  real rates[3];
+  real lost[3];
+  int closings[3];
+
+  void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("tolerance=%d", tolerance));
+  enable_ports('1);
+  for (int port = 0; port < SHAPED_PORT; port++)
+    for (int cls = 0; cls < 2; cls++) begin
+      create_queue(400 + 2 * port + cls, port, cls);
+      unshaped.push_back(400 + 2 * port + cls);
+    end
+  create_queue(SHAPED_QID, SHAPED_PORT, 0);
+  cmd_collect(0);
+
+  for (int run = 0; run < 3; run++) begin
+    int length = lengths[run];
+    if (length > 0) begin
+      set_shaper(SHAPER_QUEUE, SHAPED_QID, 0, 0, code, length + CHARGE_OVERHEAD);
+      cmd_collect(0);
+    end
+    stop_traffic = 1'b0;
+    record_queue_stream(0, SHAPED_QID);
+    fork
+      begin
+        while (!stop_traffic)
+          if (length > 0 && gm_queue_cells(SHAPED_QID) < 16)
+            offer(make_packet(SHAPED_QID, SHAPED_PORT, 0, length, FAULT_NONE));
+          else
+            offer(make_packet(unshaped[random_range(RNG_TEST, 0, unshaped.size() - 1)],
+                              random_range(RNG_TEST, 0, SHAPED_PORT - 1), 0, 64, FAULT_NONE));
+      end
+      begin
+        int count;
+        phase = length > 0 ? $sformatf("shaped queue of %0d-byte packets beside a backlog", length)
+                           : "backlog alone";
+        set_ready_all(READY_NEVER);
+        wait_cycles(1500);
+        set_ready_all(READY_ALWAYS);
+        wait_cycles(200);
+        count = stream_count[0];
+        measure_rates(window, rates);
+        closings[run] = stream_count[0] - count;
+        lost[run] = window * (1.0 - rates[2]);
+        stop_traffic = 1'b1;
+      end
+    join
+    stop_stream(0);
+    wait_drained();
+  end
+
+  measured($sformatf("%0d cycles at one decision per cycle: %.0f packets short of one per cycle alone, %.0f beside a 25 Gb/s queue of 64-byte packets (%0d closings, bound %.0f), %.0f beside it with 128-byte packets (%0d closings, bound %.0f)",
+                     window, lost[0], lost[1], closings[1], lost[0] + tolerance, lost[2], closings[2],
+                     lost[0] + closings[2] + tolerance));
+  if (closings[1] < window / 20 || closings[2] < window / 30)
+    tb_error($sformatf("the shaped queue sent %0d and %0d packets, too few to measure", closings[1], closings[2]));
+  if (lost[1] > lost[0] + tolerance)
+    tb_error($sformatf("%.0f decisions lost beside 64-byte packets, whose open cycles are foreseen exactly",
+                       lost[1] - lost[0]));
+  if (lost[2] > lost[0] + closings[2] + tolerance)
+    tb_error($sformatf("%.0f decisions lost beside %0d closings of 128-byte packets, more than one per closing",
+                       lost[2] - lost[0], closings[2]));
+  set_shaper(SHAPER_QUEUE, SHAPED_QID, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+endtask
+
 // Shaped queues waiting in the wheel when a reset comes, a packet offered in
 // the first cycle after the reset, then the same queue numbers created and
 // shaped again. A queue coming back from a wait of before the reset would
@@ -1931,6 +2013,7 @@ task automatic run_flow_shaping_test(string name);
     "shape_wait_cmds": test_shape_wait_cmds();
     "shape_reset": test_shape_reset();
     "shape_set_twice": test_shape_set_twice();
+    "shape_voids": test_shape_voids();
     default: fail($sformatf("unknown test %s", name));
   endcase
   gm_pfc_report();
