@@ -14,6 +14,7 @@ enum { QUEUES = 4096, PORTS = 16, OP_CREATE = 1, OP_DELETE = 3, OP_FLUSH = 4, OP
 struct step {
   int opcode;
   int port;
+  int cls;
   long long push;
   long long end;
 };
@@ -102,7 +103,6 @@ void gm_cmds_pushed(long long cycle, int opcode, int qid, int port, int cls)
   struct history *history = &ft.queues[qid & (QUEUES - 1)];
   struct step *step;
 
-  (void)cls;
   if (opcode != OP_CREATE && opcode != OP_DELETE && opcode != OP_FLUSH && opcode != OP_MOVE)
     return;
   if (history->count == history->capacity) {
@@ -117,6 +117,7 @@ void gm_cmds_pushed(long long cycle, int opcode, int qid, int port, int cls)
   step = &history->steps[history->count++];
   step->opcode = opcode;
   step->port = port;
+  step->cls = cls;
   step->push = cycle;
   step->end = PENDING;
   if (opcode == OP_CREATE)
@@ -207,22 +208,28 @@ unsigned gm_cmds_ports(int qid, long long sent)
   return ports;
 }
 
-/* The older packet can have been dequeued to another port before a move. The
-   newer one may have been sent before the move too, since it takes the new
-   port whenever it is dequeued after it, and its own port is checked apart. */
+/* The older packet can have been dequeued to another node before a move. A
+   node of the same port and another class counts too, as the egress keeps
+   each class's packets apart. The newer one may have been sent before the
+   move too, since it takes the new node whenever it is dequeued after it,
+   and its own port is checked apart. */
 int gm_cmds_may_overtake(int qid, long long older_sent, long long newer_sent, int port)
 {
   const struct history *history = &ft.queues[qid & (QUEUES - 1)];
-  int index;
+  int index, node_port = -1, node_class = -1;
 
   (void)newer_sent;
-  if ((gm_cmds_ports(qid, older_sent) & ~(1u << port)) == 0)
-    return 0;
+  (void)port;
   for (index = 0; index < history->count; index++) {
     const struct step *step = &history->steps[index];
 
-    if (step->opcode == OP_MOVE && older_sent <= step->end)
+    if (step->opcode == OP_MOVE && older_sent <= step->end &&
+        (step->port != node_port || step->cls != node_class))
       return 1;
+    if (step->opcode == OP_CREATE || step->opcode == OP_MOVE) {
+      node_port = step->port;
+      node_class = step->cls;
+    }
   }
   return 0;
 }

@@ -92,5 +92,6 @@ int gm_stats_write_error(int addr, int data, int expect_error);
 void gm_stats_verdict(long long cycle, int qid, int code);
 void gm_stats_sent(long long cycle, int qid, int length);
 void gm_stats_flushed(long long cycle, int qid, int amount);
+void gm_stats_departure_moved(long long cycle, int from, int to, int length);
 
 #endif

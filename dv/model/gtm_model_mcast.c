@@ -12,7 +12,8 @@ enum {
   GROUPS = 1024,
   CELL = 128,
   MTU = 9216,
-  RING = 1 << 16
+  RING = 1 << 16,
+  EGRESS_RELEASE_LAG = 8
 };
 
 enum mpacket_state { MP_WAIT, MP_DONE, MP_MISSED, MP_LOST };
@@ -27,6 +28,10 @@ struct copy {
   int flushed;
   unsigned overtaken_ports;
   long long decided;
+  int left_port;
+  int sole_candidate;
+  long long left_cycle;
+  unsigned alike_members;
 };
 
 struct mpacket {
@@ -78,6 +83,9 @@ static struct {
   int copies_received;
   int copies_flushed;
   int empty_groups;
+  int departures_handed;
+  int discards_handed;
+  long long release_lag;
   long long done_packets;
 } mc;
 
@@ -124,6 +132,18 @@ static void fifo_push(int qid, int entry)
 static struct copy *entry_copy(int entry)
 {
   return &mc.packets[entry / PORTS].copies[entry % PORTS];
+}
+
+/* Entries stay in packet order, as each queue holds at most one copy of a packet */
+static void fifo_insert(int qid, int entry)
+{
+  struct queue_fifo *fifo = &mc.fifos[qid & 0xFFF];
+  int position;
+
+  fifo_push(qid, entry);
+  for (position = fifo->count - 1; position > 0 && fifo->entries[position - 1] > entry; position--)
+    fifo->entries[position] = fifo->entries[position - 1];
+  fifo->entries[position] = entry;
 }
 
 static void fifo_remove(int qid, const struct copy *copy)
@@ -397,6 +417,60 @@ static void note_done(struct mpacket *packet, int port)
   }
 }
 
+/* A shared release that no done packet explains. A discard of its queue was
+   then taken as that of an older alike copy still leaving, while it was the
+   last copy of a younger packet that the flush took. The discard is handed
+   to the younger copy, and the older one waits to leave again. */
+static int hand_discard_over(int qid, int iport, int prio, int cells, int headroom)
+{
+  int index, older, member;
+
+  for (index = mc.first_open; index < mc.count; index++) {
+    struct mpacket *packet = &mc.packets[index];
+    struct copy *copy = NULL;
+
+    if (packet->admitted == 0 || packet->shared_released || packet->framing_error ||
+        packet->done + 1 != packet->admitted || packet->iport != iport || packet->prio != prio ||
+        packet->cells != cells || packet->headroom != headroom)
+      continue;
+    for (member = 0; member < PORTS; member++)
+      if (packet->copies[member].admitted && !packet->copies[member].released)
+        copy = &packet->copies[member];
+    if (copy == NULL || copy->qid != qid || copy->received ||
+        !gm_cmds_flushable(qid, packet->sent_cycle))
+      continue;
+    for (older = mc.first_open; older < index; older++) {
+      struct mpacket *other = &mc.packets[older];
+
+      if (other->admitted == 0 || other->shared_released || other->framing_error ||
+          other->iport != iport || other->prio != prio || other->cells != cells ||
+          other->headroom != headroom)
+        continue;
+      for (member = 0; member < PORTS; member++) {
+        struct copy *taken = &other->copies[member];
+
+        if (!taken->admitted || !taken->flushed || taken->received || taken->qid != qid)
+          continue;
+        taken->flushed = 0;
+        taken->released = 0;
+        other->done--;
+        other->uncertain = 1;
+        fifo_insert(qid, older * PORTS + member);
+        copy->released = 1;
+        copy->flushed = 1;
+        packet->done++;
+        packet->uncertain = 1;
+        packet->last_qid = qid;
+        packet->done_order = mc.done_packets++;
+        fifo_remove(qid, copy);
+        mc.discards_handed++;
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
 /* Shared releases come in the order in which the packets' last copies were
    done, and each names the queue of its packet's last copy */
 static int shared_release(long long cycle, int qid, int iport, int prio, int cells, int headroom)
@@ -421,6 +495,8 @@ static int shared_release(long long cycle, int qid, int iport, int prio, int cel
       other = packet;
     }
   }
+  if (match == NULL && hand_discard_over(qid, iport, prio, cells, headroom))
+    return shared_release(cycle, qid, iport, prio, cells, headroom);
   if (match == NULL && other != NULL && other->uncertain) {
     match = other;
   } else if (match == NULL && other != NULL) {
@@ -468,6 +544,106 @@ static int discard_in_doubt(const struct mpacket *packet, int qid)
   return 0;
 }
 
+static int copy_on_port(const struct copy *copy, int port);
+static int fifo_position(const struct copy *copy);
+
+/* First in, first out on each port, except for copies a flush took. An
+   older copy dequeued to its old node before a move stays in the queue. */
+static void leave_queue(long long cycle, const struct mpacket *packet, const struct copy *copy, int port)
+{
+  struct queue_fifo *fifo = &mc.fifos[copy->qid & 0xFFF];
+  int position = fifo_position(copy), older, kept;
+
+  if (position < 0)
+    return;
+  for (older = 0, kept = 0; older < position; older++) {
+    int entry = fifo->entries[older];
+    struct copy *waiting = entry_copy(entry);
+    long long older_sent = mc.packets[entry / PORTS].sent_cycle;
+
+    if (gm_cmds_may_overtake(copy->qid, older_sent, packet->sent_cycle, port)) {
+      waiting->overtaken_ports |= 1u << port;
+      fifo->entries[kept++] = entry;
+      continue;
+    }
+    waiting->skipped = 1;
+    if (!gm_cmds_may_skip(copy->qid, older_sent, packet->sent_cycle))
+      gmc_error(cycle, "copy of multicast seq %d left queue %d before the older seq %d", packet->seq,
+                copy->qid, mc.packets[entry / PORTS].seq);
+  }
+  memmove(fifo->entries + kept, fifo->entries + position + 1,
+          (size_t)(fifo->count - position - 1) * sizeof *fifo->entries);
+  fifo->count -= position + 1 - kept;
+}
+
+/* A queue release of a copy that has not left, while a copy of the same
+   packet in another queue was taken as the one that left by a port both can
+   send on. Unless the release can be the discard of a flush, it must be the
+   egress release of the copy that left, so the departure is handed over. A
+   flushable copy takes it only within the egress release lag of the
+   departure. */
+static int hand_departure_over(long long cycle, int qid, int iport, int prio, int cells, int headroom)
+{
+  int index, member, other;
+
+  for (index = mc.first_open; index < mc.count; index++) {
+    struct mpacket *packet = &mc.packets[index];
+
+    if (packet->admitted == 0 || packet->shared_released || packet->framing_error ||
+        packet->iport != iport || packet->prio != prio || packet->cells != cells ||
+        packet->headroom != headroom)
+      continue;
+    for (member = 0; member < PORTS; member++) {
+      struct copy *copy = &packet->copies[member];
+
+      if (copy->admitted && !copy->released && !copy->received && copy->qid == qid)
+        break;
+    }
+    if (member == PORTS)
+      continue;
+    for (other = 0; other < PORTS; other++) {
+      struct copy *left = &packet->copies[other];
+      struct copy *copy = &packet->copies[member];
+
+      if (!left->received || left->released || !(left->alike_members >> member & 1) ||
+          !copy_on_port(copy, left->left_port))
+        continue;
+      if (gm_cmds_flushable(qid, packet->sent_cycle) && cycle - left->left_cycle > EGRESS_RELEASE_LAG)
+        continue;
+      left->received = 0;
+      left->alike_members = 0;
+      copy->received = 1;
+      copy->left_port = left->left_port;
+      copy->left_cycle = left->left_cycle;
+      copy->sole_candidate = 0;
+      fifo_insert(left->qid, index * PORTS + other);
+      leave_queue(cycle, packet, copy, copy->left_port);
+      gm_stats_departure_moved(cycle, left->qid, copy->qid, packet->length);
+      mc.departures_handed++;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static int left_copy_waits(int qid, int iport, int prio, int cells, int headroom)
+{
+  int index, port;
+
+  for (index = mc.first_open; index < mc.count; index++) {
+    const struct mpacket *packet = &mc.packets[index];
+
+    if (packet->admitted == 0 || packet->shared_released || packet->iport != iport ||
+        packet->prio != prio || packet->cells != cells || packet->headroom != headroom)
+      continue;
+    for (port = 0; port < PORTS; port++)
+      if (packet->copies[port].admitted && !packet->copies[port].released &&
+          packet->copies[port].received && packet->copies[port].qid == qid)
+        return 1;
+  }
+  return 0;
+}
+
 /* Returns the errors found, or -1 for a release that is not multicast */
 int gm_mcast_rel(long long cycle, int rel)
 {
@@ -488,6 +664,8 @@ int gm_mcast_rel(long long cycle, int rel)
   /* A copy that has left is released before any that has not, so a flush
      that discards younger copies while an older one is still leaving takes
      the younger ones */
+  if (!shared && !left_copy_waits(qid, iport, prio, cells, headroom))
+    hand_departure_over(cycle, qid, iport, prio, cells, headroom);
   for (pass = 0; pass < 2; pass++)
     for (index = mc.first_open; index < mc.count; index++) {
       struct mpacket *packet = &mc.packets[index];
@@ -507,6 +685,9 @@ int gm_mcast_rel(long long cycle, int rel)
       }
       if (port == PORTS)
         continue;
+      if (packet->copies[port].received && packet->copies[port].sole_candidate &&
+          cycle - packet->copies[port].left_cycle > mc.release_lag)
+        mc.release_lag = cycle - packet->copies[port].left_cycle;
       if (pass && !packet->copies[port].received && discard_in_doubt(packet, qid))
         packet->uncertain = 1;
       packet->copies[port].released = 1;
@@ -526,11 +707,14 @@ int gm_mcast_rel(long long cycle, int rel)
   return 1;
 }
 
-static int copy_on_port(const struct mpacket *packet, const struct copy *copy, int port)
+/* A copy is decided well after its packet was sent, so a queue deleted and
+   created again on another node in between takes it on the new node. The
+   decision cycle places the copy against creates and moves. */
+static int copy_on_port(const struct copy *copy, int port)
 {
   if (!gm_cmds_touched(copy->qid))
     return gmc_queue_port(copy->qid) == port;
-  return gm_cmds_ports(copy->qid, packet->sent_cycle) >> port & 1;
+  return gm_cmds_ports(copy->qid, copy->decided) >> port & 1;
 }
 
 static int fifo_position(const struct copy *copy)
@@ -542,6 +726,23 @@ static int fifo_position(const struct copy *copy)
     if (entry_copy(fifo->entries[position]) == copy)
       return position;
   return -1;
+}
+
+/* Queue order errors that the departure of the copy by the port would give */
+static int departure_errors(const struct mpacket *packet, const struct copy *copy, int port)
+{
+  const struct queue_fifo *fifo = &mc.fifos[copy->qid & 0xFFF];
+  int position = fifo_position(copy), older;
+  int errors = copy->skipped + (copy->overtaken_ports >> port & 1);
+
+  for (older = 0; older < position; older++) {
+    long long older_sent = mc.packets[fifo->entries[older] / PORTS].sent_cycle;
+
+    if (!gm_cmds_may_overtake(copy->qid, older_sent, packet->sent_cycle, port) &&
+        !gm_cmds_may_skip(copy->qid, older_sent, packet->sent_cycle))
+      errors++;
+  }
+  return errors;
 }
 
 static struct mpacket *find_seq(int seq)
@@ -596,9 +797,8 @@ static void hand_release_on(long long cycle, struct mpacket *packet, struct copy
 int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int data_ok)
 {
   struct mpacket *packet;
-  struct queue_fifo *fifo;
   struct copy *copy = NULL;
-  int member, position, older, kept;
+  int member, best_score = 0, candidates = 0;
 
   if (!mc.built || mc.count == 0 || (packet = find_seq(seq)) == NULL)
     return -1;
@@ -609,15 +809,29 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
               "length %d", seq, qid, length, packet->group, packet->length);
 
   /* The copy is one whose queue can send on this port. After moves, two
-     copies of the packet can share a port, and the one at the head of its
-     queue is taken first. */
+     copies of the packet can share a port. The one whose departure breaks no
+     queue order is taken: first one at the head of its queue, then one whose
+     discard was in doubt (its release handed on, see hand_release_on), then
+     one behind older copies that may have left by another node, and last
+     one whose discard was certain. When the copy taken is at the head and
+     another could equally have left, the queue release decides later
+     (hand_departure_over). */
   for (member = 0; member < PORTS; member++) {
     struct copy *candidate = &packet->copies[member];
+    int score;
 
-    if (!candidate->admitted || candidate->received || !copy_on_port(packet, candidate, port))
+    if (!candidate->admitted || candidate->received || !copy_on_port(candidate, port))
       continue;
-    if (copy == NULL || fifo_position(candidate) == 0)
+    candidates++;
+    if (candidate->flushed)
+      score = packet->uncertain ? 1 : 4;
+    else
+      score = fifo_position(candidate) != 0 ? 2 : 0;
+    score += 8 * departure_errors(packet, candidate, port);
+    if (copy == NULL || score < best_score) {
       copy = candidate;
+      best_score = score;
+    }
   }
   if (copy == NULL) {
     gmc_error(cycle, "multicast seq %d left by port %d, where it has no admitted copy that has not "
@@ -625,6 +839,18 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
     return 1;
   }
   copy->received = 1;
+  copy->left_port = port;
+  copy->left_cycle = cycle;
+  copy->sole_candidate = candidates == 1 && !copy->flushed && !gm_cmds_touched(copy->qid);
+  copy->alike_members = 0;
+  if (best_score == 0)
+    for (member = 0; member < PORTS; member++) {
+      struct copy *candidate = &packet->copies[member];
+
+      if (candidate != copy && candidate->admitted && !candidate->received && !candidate->flushed &&
+          copy_on_port(candidate, port) && departure_errors(packet, candidate, port) == 0)
+        copy->alike_members |= 1u << member;
+    }
   mc.copies_received++;
   if (copy->flushed) {
     copy->flushed = 0;
@@ -643,30 +869,7 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
     gmc_error(cycle, "copy of multicast seq %d left by port %d after a younger copy of queue %d on "
               "that port", seq, port, copy->qid);
 
-  /* First in, first out on each port, except for copies a flush took. An
-     older copy dequeued to its old port before a move stays in the queue. */
-  fifo = &mc.fifos[copy->qid];
-  position = fifo_position(copy);
-  if (position < 0)
-    return 0;
-  for (older = 0, kept = 0; older < position; older++) {
-    int entry = fifo->entries[older];
-    struct copy *waiting = entry_copy(entry);
-    long long older_sent = mc.packets[entry / PORTS].sent_cycle;
-
-    if (gm_cmds_may_overtake(copy->qid, older_sent, packet->sent_cycle, port)) {
-      waiting->overtaken_ports |= 1u << port;
-      fifo->entries[kept++] = entry;
-      continue;
-    }
-    waiting->skipped = 1;
-    if (!gm_cmds_may_skip(copy->qid, older_sent, packet->sent_cycle))
-      gmc_error(cycle, "copy of multicast seq %d left queue %d before the older seq %d", seq,
-                copy->qid, mc.packets[entry / PORTS].seq);
-  }
-  memmove(fifo->entries + kept, fifo->entries + position + 1,
-          (size_t)(fifo->count - position - 1) * sizeof *fifo->entries);
-  fifo->count -= position + 1 - kept;
+  leave_queue(cycle, packet, copy, port);
   return 0;
 }
 
@@ -747,8 +950,10 @@ void gm_mcast_final(long long cycle)
     }
   }
   printf("gm multicast: %d packets, %d copies admitted, %d dropped, %d left, %d flushed, "
-         "%d to empty groups\n", mc.count, mc.copies_admitted, mc.copies_dropped,
-         mc.copies_received, mc.copies_flushed, mc.empty_groups);
+         "%d to empty groups, %d departures and %d discards handed to a copy alike, queue releases "
+         "up to %lld cycles after the last beat\n", mc.count, mc.copies_admitted, mc.copies_dropped,
+         mc.copies_received, mc.copies_flushed, mc.empty_groups, mc.departures_handed,
+         mc.discards_handed, mc.release_lag);
 }
 
 int gm_mcast_copies(int which)

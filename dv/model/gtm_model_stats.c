@@ -105,6 +105,13 @@ void gm_stats_sent(long long cycle, int qid, int length)
   count(cycle, qid, TX_BYTES, length);
 }
 
+void gm_stats_departure_moved(long long cycle, int from, int to, int length)
+{
+  count(cycle, from, TX_PACKETS, -1);
+  count(cycle, from, TX_BYTES, -length);
+  gm_stats_sent(cycle, to, length);
+}
+
 void gm_stats_flushed(long long cycle, int qid, int amount)
 {
   count(cycle, qid, DROPS, amount);
