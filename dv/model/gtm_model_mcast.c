@@ -810,12 +810,9 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
 
   /* The copy is one whose queue can send on this port. After moves, two
      copies of the packet can share a port. The one whose departure breaks no
-     queue order is taken: first one at the head of its queue, then one whose
-     discard was in doubt (its release handed on, see hand_release_on), then
-     one behind older copies that may have left by another node, and last
-     one whose discard was certain. When the copy taken is at the head and
-     another could equally have left, the queue release decides later
-     (hand_departure_over). */
+     queue order is taken, first the one at the head of its queue. When it is
+     at the head and another copy could equally have left, the queue release
+     decides later (hand_departure_over). */
   for (member = 0; member < PORTS; member++) {
     struct copy *candidate = &packet->copies[member];
     int score;
@@ -823,11 +820,8 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
     if (!candidate->admitted || candidate->received || !copy_on_port(candidate, port))
       continue;
     candidates++;
-    if (candidate->flushed)
-      score = packet->uncertain ? 1 : 4;
-    else
-      score = fifo_position(candidate) != 0 ? 2 : 0;
-    score += 8 * departure_errors(packet, candidate, port);
+    score = 4 * departure_errors(packet, candidate, port) + 2 * candidate->flushed +
+            (fifo_position(candidate) != 0);
     if (copy == NULL || score < best_score) {
       copy = candidate;
       best_score = score;
