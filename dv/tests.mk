@@ -407,3 +407,20 @@ top_shape_voids_FILES := dv/tb/tb.f
 top_shape_voids_C := $(GM_C)
 top_shape_voids_ARGS := +TEST=shape_voids
 top_shape_voids_SIMS := sim
+
+# Random commands on every multicast queue with random groups, ports,
+# priorities, lengths and nodes
+TESTS += top_mcast_cmds_any
+top_mcast_cmds_any_TOP := tb
+top_mcast_cmds_any_FILES := dv/tb/tb.f
+top_mcast_cmds_any_C := $(GM_C)
+top_mcast_cmds_any_ARGS := +TEST=mcast_cmds_random +any_node +packets=3000
+top_mcast_cmds_any_SIMS := sim
+top_mcast_cmds_any_KNOWN := the reference model takes the departure and the discard of two copies of one packet in queues 2090 and 2106 the wrong way round, so the counters of both queues differ from it by one packet at idle, see the known issues
+TESTS += top_mcast_cmds_any_seed2
+top_mcast_cmds_any_seed2_TOP := tb
+top_mcast_cmds_any_seed2_FILES := dv/tb/tb.f
+top_mcast_cmds_any_seed2_C := $(GM_C)
+top_mcast_cmds_any_seed2_ARGS := +TEST=mcast_cmds_random +any_node +packets=3000
+top_mcast_cmds_any_seed2_SEED := 2
+top_mcast_cmds_any_seed2_SIMS := sim

@@ -405,10 +405,19 @@ endtask
 // priority and cells, which is all that a release names, so every release
 // finds its own copy. A deleted queue is created again, on one of its two ports, by
 // the next command that picks it.
+//
+// With +any_node every multicast queue takes part, and groups, ingress
+// ports, priorities, lengths and the nodes of moves and creates are all
+// random. Copies in flight can then be alike in everything a release names,
+// and two copies of one packet can leave by one port.
 task automatic test_mcast_cmds_random();
   int queues[$];
   bit deleted[int];
   int commands = 0;
+  bit any_node = $test$plusargs("any_node");
+  int member_ports = any_node ? 'hFFFF : 'hFF;
+  int queue_ports = any_node ? NUM_PORTS : 8;
+  int queue_prios = any_node ? NUM_CLASSES : 4;
 
   require_cmds();
   require_mcast();
@@ -419,20 +428,24 @@ task automatic test_mcast_cmds_random();
   create_spread_queues(16);
   create_mcast_queues();
   for (int group = 1; group < 24; group++) begin
-    int members = group == 1 ? 'hFF : random_range(RNG_TEST, 1, 'hFF);
+    int members = group == 1 ? member_ports : random_range(RNG_TEST, 1, member_ports);
     group_members[group] = members;
     set_group(group, members);
     mcast_groups.push_back(group);
   end
-  for (int port = 0; port < 8; port++)
-    for (int prio = 0; prio < 4; prio++) queues.push_back(MCAST_QUEUE_BASE % NUM_QUEUES + 8 * port + prio);
+  for (int port = 0; port < queue_ports; port++)
+    for (int prio = 0; prio < queue_prios; prio++) queues.push_back(MCAST_QUEUE_BASE % NUM_QUEUES + 8 * port + prio);
 
   fork
     begin
       int sent_mcast = 0;
       for (int index = 0; index < packet_count; index++) begin
         int iport = random_range(RNG_TEST, 0, NUM_PORTS - 1);
-        if (random_chance(RNG_TEST, 700)) begin
+        bit mcast = random_chance(RNG_TEST, 700);
+        if (mcast && any_node) begin
+          offer(make_mcast_packet(random_group(), iport, random_range(RNG_TEST, 0, NUM_CLASSES - 1),
+                                  random_length()));
+        end else if (mcast) begin
           int cells = (sent_mcast / 64) % 24 + 1;
           offer(make_mcast_packet(random_group(), sent_mcast % 16, (sent_mcast / 16) % 4,
                                   random_range(RNG_TEST, 128 * cells - 64, 128 * cells)));
@@ -446,7 +459,8 @@ task automatic test_mcast_cmds_random();
     begin
       while (!stop_traffic) begin
         int qid = queues[random_range(RNG_TEST, 0, queues.size() - 1)];
-        int port = (qid - MCAST_QUEUE_BASE % NUM_QUEUES) / 8 + 8 * random_range(RNG_TEST, 0, 1);
+        int port = any_node ? random_range(RNG_TEST, 0, NUM_PORTS - 1)
+                            : (qid - MCAST_QUEUE_BASE % NUM_QUEUES) / 8 + 8 * random_range(RNG_TEST, 0, 1);
         wait_cycles(random_range(RNG_TEST, 0, 200));
         if (deleted.exists(qid) && deleted[qid]) begin
           create_queue(qid, port, random_range(RNG_TEST, 0, NUM_CLASSES - 1));
