@@ -304,4 +304,6 @@ part it needs is named.
        wheel), ``shape_wait_cmds`` (moves, flushes and deletes of waiting
        queues), ``shape_reset`` and ``shape_set`` (settings up and down
        while held, in flight and in the wheel), which fails on the wheel's
-       assertions and is listed in the README's known issues.
+       assertions and is listed in the README's known issues. Top-level test
+       ``shape_set_twice`` sets a queue twice within one wait, the second
+       time while the older wheel entry of the first still waits.

@@ -60,10 +60,15 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
        the lateness of such a wait, and none runs a wait shorter than the
        rejoin lead beside other queues.
    * - A closing costs at most one voided decision
-     - none at the top level. Unit test ``queue_shaper`` counts voided
-       picks without a bound.
-     - A voided decision sends and charges nothing, so the ports do not
-       show it (see the cases below).
+     - ``shape_voids``. Unit test ``queue_shaper`` counts voided picks
+       without a bound.
+     - A voided decision sends and charges nothing, so the ports show it
+       only as a decision missing from a backlog that takes one decision
+       per cycle. ``shape_voids`` bounds the decisions lost to at most one
+       per closing, but it lost none even with 128-byte packets, where the
+       specification expects one voided pick per closing. So it cannot tell
+       whether a voided pick costs a decision, and the rule stays unchecked
+       at the top level (see the cases below).
    * - A class or port sends at most one packet past the decision that
        takes its bucket below zero, and opens at most 24 cycles after its
        level is back to zero
@@ -113,6 +118,17 @@ Cases waiting for a test
      - The flush completes within 16 cycles per discarded cell plus 200,
        with one release per discarded packet
      - none
+   * - Random flush, delete and move commands on multicast queues under
+       random multicast traffic in which copies in flight can be alike in
+       ingress port, priority and cells, and moves that put two copies of
+       one packet on one port
+     - Every copy leaves once or is counted dropped, the counters of every
+       queue agree at idle, and cells are conserved at idle.
+       ``mcast_cmds_any`` runs this. It passes on seed 2 and fails on
+       seed 1, where the reference model takes two alike copies the wrong
+       way round (see the known issues), so the case stays open.
+       ``mcast_cmds_random`` keeps the copies apart.
+     - R18
    * - A pick of a lone queue that finds its bucket still closed, at 25, 50
        and 100 Gb/s with 64-byte packets and with longer next packets
      - The pick is voided, pops and charges nothing, and happens at most
