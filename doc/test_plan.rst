@@ -84,8 +84,9 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
        or in the wheel) comes back at once
      - ``shape_set``, ``shape_wait_cmds``, ``shape_set_twice``
      - The first departure within 100 cycles of the completion (decision
-       and the delay to the first beat), and every later departure within
-       the new bucket. The hold of all decisions for 6 cycles is not seen
+       and the delay to the first beat) in ``shape_set`` and
+       ``shape_set_twice``, and every later departure within the new
+       bucket. The hold of all decisions for 6 cycles is not seen
        at the ports and has no test.
    * - A setting that meets a queue in the wheel while the older entry of
        an earlier setting still waits does not bring it back, and the wait
