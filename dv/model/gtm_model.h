@@ -157,6 +157,7 @@ void gm_pfc_report(void);
 
 /* Token buckets in bytes with 24 fraction bits, and the ideal departures of
  * a lone backlogged shaped queue. gm_shape_track starts following a queue,
+ * gm_shape_allow_late widens its late bound by the port round robin,
  * gm_shape_meter only measures its rate, and gm_shape_departure takes the
  * first beat of each of its packets. */
 long long gm_shape_rate_code(double bits_per_second);
@@ -165,6 +166,7 @@ long long gm_shape_refill(long long level, long long rate, long long elapsed, lo
 long long gm_shape_wait(long long level, long long rate);
 long long gm_shape_elapsed(long long now, long long then, int time_bits);
 void gm_shape_track(int qid, long long rate, int burst, int overhead, long long start_level, int variation);
+void gm_shape_allow_late(int qid, int cycles);
 void gm_shape_meter(int qid, long long rate, int burst, int overhead, int variation);
 void gm_shape_untrack(int qid);
 long long gm_shape_departure(long long cycle, int qid, int length);

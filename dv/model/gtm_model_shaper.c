@@ -28,6 +28,7 @@ struct tracked {
   int ideal_checked;
   int overhead;
   int variation;
+  int allowed_late;
   struct bucket bucket;
   int departures;
   long long first_cycle;
@@ -165,6 +166,14 @@ void gm_shape_track(int qid, long long rate, int burst, int overhead, long long 
   queue->first_bound = -1;
 }
 
+/* Extra cycles a followed queue may leave after its ideal times, for the
+   port round robin when other ports send */
+void gm_shape_allow_late(int qid, int cycles)
+{
+  if (qid >= 0 && qid < SHAPE_QUEUES)
+    shaped[qid].allowed_late = cycles;
+}
+
 /* Measure the long-run rate of a shaped queue that shares its port, without
    ideal times. The window opens at its next departure. */
 void gm_shape_meter(int qid, long long rate, int burst, int overhead, int variation)
@@ -210,8 +219,9 @@ void gm_shape_untrack(int qid)
    has its ideal time I(k) from I(k-1) and the level after the charge of
    packet k-1 there, so the observed F(k) - F(0) is checked against
    I(k) - I(0) with no restart, and errors add up rather than hide. A
-   decision is at most 8 cycles late and never early, and the egress delay
-   adds its variation either way. Returns the deviation. */
+   decision is at most 8 cycles late, plus the round-robin allowance, and
+   never early, and the egress delay adds its variation either way. Returns
+   the deviation. */
 long long gm_shape_departure(long long cycle, int qid, int length)
 {
   struct tracked *queue;
@@ -251,7 +261,7 @@ long long gm_shape_departure(long long cycle, int qid, int length)
     bucket->level = gm_shape_refill(bucket->level, bucket->rate, wait, bucket->burst);
     queue->ideal += wait;
     deviation = (cycle - queue->first_cycle) - queue->ideal;
-    late_bound = 8 + queue->variation;
+    late_bound = 8 + queue->allowed_late + queue->variation;
     if (deviation < queue->worst_early)
       queue->worst_early = deviation;
     if (deviation > queue->worst_late)

@@ -184,6 +184,10 @@ import "DPI-C" function void gm_shape_track(
   input longint start_level,
   input int variation
 );
+import "DPI-C" function void gm_shape_allow_late(
+  input int qid,
+  input int cycles
+);
 import "DPI-C" function void gm_shape_meter(
   input int qid,
   input longint rate,
