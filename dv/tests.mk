@@ -381,7 +381,6 @@ top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_w
 top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
-top_shape_reset_KNOWN := after the reset a 25 Gb/s queue with a burst of one charge leaves 16 to 27 cycles after its ideal times against 12 while three other ports send, see the known issues
 
 # These pass with the queue buckets as built, in the simulator
 top_shape_sparse_KNOWN :=

@@ -1181,6 +1181,17 @@ task automatic feed_backlog(int qid, int iport, int prio, int length, int cells)
   end
 endtask
 
+// Offers a queue packets up to the given cells at once, so that it is
+// backlogged from its first departure, which its ideal times assume
+task automatic prefill_queue(int qid, int iport, int prio, int length_min, int length_max, int cells);
+  int offered = 0;
+  while (offered < cells) begin
+    int length = random_range(RNG_TEST, length_min, length_max);
+    offer(make_packet(qid, iport, prio, length, FAULT_NONE));
+    offered += cells_of_length(length);
+  end
+endtask
+
 // One packet every gap cycles to a queue
 task automatic feed_paced(int qid, int iport, int prio, int length, int gap);
   while (!stop_traffic) begin
@@ -1715,12 +1726,16 @@ endtask
 // Shaped queues waiting in the wheel when a reset comes, a packet offered in
 // the first cycle after the reset, then the same queue numbers created and
 // shaped again. A queue coming back from a wait of before the reset would
-// leave ahead of its ideal times.
+// leave ahead of its ideal times. After the reset two unshaped queues send on
+// other ports, so the shaped ones have the burst and the lateness that
+// allow for the port round robin.
 task automatic test_shape_reset();
   int queues[4] = '{230, 231, 232, 233};
   real rates[4] = '{100.0e6, 1.0e9, 10.0e9, 25.0e9};
   int window = 30000;
   int variation = 4;
+  int round_robin = 16;
+  int bursts[4];
   int data;
   longint last_not_done = -1;
   longint unshaped_bytes[2];
@@ -1779,15 +1794,23 @@ task automatic test_shape_reset();
   stop_traffic = 1'b0;
   enable_ports(16'h0F00);
   for (int index = 0; index < 4; index++) begin
+    longint code = gm_shape_rate_code(rates[index]);
+    bursts[index] = 64 + CHARGE_OVERHEAD + int'((round_robin * code + (1 << 24) - 1) >> 24);
     create_queue(queues[index], 8 + index, 3);
-    if (index >= 2)
-      set_shaper(SHAPER_QUEUE, queues[index], 0, 0, gm_shape_rate_code(rates[index]), 64 + CHARGE_OVERHEAD);
+    if (index >= 2) set_shaper(SHAPER_QUEUE, queues[index], 0, 0, code, bursts[index]);
   end
   cmd_collect(0);
   for (int index = 0; index < 2; index++) unshaped_bytes[index] = queue_bytes[queues[index]];
-  for (int index = 2; index < 4; index++)
-    gm_shape_track(queues[index], gm_shape_rate_code(rates[index]), 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
-                   longint'(64 + CHARGE_OVERHEAD) << 24, variation);
+  for (int index = 2; index < 4; index++) begin
+    gm_shape_track(queues[index], gm_shape_rate_code(rates[index]), bursts[index], CHARGE_OVERHEAD,
+                   longint'(bursts[index]) << 24, variation);
+    gm_shape_allow_late(queues[index], round_robin);
+  end
+
+  // The shaped queues get their backlog ahead of the unshaped ones, whose
+  // feeds would otherwise take most of the ingress
+  prefill_queue(queues[2], 2, 3, 64, 64, 8);
+  prefill_queue(queues[3], 3, 3, 64, 64, 8);
   fork
     feed_backlog(queues[0], 0, 3, 64, 8);
     feed_backlog(queues[1], 1, 3, 64, 8);
@@ -1799,9 +1822,9 @@ task automatic test_shape_reset();
     end
   join
   for (int index = 2; index < 4; index++) begin
-    measured($sformatf("queue %0d at %.0f Gb/s after the reset: %0d departures, %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
-                       queues[index], rates[index] / 1.0e9, gm_shape_departures(queues[index]),
-                       gm_shape_worst(queues[index], 0), gm_shape_worst(queues[index], 1), variation));
+    measured($sformatf("queue %0d at %.0f Gb/s after the reset, burst %0d bytes: %0d departures, %0d to %0d cycles from the ideal (target 8 late plus %0d of round robin, plus %0d either way for the egress)",
+                       queues[index], rates[index] / 1.0e9, bursts[index], gm_shape_departures(queues[index]),
+                       gm_shape_worst(queues[index], 0), gm_shape_worst(queues[index], 1), round_robin, variation));
     if (gm_shape_departures(queues[index]) < 100)
       tb_error($sformatf("queue %0d sent %0d packets after the reset", queues[index],
                          gm_shape_departures(queues[index])));
