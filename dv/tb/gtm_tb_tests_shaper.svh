@@ -176,32 +176,39 @@ task automatic check_together(real rates[$], longint codes[$], int bursts[$], in
   cmd_collect(0);
 endtask
 
-// Lone shaped queues, one per port from port 0 and each kept backlogged,
-// against the model's ideal departure times and their long-run rates. The
-// burst is one 64-byte charge, and longest[i] above 64 mixes lengths.
+// Shaped queues, one per port from port 0 and each kept backlogged, against
+// the model's ideal departure times and their long-run rates. The burst is
+// one charge of the longest packet, and longest[i] above 64 mixes lengths.
+// A lone queue is the only one sending. Queues sending together need the
+// refill of the longest round-robin delay of their ports on top of that
+// charge, and their decisions may wait that long as well. With together set
+// they are checked by their departures alone.
 task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int window, int first, int offset = 0,
                                bit together = 1'b0);
   int variation = 4;
   int round_robin = 16;
+  bit rivals = rates.size() - first > 1;
+  int allowed_late = 0;
   longint codes[$];
   int bursts[$];
+  int order[$];
   longint start;
 
   void'($value$plusargs("variation=%d", variation));
   void'($value$plusargs("round_robin=%d", round_robin));
+  if (rivals) allowed_late = round_robin;
   stop_traffic = 1'b0;
   backlog_members = 0;
   backlog_turn = 0;
   enable_ports((16'hFFFF >> (16 - rates.size())) << offset);
   foreach (rates[index]) begin
     codes.push_back(gm_shape_rate_code(rates[index]));
-    // Queues sending together need the refill of the longest round-robin
-    // delay of their ports on top of one charge
-    bursts.push_back(64 + CHARGE_OVERHEAD);
-    if (together) bursts[index] += int'((round_robin * codes[index] + (1 << 24) - 1) >> 24);
+    bursts.push_back(longest[index] + CHARGE_OVERHEAD);
+    if (rivals) bursts[index] += int'((round_robin * codes[index] + (1 << 24) - 1) >> 24);
     if (index < first) continue;
     create_queue(130 + offset + index, offset + index, 0);
     set_shaper(SHAPER_QUEUE, 130 + offset + index, 0, 0, codes[index], bursts[index]);
+    order.push_back(index);
   end
   cmd_collect(0);
   for (int index = first; index < rates.size(); index++)
@@ -209,10 +216,19 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
       gm_shape_meter(130 + offset + index, codes[index], bursts[index], CHARGE_OVERHEAD, variation);
       record_queue_stream(index, 130 + offset + index);
     end else begin
-      gm_shape_track(130 + offset + index, codes[index], 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
-                     longint'(64 + CHARGE_OVERHEAD) << 24, variation);
+      gm_shape_track(130 + offset + index, codes[index], bursts[index], CHARGE_OVERHEAD,
+                     longint'(bursts[index]) << 24, variation);
+      gm_shape_allow_late(130 + offset + index, allowed_late);
     end
   start = cycle;
+
+  // Each queue gets its whole depth at once, lowest rate first, so that it is
+  // backlogged from its first departure. Shared from the start, the ingress
+  // would give the fastest queue one packet in every few cycles.
+  order.sort() with (codes[item]);
+  foreach (order[position])
+    prefill_queue(130 + offset + order[position], offset + order[position], 0, 64, longest[order[position]],
+                  depth[order[position]]);
 
   for (int index = first; index < rates.size(); index++)
     fork
@@ -233,17 +249,18 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
     real measured_bps = gm_shape_measured_bps(qid);
     real error = measured_bps / rates[index] - 1.0;
     gm_shape_untrack(qid);
-    measured($sformatf("queue shaped to %.3f Mb/s (mean wait %.2f cycles), %0s packets, %0d cycles: %.4f Mb/s over %0d held-back departures, error %.4f %% (target 0.05 %%), departures %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
-                       rates[index] / 1.0e6, 84.0 * (1 << 24) / codes[index],
+    measured($sformatf("queue shaped to %.3f Mb/s (mean wait %.2f cycles), burst %0d bytes, %0s packets, %0d cycles%0s: %.4f Mb/s over %0d held-back departures, error %.4f %% (target 0.05 %%), departures %0d to %0d cycles from the ideal (target 8 late%0s, plus %0d either way for the egress)",
+                       rates[index] / 1.0e6, 84.0 * (1 << 24) / codes[index], bursts[index],
                        longest[index] > 64 ? $sformatf("64- to %0d-byte", longest[index]) : "64-byte", window,
-                       measured_bps / 1.0e6, gm_shape_bound_departures(qid), 100.0 * error, gm_shape_worst(qid, 0),
-                       gm_shape_worst(qid, 1), variation));
+                       rivals ? $sformatf(", %0d queues sending", rates.size() - first) : "", measured_bps / 1.0e6,
+                       gm_shape_bound_departures(qid), 100.0 * error, gm_shape_worst(qid, 0), gm_shape_worst(qid, 1),
+                       rivals ? $sformatf(" plus %0d of round robin", allowed_late) : "", variation));
     if (gm_shape_bound_departures(qid) < 2)
       tb_error($sformatf("queue %0d had %0d held-back departures, too few to measure", qid,
                          gm_shape_bound_departures(qid)));
     else if (error > 0.0005 || error < -0.0005)
       tb_error($sformatf("queue %0d at %.4f Mb/s against %.4f Mb/s", qid, measured_bps / 1.0e6, rates[index] / 1.0e6));
-    if (gm_shape_worst(qid, 1) > 8 + variation || gm_shape_worst(qid, 0) < -variation)
+    if (gm_shape_worst(qid, 1) > 8 + allowed_late + variation || gm_shape_worst(qid, 0) < -variation)
       tb_error($sformatf("queue %0d left %0d to %0d cycles from its ideal times", qid, gm_shape_worst(qid, 0),
                          gm_shape_worst(qid, 1)));
   end
