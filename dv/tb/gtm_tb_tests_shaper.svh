@@ -220,21 +220,31 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
                      longint'(bursts[index]) << 24, variation);
       gm_shape_allow_late(130 + offset + index, allowed_late);
     end
-  start = cycle;
 
-  // Each queue gets its whole depth at once, lowest rate first, so that it is
-  // backlogged from its first departure. Shared from the start, the ingress
-  // would give the fastest queue one packet in every few cycles.
-  order.sort() with (codes[item]);
+  // Each queue gets its depth and its burst while its class is paused, so
+  // that it starts with a backlog and a full bucket. Shared from the start,
+  // the ingress would give the fastest queue one packet in every few cycles,
+  // and long packets come in later than a full bucket sends them. The classes
+  // resume 300 cycles apart, lowest rate first, because the first bursts of
+  // long packets on seven ports at once would wait for the egress.
+  foreach (order[position]) pfc_send(offset + order[position], 8'h01, 65535);
+  wait_cycles(4);
   foreach (order[position])
     prefill_queue(130 + offset + order[position], offset + order[position], 0, 64, longest[order[position]],
-                  depth[order[position]]);
-
+                  depth[order[position]], bursts[order[position]] + longest[order[position]] + CHARGE_OVERHEAD);
+  wait_ingress_idle();
+  wait_cycles(50);
   for (int index = first; index < rates.size(); index++)
     fork
       automatic int queue = index;
       keep_backlogged(130 + offset + queue, offset + queue, 0, 64, longest[queue], depth[queue]);
     join_none
+  order.sort() with (codes[item]);
+  foreach (order[position]) begin
+    pfc_send(offset + order[position], 8'h01, 0);
+    if (position < order.size() - 1) wait_cycles(300);
+  end
+  start = cycle;
   phase = "lone shaped queues";
   wait_cycles(window);
   stop_traffic = 1'b1;
@@ -1198,14 +1208,18 @@ task automatic feed_backlog(int qid, int iport, int prio, int length, int cells)
   end
 endtask
 
-// Offers a queue packets up to the given cells at once, so that it is
-// backlogged from its first departure, which its ideal times assume
-task automatic prefill_queue(int qid, int iport, int prio, int length_min, int length_max, int cells);
+// Offers a queue packets up to the given cells and charged bytes at once, so
+// that it is backlogged from its first departure, which its ideal times
+// assume
+task automatic prefill_queue(int qid, int iport, int prio, int length_min, int length_max, int cells,
+                             int bytes = 0);
   int offered = 0;
-  while (offered < cells) begin
+  int charged = 0;
+  while (offered < cells || charged < bytes) begin
     int length = random_range(RNG_TEST, length_min, length_max);
     offer(make_packet(qid, iport, prio, length, FAULT_NONE));
     offered += cells_of_length(length);
+    charged += length + CHARGE_OVERHEAD;
   end
 endtask
 
