@@ -385,6 +385,7 @@ top_shape_beside_ARGS += +window=40000 +fair_window=30000
 # These pass with the queue buckets as built, in the simulator
 top_shape_rates_KNOWN :=
 top_shape_rates_mixed_KNOWN :=
+top_shape_many_KNOWN :=
 top_shape_sparse_KNOWN :=
 top_shape_sparse_time16_KNOWN :=
 top_shape_rates_time16_KNOWN :=

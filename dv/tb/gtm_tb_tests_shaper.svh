@@ -345,8 +345,11 @@ task automatic test_shape_loop();
   end
 endtask
 
-// Keeps every listed queue at a depth of at least the given cells, offering
-// one packet per cycle at most and looking at up to 32 queues per cycle
+// Keeps every listed queue that is not held at a depth of at least the given
+// cells, offering one packet per cycle at most and looking at up to 32 queues
+// per cycle
+bit meter_hold[MAX_QUEUES];
+
 task automatic feed_queues(int queues[$], int length_min, int length_max, int cells);
   int next = 0;
   while (!stop_traffic) begin
@@ -354,7 +357,7 @@ task automatic feed_queues(int queues[$], int length_min, int length_max, int ce
       for (int tries = 0; tries < 32; tries++) begin
         int qid = queues[next];
         next = (next + 1) % queues.size();
-        if (gm_queue_cells(qid) < cells) begin
+        if (!meter_hold[qid] && gm_queue_cells(qid) < cells) begin
           offer(make_packet(qid, qid % NUM_PORTS, 0, random_range(RNG_TEST, length_min, length_max), FAULT_NONE));
           break;
         end
@@ -363,26 +366,67 @@ task automatic feed_queues(int queues[$], int length_min, int length_max, int ce
   end
 endtask
 
-// Rates of metered queues between their first and last departures in the
-// window, against the rate their code stands for
-task automatic check_metered(int queues[$], longint code, output real lowest, output real highest,
-                             output int outside);
+// Starts the meter of each backlogged queue at a departure whose bucket is
+// exactly full. Every feed is held, and each queue is metered and fed again
+// once it has been empty for the refill of its burst plus one charge, which
+// its level after its last decision needs at most to reach the burst.
+task automatic meter_from_full(int queues[$], longint code, int burst, int variation);
+  longint refill = gm_shape_wait(-(longint'(2 * burst) << 24), code) + 16;
+  longint empty_since[$];
+  int left = queues.size();
+
+  foreach (queues[index]) begin
+    meter_hold[queues[index]] = 1'b1;
+    empty_since.push_back(-1);
+  end
+  while (left > 0) begin
+    wait_cycles(16);
+    foreach (queues[index]) begin
+      int qid = queues[index];
+      if (!meter_hold[qid]) continue;
+      if (empty_since[index] < 0 && gm_queue_cells(qid) == 0) empty_since[index] = cycle;
+      if (empty_since[index] >= 0 && cycle - empty_since[index] >= refill) begin
+        gm_shape_meter(qid, code, burst, CHARGE_OVERHEAD, variation);
+        meter_hold[qid] = 1'b0;
+        left--;
+      end
+    end
+  end
+endtask
+
+// Rates of queues metered from a full bucket, up to their last departure in
+// the window. With D the decisions, F the first beats, C the charges of the
+// departures before the last one, L the level at the last decision and
+// lost the refill that a full bucket turned away, C = B + R (D(last) -
+// D(first)) - lost - L. As L is zero or more, (C - B) / (F(last) - F(first)
+// + spread) is at most the rate less the lost refill, where spread bounds
+// how much the delays of the two first beats after their decisions differ.
+// So a queue that reads within 0.05 % of its rate by this measure has lost
+// no more than that, and the model's check that no run of departures
+// exceeds the bucket bounds it from above.
+task automatic check_metered(int queues[$], longint code, int burst, int spread, output real lowest,
+                             output real highest, output int outside);
   real target = gm_shape_rate_bps(code);
   lowest = 1.0e12;
   highest = 0.0;
   outside = 0;
   foreach (queues[index]) begin
     int qid = queues[index];
-    real error = gm_shape_measured_bps(qid) / target - 1.0;
+    real rate = 0.0;
+    real error;
+    if (gm_shape_bound_departures(qid) >= 2)
+      rate = 8.0 * CLOCK_HZ * (gm_shape_window_bytes(qid) - burst) / (gm_shape_span(qid) + spread);
+    error = rate / target - 1.0;
     gm_shape_untrack(qid);
-    if (gm_shape_bound_departures(qid) < 2 || error > 0.0005 || error < -0.0005) begin
+    if (gm_shape_over_service(qid) != 0 || error > 0.0005 || error < -0.0005) begin
       if (outside < 5)
-        tb_error($sformatf("queue %0d shaped to %.4f Mb/s sent %.4f Mb/s over %0d departures", qid, target / 1.0e6,
-                           gm_shape_measured_bps(qid) / 1.0e6, gm_shape_bound_departures(qid)));
+        tb_error($sformatf("queue %0d shaped to %.4f Mb/s sent %.4f Mb/s from a full bucket over %0d departures, %0d beyond its bucket",
+                           qid, target / 1.0e6, rate / 1.0e6, gm_shape_bound_departures(qid) + 1,
+                           gm_shape_over_service(qid)));
       outside++;
     end
-    if (gm_shape_measured_bps(qid) < lowest) lowest = gm_shape_measured_bps(qid);
-    if (gm_shape_measured_bps(qid) > highest) highest = gm_shape_measured_bps(qid);
+    if (rate < lowest) lowest = rate;
+    if (rate > highest) highest = rate;
   end
 endtask
 
@@ -506,6 +550,10 @@ task automatic test_shape_many();
   int warmup = 20000;
   int window = 300000;
   int variation = 64;
+  // Two first beats on the one sending port differ in delay by the 4 cycles
+  // either way of the egress, and by up to seven one-beat packets pending
+  // ahead of one of them
+  int spread = 2 * 4 + 7;
   longint code = gm_shape_rate_code(0.19e9);
   int queues[$];
   longint start_packets;
@@ -529,18 +577,19 @@ task automatic test_shape_many();
     feed_queues(queues, 64, 64, 3);
     begin
       phase = "512 shaped queues on one port";
-      wait_cycles(warmup);
-      foreach (queues[index]) gm_shape_meter(queues[index], code, 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD, variation);
+      start_packets = cycle;
+      meter_from_full(queues, code, 64 + CHARGE_OVERHEAD, variation);
+      if (cycle - start_packets < warmup) wait_cycles(warmup - int'(cycle - start_packets));
       start_packets = port_packets[PORT];
       wait_cycles(window);
       stop_traffic = 1'b1;
     end
   join
 
-  check_metered(queues, code, lowest, highest, outside);
+  check_metered(queues, code, 64 + CHARGE_OVERHEAD, spread, lowest, highest, outside);
   carried = (port_packets[PORT] - start_packets) * CLOCK_HZ / window / 1.0e6;
   target = count * gm_shape_rate_bps(code) / (8.0 * (64 + CHARGE_OVERHEAD)) / 1.0e6;
-  measured($sformatf("%0d queues shaped to %.4f Gb/s with 64-byte packets on port %0d shaped to 100 Gb/s: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s, %0d outside 0.05 %%",
+  measured($sformatf("%0d queues shaped to %.4f Gb/s with 64-byte packets on port %0d shaped to 100 Gb/s: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s from a full bucket, %0d outside 0.05 %%",
                      count, gm_shape_rate_bps(code) / 1.0e9, PORT, carried, window, target, lowest / 1.0e6,
                      highest / 1.0e6, outside));
   if (carried < target * 0.9995)
@@ -556,6 +605,10 @@ task automatic test_shape_load();
   int warmup = 20000;
   int window = 200000;
   int variation = 200;
+  // Two first beats differ in delay by the 4 cycles either way of the
+  // egress, and by up to 127 one-beat packets pending on the 16 ports ahead
+  // of one of them
+  int spread = 2 * 4 + NUM_PORTS * 8 - 1;
   longint code = gm_shape_rate_code(0.19e9);
   int queues[$];
   longint start_packets;
@@ -588,8 +641,9 @@ task automatic test_shape_load();
     feed_queues(queues, 64, 64, 3);
     begin
       phase = "1,024 shaped queues at full load";
-      wait_cycles(warmup);
-      foreach (queues[index]) gm_shape_meter(queues[index], code, 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD, variation);
+      start_packets = cycle;
+      meter_from_full(queues, code, 64 + CHARGE_OVERHEAD, variation);
+      if (cycle - start_packets < warmup) wait_cycles(warmup - int'(cycle - start_packets));
       start_packets = egress_packets;
       for (int port = 0; port < NUM_PORTS; port++) start_bytes[port] = port_packets[port];
       wait_cycles(window);
@@ -597,7 +651,7 @@ task automatic test_shape_load();
     end
   join
 
-  check_metered(queues, code, lowest, highest, outside);
+  check_metered(queues, code, 64 + CHARGE_OVERHEAD, spread, lowest, highest, outside);
   for (int port = 0; port < NUM_PORTS; port++) begin
     real rate = 8.0 * (64 + CHARGE_OVERHEAD) * (port_packets[port] - start_bytes[port]) * CLOCK_HZ / window;
     if (rate < port_lowest) port_lowest = rate;
@@ -605,7 +659,7 @@ task automatic test_shape_load();
   end
   carried = (egress_packets - start_packets) * CLOCK_HZ / window / 1.0e6;
   target = count * gm_shape_rate_bps(code) / (8.0 * (64 + CHARGE_OVERHEAD)) / 1.0e6;
-  measured($sformatf("%0d queues shaped to %.4f Gb/s under shaped classes and ports: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s, %0d outside 0.05 %% (target 0.05 %%), ports %.3f to %.3f Gb/s charged against their 12.5 Gb/s",
+  measured($sformatf("%0d queues shaped to %.4f Gb/s under shaped classes and ports: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s from a full bucket, %0d outside 0.05 %%, ports %.3f to %.3f Gb/s charged against their 12.5 Gb/s",
                      count, gm_shape_rate_bps(code) / 1.0e9, carried, window, target, lowest / 1.0e6, highest / 1.0e6,
                      outside, port_lowest / 1.0e9, port_highest / 1.0e9));
   if (carried < target * 0.9995) tb_error($sformatf("the egress carried %.2f Mpps against %.2f", carried, target));
