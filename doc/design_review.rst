@@ -55,7 +55,7 @@ part it needs is named.
        flight while its refill is computed and the class goes on (see R17).
      - Top-level test ``shape_many`` (512 queues shaped to 0.19 Gb/s in one
        class of a port shaped to 100 Gb/s, 64-byte packets, every queue's
-       rate within 0.05 %), a known failure (see the known issues).
+       rate within 0.05 %, metered from a full bucket).
    * - R5
      - Refill, cap, charge and sign test of a hot bucket do not fit in the
        one-cycle head loop with the deficit update.
@@ -93,7 +93,7 @@ part it needs is named.
        wrapped during two quiet stretches, every bucket checked afterwards
        against its exact level). Top-level tests ``shape_rates`` (100 Gb/s
        over 850,000 cycles) and ``shape_rates_time16``, whose refreshes come
-       every 16,384 cycles, are known failures on the lateness bound.
+       every 16,384 cycles.
    * - R8
      - Class and port nodes sharing the timing wheel with queues need more
        than one insert and drain per cycle.

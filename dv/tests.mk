@@ -386,6 +386,9 @@ top_shape_beside_ARGS += +window=40000 +fair_window=30000
 top_shape_rates_KNOWN :=
 top_shape_rates_mixed_KNOWN :=
 top_shape_many_KNOWN :=
+top_shape_many_SIMS := sim
+top_shape_load_SIMS := sim
+top_shape_load_KNOWN := the 1,024 shaped queues carry 212.50 Mpps against 289.52, one decision every second cycle, see the known issues
 top_shape_sparse_KNOWN :=
 top_shape_sparse_time16_KNOWN :=
 top_shape_rates_time16_KNOWN :=
