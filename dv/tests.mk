@@ -381,9 +381,14 @@ top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_w
 top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
-top_shape_reset_KNOWN := after the reset a 25 Gb/s queue with a burst of one charge leaves 16 to 27 cycles after its ideal times against 12 while three other ports send, see the known issues
 
 # These pass with the queue buckets as built, in the simulator
+top_shape_rates_KNOWN :=
+top_shape_rates_mixed_KNOWN :=
+top_shape_many_KNOWN :=
+top_shape_many_SIMS := sim
+top_shape_load_SIMS := sim
+top_shape_load_KNOWN := the 1,024 shaped queues carry 212.50 Mpps against 289.52, each packet meeting an empty queue and taking two turns of the activation stage, see the known issues
 top_shape_sparse_KNOWN :=
 top_shape_sparse_time16_KNOWN :=
 top_shape_rates_time16_KNOWN :=
@@ -391,3 +396,36 @@ top_shape_hot_KNOWN :=
 top_shape_hot_SIMS := sim
 top_shape_move_KNOWN :=
 top_shape_move_SIMS := sim
+
+# Two settings of a shaped queue within one wait in the wheel
+TESTS += top_shape_set_twice
+top_shape_set_twice_TOP := tb
+top_shape_set_twice_FILES := dv/tb/tb.f
+top_shape_set_twice_C := $(GM_C)
+top_shape_set_twice_ARGS := +TEST=shape_set_twice
+top_shape_set_twice_SIMS := sim
+
+# Decisions lost to voided picks of a shaped queue beside a backlog
+TESTS += top_shape_voids
+top_shape_voids_TOP := tb
+top_shape_voids_FILES := dv/tb/tb.f
+top_shape_voids_C := $(GM_C)
+top_shape_voids_ARGS := +TEST=shape_voids
+top_shape_voids_SIMS := sim
+
+# Random commands on every multicast queue with random groups, ports,
+# priorities, lengths and nodes
+TESTS += top_mcast_cmds_any
+top_mcast_cmds_any_TOP := tb
+top_mcast_cmds_any_FILES := dv/tb/tb.f
+top_mcast_cmds_any_C := $(GM_C)
+top_mcast_cmds_any_ARGS := +TEST=mcast_cmds_random +any_node +packets=3000
+top_mcast_cmds_any_SIMS := sim
+top_mcast_cmds_any_KNOWN := the reference model takes the departure and the discard of two copies of one packet in queues 2090 and 2106 the wrong way round, so the counters of both queues differ from it by one packet at idle, see the known issues
+TESTS += top_mcast_cmds_any_seed2
+top_mcast_cmds_any_seed2_TOP := tb
+top_mcast_cmds_any_seed2_FILES := dv/tb/tb.f
+top_mcast_cmds_any_seed2_C := $(GM_C)
+top_mcast_cmds_any_seed2_ARGS := +TEST=mcast_cmds_random +any_node +packets=3000
+top_mcast_cmds_any_seed2_SEED := 2
+top_mcast_cmds_any_seed2_SIMS := sim
