@@ -273,18 +273,18 @@ module gtm_class_port_sched
   // Update stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      upd_valid_r    <= 1'b0;
-      upd_serve_r    <= 1'b0;
-      upd_weighted_r <= 1'b0;
-      upd_node_r     <= '0;
-      upd_strict_r   <= 1'b0;
+      upd_valid_r     <= 1'b0;
+      upd_serve_r     <= 1'b0;
+      upd_weighted_r  <= 1'b0;
+      upd_node_r      <= '0;
+      upd_strict_r    <= 1'b0;
       upd_committed_r <= 1'b0;
     end else begin
-      upd_valid_r    <= pick_any;
-      upd_serve_r    <= pick_any && pick_serve;
-      upd_weighted_r <= pick_any && pick_weighted;
-      upd_node_r     <= pick_node;
-      upd_strict_r   <= strict_cfg[pick_node];
+      upd_valid_r     <= pick_any;
+      upd_serve_r     <= pick_any && pick_serve;
+      upd_weighted_r  <= pick_any && pick_weighted;
+      upd_node_r      <= pick_node;
+      upd_strict_r    <= strict_cfg[pick_node];
       upd_committed_r <= port_committed[pick_port];
     end
   end
@@ -499,6 +499,24 @@ module gtm_class_port_sched
 
     a_cpos_matches_cdef :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cpos_r[node] == (cdef_now > 0));
+  end
+
+  // Port round robin. A port that requests in every cycle is granted within
+  // NUM_PORTS of them, which is the port factor of the service bound.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_wait_checks
+    int waited_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !port_req[port] || pick_port_onehot[port]) begin
+        waited_r <= 0;
+      end else begin
+        waited_r <= waited_r + 1;
+      end
+    end
+
+    a_port_granted_in_turn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_req[port] && !pick_port_onehot[port] |-> waited_r < NUM_PORTS - 1);
   end
 `endif
 
