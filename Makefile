@@ -185,7 +185,7 @@ coverage: $(RESULTS)/coverage
 # Proofs at small sizes, each a name of dv/formal and a task of its file
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS := free_fifo:walk free_fifo:lazy free_fifo:empty cell_refs stats_rmw queue_lists \
-  cell_conservation sched_lists:lists sched_lists:rotate
+  cell_conservation sched_lists:lists sched_lists:rotate sched_lists:service
 FORMAL_TIMEOUT ?= 1800
 FORMAL_CHECKS := $(subst :,.,$(FORMAL_PROOFS:%=formal.%))
 

@@ -7,10 +7,12 @@ service
 mode bmc
 lists: depth 16
 rotate: depth 20
-service: depth 32
+service: depth 26
 
 [engines]
-smtbmc yices
+lists: smtbmc yices
+rotate: smtbmc yices
+service: smtbmc bitwuzla
 
 [script]
 lists: read_slang -D SYNTHESIS gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_ram_sp.sv gtm_rr_arb.sv gtm_mul_pipe.sv gtm_class_port_sched.sv gtm_queue_sched.sv gtm_queue_shaper_wait.sv gtm_queue_shaper.sv gtm_shaper_wheel.sv gtm_sched.sv sched_lists.sv --top sched_lists_formal

@@ -351,6 +351,19 @@ module sched_lists_formal
     end
   end
 
+  // Pops of other queues since each queue's last pop
+  logic [1:0] others_r[NUM_QUEUES];
+
+  always_ff @(posedge i_clk) begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (!rst_n_r || (pop_valid && pop_queue == queue_t'(queue))) begin
+        others_r[queue] <= '0;
+      end else if (pop_valid && others_r[queue] != '1) begin
+        others_r[queue] <= others_r[queue] + 1'b1;
+      end
+    end
+  end
+
   logic served_ok;
 
   always_comb begin
@@ -360,10 +373,32 @@ module sched_lists_formal
     end
   end
 
+  // Depth reached: a queue popped a second time, popped again after two
+  // pops of another queue, and popped at the end of the bound
+  logic popped_again;
+  logic waited_visit;
+  logic waited_bound;
+
+  always_comb begin
+    popped_again = 1'b0;
+    waited_visit = 1'b0;
+    waited_bound = 1'b0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      popped_again = popped_again || (pop_valid && pop_queue == queue_t'(queue) && popped_r[queue]);
+      waited_visit = waited_visit || (pop_valid && pop_queue == queue_t'(queue) && popped_r[queue]
+          && others_r[queue] >= 2'd2);
+      waited_bound = waited_bound || (pop_valid && pop_queue == queue_t'(queue)
+          && 32'(waited_r[queue]) == SERVICE_BOUND);
+    end
+  end
+
   if (SERVICE) begin : g_service
     always_comb begin
       if (rst_n_r) begin
         a_served_in_bound : assert (served_ok);
+        c_popped_again : cover (popped_again);
+        c_waited_visit : cover (waited_visit);
+        c_waited_bound : cover (waited_bound);
       end
     end
   end else begin : g_lists
