@@ -518,6 +518,33 @@ module gtm_class_port_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         port_req[port] && !pick_port_onehot[port] |-> waited_r < NUM_PORTS - 1);
   end
+
+  // Weighted round robin. A class that stays positive and eligible sees at
+  // most one weighted pick of each other class of its port before its own.
+  for (genvar node = 0; node < NUM_NODES; node++) begin : g_class_wait_checks
+    localparam int PORT = node / NUM_CLASSES;
+    localparam int CLS = node % NUM_CLASSES;
+
+    logic positive;
+    logic other_pick;
+    int   passed_r;
+
+    assign positive = g_port[PORT].positive_set[CLS];
+    assign other_pick = pick_any && pick_weighted && pick_port == port_t'(PORT)
+        && pick_node != node_t'(node);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !positive || (pick_any && pick_node == node_t'(node))) begin
+        passed_r <= 0;
+      end else if (other_pick) begin
+        passed_r <= passed_r + 1;
+      end
+    end
+
+    a_class_picked_in_turn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        positive && other_pick |-> passed_r < NUM_CLASSES - 1);
+  end
 `endif
 
 endmodule
