@@ -9,6 +9,7 @@ rtl/lib/gtm_mul_pipe.sv
 rtl/gtm_wred.sv
 rtl/gtm_admission_queues.sv
 rtl/gtm_admission_counts.sv
+rtl/gtm_admission_margins.sv
 rtl/gtm_admission.sv
 rtl/gtm_cell_buffer.sv
 rtl/gtm_cell_refs.sv

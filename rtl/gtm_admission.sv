@@ -5,8 +5,8 @@
 // made in the same cycle), and D picks each margin by that decision's outcome.
 // Decisions and releases are both reported one cycle after D and after the
 // release is applied, so the event order is the order the counts see them.
-// The per-queue counts in RAM are in gtm_admission_queues and the
-// shared-buffer counts in gtm_admission_counts.
+// The per-queue counts in RAM are in gtm_admission_queues, the shared-buffer
+// counts in gtm_admission_counts and the margins of R1 in gtm_admission_margins.
 module gtm_admission
   import gtm_pkg::*;
 #(
@@ -87,18 +87,8 @@ module gtm_admission
   typedef count_t [1:0] count_pair_t;
   typedef llr_t [1:0] llr_pair_t;
 
-  localparam margin_t CELLS_MARGIN = margin_t'(NUM_CELLS);
-  localparam llr_t CELLS_LLR = llr_t'(NUM_CELLS);
   localparam logic [ALPHA_W-1:0] CODE_MAX = ALPHA_W'(ALPHA_MAX_CODE);
   localparam logic [ALPHA_W-1:0] CODE_UNITY = ALPHA_W'(ALPHA_UNITY);
-
-  function automatic margin_t as_margin(count_t value);
-    return margin_t'(value);
-  endfunction
-
-  function automatic llr_t as_llr(count_t value);
-    return llr_t'(value);
-  endfunction
 
   function automatic logic queue_in_range(qid_t qid);
     return int'(qid) < NUM_QUEUES;
@@ -151,48 +141,6 @@ module gtm_admission
   assign req_fire = i_req_valid && o_req_ready;
   assign qcfg_fire = i_qcfg_valid && o_qcfg_ready && queue_in_range(i_qcfg.qid);
 
-  // Lossless pools and the configured part of the lossless reserve
-  logic [NUM_POOLS-1:0] pool_lossless;
-  llr_t reserve_cfg;
-  llr_t reserve_cfg_r;
-
-  always_comb begin
-    pool_lossless = '0;
-    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
-      if (i_cfg.prio[prio].lossless) begin
-        pool_lossless[i_cfg.prio[prio].pool] = 1'b1;
-      end
-    end
-  end
-
-  // We keep NUM_CELLS folded in, so D only adds this to the state part. The
-  // terms are masked first and then summed, which synthesis builds as one
-  // adder tree instead of a chain of conditional adds.
-  llr_t [NUM_POOLS-1:0] pool_term;
-  llr_t [NUM_CLASSES-1:0] headroom_term;
-
-  always_comb begin
-    for (int pool = 0; pool < NUM_POOLS; pool++) begin
-      pool_term[pool] = pool_lossless[pool] ? as_llr(i_cfg.pool_size[pool]) : '0;
-    end
-    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
-      headroom_term[prio] = i_cfg.prio[prio].lossless
-          ? llr_t'(NUM_PORTS) * as_llr(i_cfg.prio[prio].headroom) : '0;
-    end
-
-    reserve_cfg = -CELLS_LLR;
-    for (int pool = 0; pool < NUM_POOLS; pool++) begin
-      reserve_cfg = reserve_cfg + pool_term[pool];
-    end
-    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
-      reserve_cfg = reserve_cfg + headroom_term[prio];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    reserve_cfg_r <= reserve_cfg;
-  end
-
   // Shared-buffer counts, kept by gtm_admission_counts
   count_t [NUM_PAIRS-1:0] share_r;
   count_t [NUM_PAIRS-1:0] head_r;
@@ -202,11 +150,11 @@ module gtm_admission
   count_t                 head_sum_r;
 
   // Release input: the egress wins, the aux port waits
-  logic                rel_in_valid;
-  rel_t                rel_in;
-  logic                rel_valid_r;
-  rel_t                rel_r;
-  logic   [POOL_W-1:0] rel_pool_r;
+  logic                   rel_in_valid;
+  rel_t                   rel_in;
+  logic                   rel_valid_r;
+  rel_t                   rel_r;
+  logic   [   POOL_W-1:0] rel_pool_r;
 
   assign rel_in_valid = i_rel_egr_valid || (i_rel_aux_valid && o_rel_aux_ready);
   assign rel_in = i_rel_egr_valid ? i_rel_egr : i_rel_aux;
@@ -290,37 +238,37 @@ module gtm_admission
   end
 
   // D-stage registers, declared here because R1 compares against them
-  logic                       d_valid_r;
-  adm_req_t                   d_req_r;
-  logic                       d_live_r;
-  logic                       d_lossless_r;
-  logic         [ALPHA_W-1:0] d_alpha_r;
-  logic         [ POOL_W-1:0] d_pool_r;
-  logic                       d_prev_pair_r;
-  logic                       d_prev_pool_r;
-  logic                       d_prev_queue_r;
-  margin_pair_t               d_total_r;
-  margin_pair_t               d_desc_r;
-  margin_pair_t               d_xoff_r;
-  margin_pair_t               d_pool_room_r;
-  margin_pair_t               d_head_room_r;
-  margin_pair_t               d_pg_r;
-  margin_pair_t               d_free_r;
-  count_pair_t                d_queue_need_r;
-  count_pair_t                d_adm_r;
-  count_pair_t                d_adm_plus_r;
-  llr_pair_t                  d_llr_r;
-  llr_t                       d_llr_desc_r;
+  logic                         d_valid_r;
+  adm_req_t                     d_req_r;
+  logic                         d_live_r;
+  logic                         d_lossless_r;
+  logic         [  ALPHA_W-1:0] d_alpha_r;
+  logic         [   POOL_W-1:0] d_pool_r;
+  logic                         d_prev_pair_r;
+  logic                         d_prev_pool_r;
+  logic                         d_prev_queue_r;
+  margin_pair_t                 d_total_r;
+  margin_pair_t                 d_desc_r;
+  margin_pair_t                 d_xoff_r;
+  margin_pair_t                 d_pool_room_r;
+  margin_pair_t                 d_head_room_r;
+  margin_pair_t                 d_pg_r;
+  margin_pair_t                 d_free_r;
+  count_pair_t                  d_queue_need_r;
+  count_pair_t                  d_adm_r;
+  count_pair_t                  d_adm_plus_r;
+  llr_pair_t                    d_llr_r;
+  llr_t                         d_llr_desc_r;
 
   // R1: queue state and forwarding, from gtm_admission_queues
-  qstate_t                    r1_qstate;
-  logic                       r1_live;
-  count_t                     r1_adm;
-  count_t                     r1_rel_base;
-  count_t                     r1_rel_now;
-  count_t                     r1_held;
-  logic                       r1_enabled;
-  logic       [PROFILE_W-1:0] r1_profile;
+  qstate_t                      r1_qstate;
+  logic                         r1_live;
+  count_t                       r1_adm;
+  count_t                       r1_rel_base;
+  count_t                       r1_rel_now;
+  count_t                       r1_held;
+  logic                         r1_enabled;
+  logic         [PROFILE_W-1:0] r1_profile;
 
   gtm_admission_queues #(
       .NUM_QUEUES(NUM_QUEUES)
@@ -361,50 +309,11 @@ module gtm_admission
   // R1: settings of this request, sampled now
   prio_cfg_t r1_prio_cfg;
   logic [POOL_W-1:0] r1_pool;
-  count_t r1_pool_size;
-  pair_t r1_pair;
-  count_t r1_cells;
 
   assign r1_prio_cfg = i_cfg.prio[r1_req_r.prio];
   assign r1_pool = r1_prio_cfg.pool;
-  assign r1_pool_size = i_cfg.pool_size[r1_pool];
-  assign r1_pair = {r1_req_r.iport, r1_req_r.prio};
-  assign r1_cells = count_t'(r1_req_r.cells);
 
-  // R1: what last cycle's decision and this cycle's release change
-  count_t r1_w_share;
-  count_t r1_w_head;
-  count_t r1_w_pool;
-  count_t r1_w_total;
-  count_t r1_rel_share;
-  count_t r1_rel_head;
-  count_t r1_rel_pool;
-
-  assign r1_w_share = w_charges && !w_headroom_r && w_pair_r == r1_pair ? w_cells_r : '0;
-  assign r1_w_head = w_charges && w_headroom_r && w_pair_r == r1_pair ? w_cells_r : '0;
-  assign r1_w_pool = w_charges && !w_headroom_r && w_pool_r == r1_pool ? w_cells_r : '0;
-  assign r1_w_total = w_charges ? w_cells_r : '0;
-  assign r1_rel_share = rel_pair == r1_pair ? rel_share_sub : '0;
-  assign r1_rel_head = rel_pair == r1_pair ? rel_head_sub : '0;
-  assign r1_rel_pool = rel_pool_r == r1_pool ? rel_share_sub : '0;
-
-  // R1: the decision now in D, whose outcome is known only at the next edge
-  count_t prev_cells;
-  logic   r1_prev_pair;
-  logic   r1_prev_pool;
-  logic   r1_prev_queue;
-
-  assign prev_cells = count_t'(d_req_r.cells);
-  assign r1_prev_pair = d_valid_r && {d_req_r.iport, d_req_r.prio} == r1_pair;
-  assign r1_prev_pool = d_valid_r && d_pool_r == r1_pool;
-  assign r1_prev_queue = d_valid_r && d_req_r.qid == r1_req_r.qid;
-
-  // R1: margins, each one add after the selects
-  margin_t r1_share;
-  margin_t r1_head;
-  margin_t r1_pool_held;
-  margin_t r1_total;
-  margin_t r1_desc;
+  // R1: margins, with and without the decision now in D
   margin_pair_t r1_total_m;
   margin_pair_t r1_desc_m;
   margin_pair_t r1_xoff_m;
@@ -415,80 +324,63 @@ module gtm_admission
   count_pair_t r1_queue_need;
   count_pair_t r1_adm_pair;
   count_pair_t r1_adm_plus;
-
-  assign r1_share = as_margin(share_r[r1_pair]) + as_margin(r1_w_share) - as_margin(r1_rel_share);
-  assign r1_head = as_margin(head_r[r1_pair]) + as_margin(r1_w_head) - as_margin(r1_rel_head);
-  assign r1_pool_held = as_margin(pool_r[r1_pool]) + as_margin(r1_w_pool) - as_margin(r1_rel_pool);
-  assign r1_total = as_margin(total_r) + as_margin(r1_w_total) - as_margin(rel_total_sub);
-  assign r1_desc = as_margin(desc_r) + margin_t'(w_adds) - margin_t'(rel_queue);
-
-  assign r1_total_m[0] = CELLS_MARGIN - as_margin(r1_cells) - r1_total;
-  assign r1_desc_m[0] = CELLS_MARGIN - margin_t'(1) - r1_desc;
-  assign r1_xoff_m[0] = as_margin(r1_prio_cfg.xoff) - as_margin(r1_cells) - r1_share;
-  assign r1_pool_room_m[0] = as_margin(r1_pool_size) - as_margin(r1_cells) - r1_pool_held;
-  assign r1_head_room_m[0] = as_margin(r1_prio_cfg.headroom) - as_margin(r1_cells) - r1_head;
-  assign r1_pg_m[0] = as_margin(r1_prio_cfg.pg_limit) - as_margin(r1_cells) - r1_share;
-  assign r1_free_m[0] = as_margin(r1_pool_size) - r1_pool_held;
-
-  assign r1_total_m[1] = r1_total_m[0] - as_margin(prev_cells);
-  assign r1_desc_m[1] = r1_desc_m[0] - margin_t'(1);
-  assign r1_xoff_m[1] = r1_xoff_m[0] - as_margin(prev_cells);
-  assign r1_pool_room_m[1] = r1_pool_room_m[0] - as_margin(prev_cells);
-  assign r1_head_room_m[1] = r1_head_room_m[0] - as_margin(prev_cells);
-  assign r1_pg_m[1] = r1_pg_m[0] - as_margin(prev_cells);
-  assign r1_free_m[1] = r1_free_m[0] - as_margin(prev_cells);
-
-  // Queue counts wrap at CNT_W bits, and their difference is exact because a
-  // queue never holds more than NUM_CELLS.
-  assign r1_queue_need[0] = r1_adm + r1_cells - r1_rel_base - r1_rel_now;
-  assign r1_queue_need[1] = r1_queue_need[0] + prev_cells;
-  assign r1_adm_pair[0] = r1_adm;
-  assign r1_adm_pair[1] = r1_adm + prev_cells;
-  assign r1_adm_plus[0] = r1_adm + r1_cells;
-  assign r1_adm_plus[1] = r1_adm + r1_cells + prev_cells;
-
-  // R1: state part of the descriptor reserve check, D - (lossless P) - (sum of H)
-  llr_t r1_lossless_held;
-  llr_t r1_w_llr;
-  llr_t r1_rel_llr;
-  llr_t r1_prev_llr;
   llr_pair_t r1_llr;
+  logic r1_prev_pair;
+  logic r1_prev_pool;
+  logic r1_prev_queue;
+  llr_t reserve_cfg_r;
 
-  always_comb begin
-    r1_lossless_held = as_llr(head_sum_r);
-    for (int pool = 0; pool < NUM_POOLS; pool++) begin
-      if (pool_lossless[pool]) begin
-        r1_lossless_held = r1_lossless_held + as_llr(pool_r[pool]);
-      end
-    end
-  end
-
-  always_comb begin
-    r1_w_llr = '0;
-    if (w_adds) begin
-      r1_w_llr = llr_t'(1);
-      if (w_charges && (w_headroom_r || pool_lossless[w_pool_r])) begin
-        r1_w_llr = r1_w_llr - as_llr(w_cells_r);
-      end
-    end
-  end
-
-  always_comb begin
-    r1_rel_llr = '0;
-    if (rel_shared && (rel_r.headroom || pool_lossless[rel_pool_r])) begin
-      r1_rel_llr = as_llr(rel_cells);
-    end
-    if (rel_queue) begin
-      r1_rel_llr = r1_rel_llr - llr_t'(1);
-    end
-  end
-
-  // A lossless request maps to a lossless pool, so headroom or not it takes
-  // its cells out of the reserve.
-  assign r1_prev_llr = llr_t'(1) - (pool_lossless[d_pool_r] ? as_llr(prev_cells) : '0);
-
-  assign r1_llr[0]   = as_llr(desc_r) - r1_lossless_held + r1_w_llr + r1_rel_llr;
-  assign r1_llr[1]   = r1_llr[0] + r1_prev_llr;
+  gtm_admission_margins #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_margins (
+      .i_clk          (i_clk),
+      .i_prio_cfg     (i_cfg.prio),
+      .i_pool_size    (i_cfg.pool_size),
+      .i_r1_req       (r1_req_r),
+      .i_r1_prio_cfg  (r1_prio_cfg),
+      .i_r1_adm       (r1_adm),
+      .i_r1_rel_base  (r1_rel_base),
+      .i_r1_rel_now   (r1_rel_now),
+      .i_d_valid      (d_valid_r),
+      .i_d_req        (d_req_r),
+      .i_d_pool       (d_pool_r),
+      .i_w_adds       (w_adds),
+      .i_w_charges    (w_charges),
+      .i_w_headroom   (w_headroom_r),
+      .i_w_cells      (w_cells_r),
+      .i_w_pair       (w_pair_r),
+      .i_w_pool       (w_pool_r),
+      .i_rel_shared   (rel_shared),
+      .i_rel_queue    (rel_queue),
+      .i_rel_headroom (rel_r.headroom),
+      .i_rel_pair     (rel_pair),
+      .i_rel_pool     (rel_pool_r),
+      .i_rel_cells    (rel_cells),
+      .i_rel_share_sub(rel_share_sub),
+      .i_rel_head_sub (rel_head_sub),
+      .i_rel_total_sub(rel_total_sub),
+      .i_share        (share_r),
+      .i_head         (head_r),
+      .i_pool         (pool_r),
+      .i_total        (total_r),
+      .i_desc         (desc_r),
+      .i_head_sum     (head_sum_r),
+      .o_total        (r1_total_m),
+      .o_desc         (r1_desc_m),
+      .o_xoff         (r1_xoff_m),
+      .o_pool_room    (r1_pool_room_m),
+      .o_head_room    (r1_head_room_m),
+      .o_pg           (r1_pg_m),
+      .o_free         (r1_free_m),
+      .o_queue_need   (r1_queue_need),
+      .o_adm          (r1_adm_pair),
+      .o_adm_plus     (r1_adm_plus),
+      .o_llr          (r1_llr),
+      .o_prev_pair    (r1_prev_pair),
+      .o_prev_pool    (r1_prev_pool),
+      .o_prev_queue   (r1_prev_queue),
+      .o_reserve_cfg  (reserve_cfg_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -583,7 +475,7 @@ module gtm_admission
         .i_r1_lossy     (!r1_prio_cfg.lossless),
         .i_r1_profile   (r1_qstate.profile),
         .i_r1_held      (r1_held),
-        .i_r1_prev_cells(prev_cells),
+        .i_r1_prev_cells(count_t'(d_req_r.cells)),
         .i_d_prev_added (sel_queue),
         .i_d_ecn_capable(d_req_r.ecn_capable),
         .o_d_hit        (wred_hit),
@@ -748,12 +640,7 @@ module gtm_admission
   // Settings that admission does not read
   logic unused_inputs;
 
-  assign unused_inputs = ^{
-    i_cfg.enable,
-    i_cfg.port,
-    i_cfg.node,
-    r1_prio_cfg.xon
-  };
+  assign unused_inputs = ^{i_cfg.enable, i_cfg.port, i_cfg.node, r1_prio_cfg.xon};
 
 `ifndef SYNTHESIS
   logic     [2:0] req_history_r;
