@@ -165,6 +165,12 @@ pfc_xoff_TOP := tb_pfc
 pfc_xoff_FILES := dv/unit/pfc/tb_pfc.f
 pfc_xoff_SEED := 1
 pfc_xoff_ARGS := +xoff_only +cycles=20000
+# The pause timers without the phase sweep, a short run for the mutant rows
+TESTS += pfc_quick
+pfc_quick_TOP := tb_pfc
+pfc_quick_FILES := dv/unit/pfc/tb_pfc.f
+pfc_quick_SEED := 1
+pfc_quick_ARGS := +no_sweep +cycles=20000
 
 # Class and port shaper engine against its own exact bucket model, at the
 # default counter width and at a width that wraps many times in the test

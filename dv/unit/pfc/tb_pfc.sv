@@ -519,7 +519,8 @@ module tb_pfc;
       random_traffic(cycles_random);
     end else begin
       directed_expiry();
-      phase_sweep();
+      // A short run leaves out the sweep of every accumulator phase
+      if (!$test$plusargs("no_sweep")) phase_sweep();
       directed_frames();
       random_traffic(cycles_random);
       reset_mid_pause();
