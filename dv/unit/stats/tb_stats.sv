@@ -12,6 +12,9 @@ module tb_stats
   localparam int NUM_COUNTERS = 4;
   localparam int MAX_ERRORS = 10;
   localparam int CARRY_EVENTS = 470000;
+  localparam int BACKLOG_GAP = 40;
+  localparam int BACKLOG_READS = 60;
+  localparam int BACKLOG_WAIT = 10;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -85,6 +88,7 @@ module tb_stats
   bit few_queues;
   bit traffic_on;
   bit carry_run;
+  bit backlog_run;
   qid_t queue_set[3];
 
   function automatic void fail(string message);
@@ -133,6 +137,11 @@ module tb_stats
     adm.verdict.code = adm_code_e'($urandom_range(0, 10));
     if (carry_run) begin
       tx = '{qid: queue_set[0], length: len_t'(MTU_BYTES)};
+      adm_valid = 1'b0;
+    end
+    if (backlog_run) begin
+      tx_valid = cycle % BACKLOG_GAP != 0;
+      tx.qid = queue_set[$urandom_range(0, 2)];
       adm_valid = 1'b0;
     end
     if (!flush_valid && traffic_on && $urandom_range(0, 99) < flush_percent) begin
@@ -292,6 +301,35 @@ module tb_stats
     drain_and_check();
   endtask
 
+  // Transmit events in all but one cycle in BACKLOG_GAP and reads back to back.
+  // Every read that takes a slot leaves one event more waiting, so the backlog
+  // passes the read limit and later reads must wait for the quiet cycles.
+  task automatic backlog_phase();
+    int waits_before = max_wait;
+    longint value;
+    few_queues = 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      queue_set[index] = qid_t'($urandom_range(0, NUM_QUEUES - 1));
+    end
+    tx_percent = 100;
+    adm_percent = 0;
+    flush_percent = 0;
+    max_wait = 0;
+    backlog_run = 1'b1;
+    traffic_on = 1'b1;
+    repeat (BACKLOG_READS) begin
+      int queue = int'(queue_set[$urandom_range(0, 2)]);
+      int counter = $urandom_range(0, 1);
+      select(queue, counter, 1'b1);
+      read_counter(queue, counter, 1'b1, value);
+    end
+    backlog_run = 1'b0;
+    $display("MEASURED statistics longest read wait behind an event backlog: %0d cycles", max_wait);
+    if (max_wait < BACKLOG_WAIT) fail("no read waited behind the event backlog");
+    if (waits_before > max_wait) max_wait = waits_before;
+    drain_and_check();
+  endtask
+
   // Sequence
   initial begin
     int seed;
@@ -314,6 +352,7 @@ module tb_stats
     events = 0;
     traffic_on = 1'b0;
     carry_run = 1'b0;
+    backlog_run = 1'b0;
     few_queues = 1'b0;
     tx_valid = 1'b0;
     adm_valid = 1'b0;
@@ -354,6 +393,7 @@ module tb_stats
     end
 
     for (int phase = 0; phase < 12; phase++) run_phase(phase);
+    backlog_phase();
 
     // Carry into the upper word: maximum-size packets on one queue
     carry_run = 1'b1;
