@@ -135,8 +135,9 @@ $(foreach test,$(MCAST_TESTS),$(eval mcast_$(test)_TOP := tb_mcast)\
   $(eval mcast_$(test)_FILES := dv/tb/tb_mcast.f)\
   $(eval mcast_$(test)_ARGS := +TEST=$(test)))
 mcast_random_ARGS += +packets=1000
-# A mutant that stops the enqueues is caught by the idle check after 200,000
-# cycles, which the unoptimized model of a mutant run needs time to reach
+# A mutant that stops the enqueues is caught once no copy has arrived for
+# 20,000 cycles of the idle wait, which the unoptimized model of a mutant run
+# needs time to reach
 mcast_random_TIMEOUT := 1500
 mcast_exhaust_ARGS += +packets=600
 TESTS += mcast_random_seed2 mcast_exhaust_seed2

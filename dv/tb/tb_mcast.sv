@@ -10,6 +10,7 @@ module tb_mcast
   localparam int MCAST_QUEUE_BASE = NUM_QUEUES / 2;
   localparam int DEAD_QUEUE = NUM_QUEUES - 1;
   localparam int NUM_TEST_GROUPS = 64;
+  localparam int STALL_CYCLES = 20000;
 
   // Register addresses
   localparam int REG_STATUS = 'h0010;
@@ -513,18 +514,25 @@ module tb_mcast
   endfunction
 
   // Wait until everything sent has been decided, has left or was dropped
+  // Copies outstanding while none arrives for STALL_CYCLES also end the wait,
+  // which catches a block that stopped long before the idle limit
   task automatic wait_idle(int limit = 200000);
     int waited = 0;
+    int stalled = 0;
+    int received = copies_received;
     int outstanding;
     do begin
       repeat (100) @(posedge clk);
       waited += 100;
+      stalled = copies_received == received ? stalled + 100 : 0;
+      received = copies_received;
       outstanding = 0;
       foreach (expect_at_port[port]) outstanding += expect_at_port[port].size();
-    end while ((send_queue.size() != 0 || expect_reqs.size() != 0 || outstanding != 0) && waited < limit);
-    if (waited >= limit) begin
-      $display("TEST FAILED: %s: not idle after %0d cycles, %0d copies outstanding, %0d requests expected",
-               test_name, waited, outstanding, expect_reqs.size());
+    end while ((send_queue.size() != 0 || expect_reqs.size() != 0 || outstanding != 0) && waited < limit
+               && !(outstanding != 0 && stalled >= STALL_CYCLES));
+    if (waited >= limit || outstanding != 0 && stalled >= STALL_CYCLES) begin
+      $display("TEST FAILED: %s: not idle after %0d cycles (no copy for %0d), %0d copies outstanding, %0d requests expected",
+               test_name, waited, stalled, outstanding, expect_reqs.size());
       $finish;
     end
     repeat (300) @(posedge clk);
