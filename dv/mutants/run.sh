@@ -54,11 +54,14 @@ mkdir -p "$(dirname "$result")"
 rm -f "$result"
 
 # The verdict, after the copy of the tree is removed: a hundred copies with
-# their models would fill the disk. The logs that a verdict names are kept.
+# their models would fill the disk. The logs that a verdict names are kept,
+# with the seconds of the build and of the test.
 verdict() {
   if [[ -n ${work-} && -d $work/src ]]; then
     cp -f "$work/src/build/verilator/"*/build.log "$work/build.log" 2>/dev/null
     cp -f "$work/src/build/results/test.$test.verilator.log" "$work/test.log" 2>/dev/null
+    cp -f "$work/src/build/verilator/"*/build.time "$work/build.time" 2>/dev/null
+    cp -f "$work/src/build/results/test.$test.verilator.time" "$work/test.time" 2>/dev/null
     rm -rf "$work/src"
   fi
   echo "$1" >"$result"
