@@ -97,7 +97,7 @@ bench_objects = $(foreach source,$($(BENCH_TEST_$(1))_C),$(abspath $(VERILATOR_D
 $(VERILATOR_DIR)/%/status: FORCE
 	@mkdir -p $(@D)/dpi
 	@echo "building $* under Verilator"
-	@TIMEFORMAT='wall %0R cpu %0U+%0S'; { time ( for source in $($(BENCH_TEST_$*)_C); do \
+	@TIMEFORMAT='wall %0R cpu %0U+%0S'; { time { ( for source in $($(BENCH_TEST_$*)_C); do \
 	    object=$(@D)/dpi/$$(basename $$source .c).o; \
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
@@ -106,7 +106,7 @@ $(VERILATOR_DIR)/%/status: FORCE
 	    $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
 	    --top-module $($(BENCH_TEST_$*)_TOP) \
 	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
-	) >$(@D)/build.log 2>&1; echo $$? >$@; } 2>$(@D)/build.time
+	) >$(@D)/build.log 2>&1; }; echo $$? >$@; } 2>$(@D)/build.time
 
 $(RESULTS)/test.%.verilator: $$(VERILATOR_DIR)/$$(BENCH_$$*)/status
 	@dv/check.sh $@ -t '%Error|%Fatal' -b $< $(call test_flags,$*) -- \
@@ -156,7 +156,7 @@ COVERAGE_CXX_OPT := -O0
 $(COVERAGE_DIR)/%/status: FORCE
 	@mkdir -p $(@D)/dpi
 	@echo "building $* under Verilator with coverage"
-	@TIMEFORMAT='wall %0R cpu %0U+%0S'; { time ( for source in $($(BENCH_TEST_$*)_C); do \
+	@TIMEFORMAT='wall %0R cpu %0U+%0S'; { time { ( for source in $($(BENCH_TEST_$*)_C); do \
 	    object=$(@D)/dpi/$$(basename $$source .c).o; \
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
@@ -166,7 +166,7 @@ $(COVERAGE_DIR)/%/status: FORCE
 	    --top-module $($(BENCH_TEST_$*)_TOP) -f $($(BENCH_TEST_$*)_FILES) \
 	    $(foreach source,$($(BENCH_TEST_$*)_C),$(abspath $(@D)/dpi/$(notdir $(source:.c=.o)))) \
 	    --Mdir $(@D) -o sim -j $(JOBS) \
-	) >$(@D)/build.log 2>&1; echo $$? >$@; } 2>$(@D)/build.time
+	) >$(@D)/build.log 2>&1; }; echo $$? >$@; } 2>$(@D)/build.time
 
 $(RESULTS)/coverage.%: $$(COVERAGE_DIR)/$$(BENCH_$$*)/status
 	@mkdir -p $(COVERAGE_DIR)/data && rm -f $(COVERAGE_DIR)/data/$*.dat

@@ -71,7 +71,10 @@ fi
 echo "$verdict" >"$result"
 echo "$verdict"
 # Wall-clock and processor seconds of the check, for the timing of the run
-read -r _ _ child_user child_sys < <(times | tail -1 | tr 'ms' '  ' | awk '{ printf "x x %d %d\n", $1 * 60 + $2, $3 * 60 + $4 }')
+# times runs in this shell, because in a subshell it sees no children
+times >"$result.times"
+read -r _ _ child_user child_sys < <(tail -1 "$result.times" | tr 'ms' '  ' | awk '{ printf "x x %d %d\n", $1 * 60 + $2, $3 * 60 + $4 }')
+rm -f "$result.times"
 echo "$name wall $SECONDS cpu $((child_user + child_sys))" >"$result.time"
 if [[ -n $error_re ]]; then
   grep '^MEASURED' "$log" | sed 's/^/    /'
