@@ -319,6 +319,14 @@ top_shape_idle_SIMS := sim
 top_shape_idle_time16_FILES := dv/tb/tb_time16.f
 top_shape_idle_time16_ARGS := +TEST=shape_idle +watchdog=1500000
 top_shape_idle_time16_SIMS := sim
+# One idle time across the wrap on the narrow build and a departure after it,
+# short enough for a coverage run
+TESTS += top_shape_wrap_time16
+top_shape_wrap_time16_TOP := tb
+top_shape_wrap_time16_FILES := dv/tb/tb_time16.f
+top_shape_wrap_time16_C := $(GM_C)
+top_shape_wrap_time16_ARGS := +TEST=shape_idle +idle=70000 +idle_once
+top_shape_wrap_time16_SIMS := sim
 
 # Class and port buckets kept closed by 64-byte packets, against an exact
 # bucket model over the decisions' charges. The mixed run adds lengths up to

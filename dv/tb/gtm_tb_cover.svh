@@ -67,6 +67,7 @@ longint cover_queue_departure[MAX_QUEUES];
 longint cover_class_departure[NUM_PORTS][NUM_CLASSES];
 longint cover_port_departure[NUM_PORTS];
 longint cover_start_cycle[NUM_PORTS][NUM_CLASSES];
+bit cover_pause_frame[NUM_PORTS][NUM_CLASSES];
 
 initial begin
   foreach (cover_move_cycle[qid]) begin
@@ -83,6 +84,7 @@ initial begin
       cover_class_rate[port][cls] = 0;
       cover_class_departure[port][cls] = COVER_NEVER;
       cover_start_cycle[port][cls] = COVER_NEVER;
+      cover_pause_frame[port][cls] = 1'b0;
     end
   end
 end
@@ -159,8 +161,19 @@ function automatic void cover_pfc_frame(int port, int prio, int quanta);
     cover_resume_mid_packet.sample(gm_pfc_paused(cycle, port, prio) != 0 && rx[port].active
                                    && cover_queue_known(rx[port].qid)
                                    && queue_class[rx[port].qid] == prio);
-  end else if (cover_start_cycle[port][prio] != COVER_NEVER) begin
-    cover_pause_start.sample(int'(cycle - cover_start_cycle[port][prio]));
+  end else begin
+    cover_pause_frame[port][prio] = 1'b1;
+  end
+endfunction
+
+// Pause frames of the cycle against the first beats, sampled after the first
+// beats of the same cycle are recorded, so that a frame in the cycle of a first
+// beat counts as offset 0 rather than against the packet before
+function automatic void cover_pause_offsets();
+  foreach (cover_pause_frame[port, prio]) begin
+    if (cover_pause_frame[port][prio] && cover_start_cycle[port][prio] != COVER_NEVER)
+      cover_pause_start.sample(int'(cycle - cover_start_cycle[port][prio]));
+    cover_pause_frame[port][prio] = 1'b0;
   end
 endfunction
 

@@ -107,6 +107,7 @@ task automatic monitor_flow_control();
     end
   end
   if (m_tvalid === 1'b1 && m_tlast === 1'b1 && !$isunknown(m_tdest)) last_tlast_cycle[m_tdest] = cycle;
+  cover_pause_offsets();
 endtask
 
 task automatic port_pfc_write(int port, int speed, logic [NUM_CLASSES-1:0] pause_enable = '1);

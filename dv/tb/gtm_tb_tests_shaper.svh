@@ -1018,6 +1018,7 @@ task automatic test_shape_idle();
   localparam int PORT = 3;
   localparam int BURST = 200;
   localparam int RATE = 4934;
+  localparam int IDLE_ONCE_LIMIT = 2000;
   int idle = 262144;
   int level;
   longint departure;
@@ -1054,6 +1055,18 @@ task automatic test_shape_idle();
   measured($sformatf("1 Mb/s port bucket after %0d idle cycles: level %0d bytes, expected %0d to %0d (%0d wraps of the cycle counter)",
                      idle, level, expected_low, expected_high, longint'(idle) >> TIME_W));
   if (level < expected_low || level > expected_high) tb_error($sformatf("PORT_LEVEL %0d after the idle time", level));
+
+  // A short run ends with one packet, which the partly refilled bucket lets go
+  // at once, so that a departure follows the idle time across the wrap
+  if ($test$plusargs("idle_once")) begin
+    departure = first_beats[PORT][1];
+    read_start = cycle;
+    offer(make_packet(160, 0, 1, 64, FAULT_NONE));
+    while (first_beats[PORT][1] == departure && cycle - read_start < IDLE_ONCE_LIMIT) @(posedge clk);
+    measured($sformatf("packet after the idle time left %0d cycles after it was offered", cycle - read_start));
+    if (first_beats[PORT][1] == departure) tb_error("no packet left after the idle time");
+    return;
+  end
 
   wait_cycles(2 * idle);
   reg_read(reg_port_level(PORT), level);
