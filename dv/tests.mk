@@ -327,6 +327,8 @@ top_shape_wrap_time16_FILES := dv/tb/tb_time16.f
 top_shape_wrap_time16_C := $(GM_C)
 top_shape_wrap_time16_ARGS := +TEST=shape_idle +idle=70000 +idle_once
 top_shape_wrap_time16_SIMS := sim
+# Its coverage run at -O0 passed 600 s on a loaded machine
+top_shape_wrap_time16_TIMEOUT := 1800
 
 # Class and port buckets kept closed by 64-byte packets, against an exact
 # bucket model over the decisions' charges. The mixed run adds lengths up to
