@@ -145,11 +145,11 @@ COVERAGE_GOAL := 90
 COVERAGE_KNOWN :=
 COVERAGE_TESTS ?= $(COVERAGE_TOP_TESTS) $(COVERAGE_UNIT_TESTS)
 COVERAGE_TOP_TESTS ?= top_cmds_random top_mcast top_malformed top_pfc_stop top_move_edges top_pfc_resume \
-  top_mcast_exhaust top_shape_flush top_random
+  top_mcast_exhaust top_shape_flush top_random top_shape_wrap_time16
 # Cover points (covergroups or single bins) that no test of the list hits,
 # with the reason, which makes a miss of theirs a known failure
-COVERAGE_COVER_KNOWN := cg_slow_bucket_wrap cg_pause_start.cp_offset.cycle[0]
-COVERAGE_COVER_REASON := the 1 Mb/s bucket across the counter wrap needs about 460,000 cycles of shape_idle on the 16-bit build, beyond the time limit at -O0, and no test times a pause frame into the cycle of a first beat
+COVERAGE_COVER_KNOWN :=
+COVERAGE_COVER_REASON :=
 COVERAGE_UNIT_TESTS ?= csr admission_wred stats cell_buffer ram_macros egress cell_refs queue_shaper wheel shaper_quick
 COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
 COVERAGE_CXX_OPT := -O0
