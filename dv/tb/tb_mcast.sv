@@ -11,6 +11,8 @@ module tb_mcast
   localparam int DEAD_QUEUE = NUM_QUEUES - 1;
   localparam int NUM_TEST_GROUPS = 64;
   localparam int STALL_CYCLES = 20000;
+  // About five times the longest test, so that a stalled mutant ends soon
+  localparam int WATCHDOG_CYCLES = 300_000;
 
   // Register addresses
   localparam int REG_STATUS = 'h0010;
@@ -827,7 +829,7 @@ module tb_mcast
 
     fork
       begin
-        repeat (1_000_000) @(posedge clk);
+        repeat (WATCHDOG_CYCLES) @(posedge clk);
         $display("TEST FAILED: watchdog: %0d packets sent, %0d waiting to be sent, %0d requests expected, %0d copies received",
                  next_seq, send_queue.size(), expect_reqs.size(), copies_received);
         $finish;
