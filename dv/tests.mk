@@ -135,8 +135,9 @@ $(foreach test,$(MCAST_TESTS),$(eval mcast_$(test)_TOP := tb_mcast)\
   $(eval mcast_$(test)_FILES := dv/tb/tb_mcast.f)\
   $(eval mcast_$(test)_ARGS := +TEST=$(test)))
 mcast_random_ARGS += +packets=1000
-# A mutant that stops the enqueues is caught by the idle check after 200,000
-# cycles, which the unoptimized model of a mutant run needs time to reach
+# A mutant that stops the enqueues is caught once no copy has arrived for
+# 20,000 cycles of the idle wait, which the unoptimized model of a mutant run
+# needs time to reach
 mcast_random_TIMEOUT := 1500
 mcast_exhaust_ARGS += +packets=600
 TESTS += mcast_random_seed2 mcast_exhaust_seed2
@@ -165,6 +166,12 @@ pfc_xoff_TOP := tb_pfc
 pfc_xoff_FILES := dv/unit/pfc/tb_pfc.f
 pfc_xoff_SEED := 1
 pfc_xoff_ARGS := +xoff_only +cycles=20000
+# The pause timers without the phase sweep, a short run for the mutant rows
+TESTS += pfc_quick
+pfc_quick_TOP := tb_pfc
+pfc_quick_FILES := dv/unit/pfc/tb_pfc.f
+pfc_quick_SEED := 1
+pfc_quick_ARGS := +no_sweep +cycles=20000
 
 # Class and port shaper engine against its own exact bucket model, at the
 # default counter width and at a width that wraps many times in the test
@@ -312,6 +319,16 @@ top_shape_idle_SIMS := sim
 top_shape_idle_time16_FILES := dv/tb/tb_time16.f
 top_shape_idle_time16_ARGS := +TEST=shape_idle +watchdog=1500000
 top_shape_idle_time16_SIMS := sim
+# One idle time across the wrap on the narrow build and a departure after it,
+# short enough for a coverage run
+TESTS += top_shape_wrap_time16
+top_shape_wrap_time16_TOP := tb
+top_shape_wrap_time16_FILES := dv/tb/tb_time16.f
+top_shape_wrap_time16_C := $(GM_C)
+top_shape_wrap_time16_ARGS := +TEST=shape_idle +idle=70000 +idle_once
+top_shape_wrap_time16_SIMS := sim
+# Its coverage run at -O0 passed 600 s on a loaded machine
+top_shape_wrap_time16_TIMEOUT := 1800
 
 # Class and port buckets kept closed by 64-byte packets, against an exact
 # bucket model over the decisions' charges. The mixed run adds lengths up to
