@@ -9,6 +9,7 @@ rtl/lib/gtm_mul_pipe.sv
 rtl/gtm_wred.sv
 rtl/gtm_admission_queues.sv
 rtl/gtm_admission_counts.sv
+rtl/gtm_admission_margins.sv
 rtl/gtm_admission.sv
 rtl/gtm_cell_buffer.sv
 rtl/gtm_cell_refs.sv
@@ -30,7 +31,16 @@ rtl/gtm_mcast.sv
 rtl/gtm_queue_flush.sv
 rtl/gtm_queue_manager.sv
 rtl/gtm_queue_shaper_wait.sv
+rtl/gtm_queue_shaper_refill.sv
+rtl/gtm_queue_shaper_open.sv
+rtl/gtm_queue_shaper_look.sv
+rtl/gtm_queue_shaper_bucket.sv
 rtl/gtm_queue_shaper.sv
+rtl/gtm_queue_sched_setting.sv
+rtl/gtm_queue_sched_loop.sv
+rtl/gtm_queue_sched_act.sv
+rtl/gtm_queue_sched_visit.sv
+rtl/gtm_queue_sched_away.sv
 rtl/gtm_queue_sched.sv
 rtl/gtm_stats_rmw.sv
 rtl/gtm_stats.sv

@@ -263,12 +263,12 @@ module sched_lists_formal
 
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      link[queue] = u_dut.u_queue_sched.u_link_ram.g_array.mem_r[queue];
+      link[queue] = u_dut.u_queue_sched.u_loop.u_link_ram.g_array.mem_r[queue];
     end
-    if (u_dut.u_queue_sched.rotate_wr_r.valid) begin
-      link[u_dut.u_queue_sched.rotate_wr_r.addr] = u_dut.u_queue_sched.rotate_wr_r.data;
+    if (u_dut.u_queue_sched.u_loop.rotate_wr_r.valid) begin
+      link[u_dut.u_queue_sched.u_loop.rotate_wr_r.addr] = u_dut.u_queue_sched.u_loop.rotate_wr_r.data;
     end
-    member = u_dut.u_queue_sched.append_tog_r ^ u_dut.u_queue_sched.leave_tog_r;
+    member = u_dut.u_queue_sched.u_away.append_tog_r ^ u_dut.u_queue_sched.u_away.leave_tog_r;
   end
 
   // Every listed queue is reached once from its head, the walk of count
@@ -281,28 +281,28 @@ module sched_lists_formal
     node = '0;
     for (int other = 0; other < NUM_NODES; other++) begin
       if (32'(other % NUM_CLASSES) >= USED_CLASSES || 32'(other / NUM_CLASSES) >= USED_PORTS) begin
-        lists_ok = lists_ok && u_dut.u_queue_sched.count_r[other] == '0;
+        lists_ok = lists_ok && u_dut.u_queue_sched.u_loop.count_r[other] == '0;
       end
     end
     for (int port = 0; port < USED_PORTS; port++) begin
       for (int cls = 0; cls < USED_CLASSES; cls++) begin
         node = node_of(port_t'(port), class_t'(cls));
-        lists_ok = lists_ok && 32'(u_dut.u_queue_sched.count_r[node]) <= NUM_QUEUES;
-        walk = u_dut.u_queue_sched.head_r[node];
+        lists_ok = lists_ok && 32'(u_dut.u_queue_sched.u_loop.count_r[node]) <= NUM_QUEUES;
+        walk = u_dut.u_queue_sched.u_loop.head_r[node];
         for (int step = 0; step < STEPS; step++) begin
-          if (32'(step) < 32'(u_dut.u_queue_sched.count_r[node])) begin
+          if (32'(step) < 32'(u_dut.u_queue_sched.u_loop.count_r[node])) begin
             lists_ok = lists_ok && 32'(walk) < NUM_QUEUES && !listed[queue_t'(walk)];
             listed[queue_t'(walk)] = 1'b1;
-            if (32'(step) + 1 == 32'(u_dut.u_queue_sched.count_r[node])) begin
-              lists_ok = lists_ok && walk == u_dut.u_queue_sched.tail_r[node];
+            if (32'(step) + 1 == 32'(u_dut.u_queue_sched.u_loop.count_r[node])) begin
+              lists_ok = lists_ok && walk == u_dut.u_queue_sched.u_loop.tail_r[node];
             end
             walk = link[queue_t'(walk)];
           end
         end
       end
     end
-    lists_ok = lists_ok && listed == member && (listed & u_dut.u_queue_sched.away_r) == '0
-        && (u_dut.u_queue_sched.wheel_r & ~u_dut.u_queue_sched.away_r) == '0;
+    lists_ok = lists_ok && listed == member && (listed & u_dut.u_queue_sched.u_away.away_r) == '0
+        && (u_dut.u_queue_sched.u_away.wheel_r & ~u_dut.u_queue_sched.u_away.away_r) == '0;
   end
 
   // Queues the scheduler holds: from the activation it takes to the pop
@@ -351,6 +351,19 @@ module sched_lists_formal
     end
   end
 
+  // Pops of other queues since each queue's last pop
+  logic [1:0] others_r[NUM_QUEUES];
+
+  always_ff @(posedge i_clk) begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (!rst_n_r || (pop_valid && pop_queue == queue_t'(queue))) begin
+        others_r[queue] <= '0;
+      end else if (pop_valid && others_r[queue] != '1) begin
+        others_r[queue] <= others_r[queue] + 1'b1;
+      end
+    end
+  end
+
   logic served_ok;
 
   always_comb begin
@@ -360,10 +373,32 @@ module sched_lists_formal
     end
   end
 
+  // Depth reached: a queue popped a second time, popped again after two
+  // pops of another queue, and popped at the end of the bound
+  logic popped_again;
+  logic waited_visit;
+  logic waited_bound;
+
+  always_comb begin
+    popped_again = 1'b0;
+    waited_visit = 1'b0;
+    waited_bound = 1'b0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      popped_again = popped_again || (pop_valid && pop_queue == queue_t'(queue) && popped_r[queue]);
+      waited_visit = waited_visit || (pop_valid && pop_queue == queue_t'(queue) && popped_r[queue]
+          && others_r[queue] >= 2'd2);
+      waited_bound = waited_bound || (pop_valid && pop_queue == queue_t'(queue)
+          && 32'(waited_r[queue]) == SERVICE_BOUND);
+    end
+  end
+
   if (SERVICE) begin : g_service
     always_comb begin
       if (rst_n_r) begin
         a_served_in_bound : assert (served_ok);
+        c_popped_again : cover (popped_again);
+        c_waited_visit : cover (waited_visit);
+        c_waited_bound : cover (waited_bound);
       end
     end
   end else begin : g_lists

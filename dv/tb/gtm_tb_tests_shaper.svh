@@ -176,32 +176,39 @@ task automatic check_together(real rates[$], longint codes[$], int bursts[$], in
   cmd_collect(0);
 endtask
 
-// Lone shaped queues, one per port from port 0 and each kept backlogged,
-// against the model's ideal departure times and their long-run rates. The
-// burst is one 64-byte charge, and longest[i] above 64 mixes lengths.
+// Shaped queues, one per port from port 0 and each kept backlogged, against
+// the model's ideal departure times and their long-run rates. The burst is
+// one charge of the longest packet, and longest[i] above 64 mixes lengths.
+// A lone queue is the only one sending. Queues sending together need the
+// refill of the longest round-robin delay of their ports on top of that
+// charge, and their decisions may wait that long as well. With together set
+// they are checked by their departures alone.
 task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int window, int first, int offset = 0,
                                bit together = 1'b0);
   int variation = 4;
   int round_robin = 16;
+  bit rivals = rates.size() - first > 1;
+  int allowed_late = 0;
   longint codes[$];
   int bursts[$];
+  int order[$];
   longint start;
 
   void'($value$plusargs("variation=%d", variation));
   void'($value$plusargs("round_robin=%d", round_robin));
+  if (rivals) allowed_late = round_robin;
   stop_traffic = 1'b0;
   backlog_members = 0;
   backlog_turn = 0;
   enable_ports((16'hFFFF >> (16 - rates.size())) << offset);
   foreach (rates[index]) begin
     codes.push_back(gm_shape_rate_code(rates[index]));
-    // Queues sending together need the refill of the longest round-robin
-    // delay of their ports on top of one charge
-    bursts.push_back(64 + CHARGE_OVERHEAD);
-    if (together) bursts[index] += int'((round_robin * codes[index] + (1 << 24) - 1) >> 24);
+    bursts.push_back(longest[index] + CHARGE_OVERHEAD);
+    if (rivals) bursts[index] += int'((round_robin * codes[index] + (1 << 24) - 1) >> 24);
     if (index < first) continue;
     create_queue(130 + offset + index, offset + index, 0);
     set_shaper(SHAPER_QUEUE, 130 + offset + index, 0, 0, codes[index], bursts[index]);
+    order.push_back(index);
   end
   cmd_collect(0);
   for (int index = first; index < rates.size(); index++)
@@ -209,16 +216,35 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
       gm_shape_meter(130 + offset + index, codes[index], bursts[index], CHARGE_OVERHEAD, variation);
       record_queue_stream(index, 130 + offset + index);
     end else begin
-      gm_shape_track(130 + offset + index, codes[index], 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
-                     longint'(64 + CHARGE_OVERHEAD) << 24, variation);
+      gm_shape_track(130 + offset + index, codes[index], bursts[index], CHARGE_OVERHEAD,
+                     longint'(bursts[index]) << 24, variation);
+      gm_shape_allow_late(130 + offset + index, allowed_late);
     end
-  start = cycle;
 
+  // Each queue gets its depth and its burst while its class is paused, so
+  // that it starts with a backlog and a full bucket. Shared from the start,
+  // the ingress would give the fastest queue one packet in every few cycles,
+  // and long packets come in later than a full bucket sends them. The classes
+  // resume 300 cycles apart, lowest rate first, because the first bursts of
+  // long packets on seven ports at once would wait for the egress.
+  foreach (order[position]) pfc_send(offset + order[position], 8'h01, 65535);
+  wait_cycles(4);
+  foreach (order[position])
+    prefill_queue(130 + offset + order[position], offset + order[position], 0, 64, longest[order[position]],
+                  depth[order[position]], bursts[order[position]] + longest[order[position]] + CHARGE_OVERHEAD);
+  wait_ingress_idle();
+  wait_cycles(50);
   for (int index = first; index < rates.size(); index++)
     fork
       automatic int queue = index;
       keep_backlogged(130 + offset + queue, offset + queue, 0, 64, longest[queue], depth[queue]);
     join_none
+  order.sort() with (codes[item]);
+  foreach (order[position]) begin
+    pfc_send(offset + order[position], 8'h01, 0);
+    if (position < order.size() - 1) wait_cycles(300);
+  end
+  start = cycle;
   phase = "lone shaped queues";
   wait_cycles(window);
   stop_traffic = 1'b1;
@@ -233,17 +259,18 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
     real measured_bps = gm_shape_measured_bps(qid);
     real error = measured_bps / rates[index] - 1.0;
     gm_shape_untrack(qid);
-    measured($sformatf("queue shaped to %.3f Mb/s (mean wait %.2f cycles), %0s packets, %0d cycles: %.4f Mb/s over %0d held-back departures, error %.4f %% (target 0.05 %%), departures %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
-                       rates[index] / 1.0e6, 84.0 * (1 << 24) / codes[index],
+    measured($sformatf("queue shaped to %.3f Mb/s (mean wait %.2f cycles), burst %0d bytes, %0s packets, %0d cycles%0s: %.4f Mb/s over %0d held-back departures, error %.4f %% (target 0.05 %%), departures %0d to %0d cycles from the ideal (target 8 late%0s, plus %0d either way for the egress)",
+                       rates[index] / 1.0e6, 84.0 * (1 << 24) / codes[index], bursts[index],
                        longest[index] > 64 ? $sformatf("64- to %0d-byte", longest[index]) : "64-byte", window,
-                       measured_bps / 1.0e6, gm_shape_bound_departures(qid), 100.0 * error, gm_shape_worst(qid, 0),
-                       gm_shape_worst(qid, 1), variation));
+                       rivals ? $sformatf(", %0d queues sending", rates.size() - first) : "", measured_bps / 1.0e6,
+                       gm_shape_bound_departures(qid), 100.0 * error, gm_shape_worst(qid, 0), gm_shape_worst(qid, 1),
+                       rivals ? $sformatf(" plus %0d of round robin", allowed_late) : "", variation));
     if (gm_shape_bound_departures(qid) < 2)
       tb_error($sformatf("queue %0d had %0d held-back departures, too few to measure", qid,
                          gm_shape_bound_departures(qid)));
     else if (error > 0.0005 || error < -0.0005)
       tb_error($sformatf("queue %0d at %.4f Mb/s against %.4f Mb/s", qid, measured_bps / 1.0e6, rates[index] / 1.0e6));
-    if (gm_shape_worst(qid, 1) > 8 + variation || gm_shape_worst(qid, 0) < -variation)
+    if (gm_shape_worst(qid, 1) > 8 + allowed_late + variation || gm_shape_worst(qid, 0) < -variation)
       tb_error($sformatf("queue %0d left %0d to %0d cycles from its ideal times", qid, gm_shape_worst(qid, 0),
                          gm_shape_worst(qid, 1)));
   end
@@ -318,8 +345,11 @@ task automatic test_shape_loop();
   end
 endtask
 
-// Keeps every listed queue at a depth of at least the given cells, offering
-// one packet per cycle at most and looking at up to 32 queues per cycle
+// Keeps every listed queue that is not held at a depth of at least the given
+// cells, offering one packet per cycle at most and looking at up to 32 queues
+// per cycle
+bit meter_hold[MAX_QUEUES];
+
 task automatic feed_queues(int queues[$], int length_min, int length_max, int cells);
   int next = 0;
   while (!stop_traffic) begin
@@ -327,7 +357,7 @@ task automatic feed_queues(int queues[$], int length_min, int length_max, int ce
       for (int tries = 0; tries < 32; tries++) begin
         int qid = queues[next];
         next = (next + 1) % queues.size();
-        if (gm_queue_cells(qid) < cells) begin
+        if (!meter_hold[qid] && gm_queue_cells(qid) < cells) begin
           offer(make_packet(qid, qid % NUM_PORTS, 0, random_range(RNG_TEST, length_min, length_max), FAULT_NONE));
           break;
         end
@@ -336,26 +366,67 @@ task automatic feed_queues(int queues[$], int length_min, int length_max, int ce
   end
 endtask
 
-// Rates of metered queues between their first and last departures in the
-// window, against the rate their code stands for
-task automatic check_metered(int queues[$], longint code, output real lowest, output real highest,
-                             output int outside);
+// Starts the meter of each backlogged queue at a departure whose bucket is
+// exactly full. Every feed is held, and each queue is metered and fed again
+// once it has been empty for the refill of its burst plus one charge, which
+// its level after its last decision needs at most to reach the burst.
+task automatic meter_from_full(int queues[$], longint code, int burst, int variation);
+  longint refill = gm_shape_wait(-(longint'(2 * burst) << 24), code) + 16;
+  longint empty_since[$];
+  int left = queues.size();
+
+  foreach (queues[index]) begin
+    meter_hold[queues[index]] = 1'b1;
+    empty_since.push_back(-1);
+  end
+  while (left > 0) begin
+    wait_cycles(16);
+    foreach (queues[index]) begin
+      int qid = queues[index];
+      if (!meter_hold[qid]) continue;
+      if (empty_since[index] < 0 && gm_queue_cells(qid) == 0) empty_since[index] = cycle;
+      if (empty_since[index] >= 0 && cycle - empty_since[index] >= refill) begin
+        gm_shape_meter(qid, code, burst, CHARGE_OVERHEAD, variation);
+        meter_hold[qid] = 1'b0;
+        left--;
+      end
+    end
+  end
+endtask
+
+// Rates of queues metered from a full bucket, up to their last departure in
+// the window. With D the decisions, F the first beats, C the charges of the
+// departures before the last one, L the level at the last decision and
+// lost the refill that a full bucket turned away, C = B + R (D(last) -
+// D(first)) - lost - L. As L is zero or more, (C - B) / (F(last) - F(first)
+// + spread) is at most the rate less the lost refill, where spread bounds
+// how much the delays of the two first beats after their decisions differ.
+// So a queue that reads within 0.05 % of its rate by this measure has lost
+// no more than that, and the model's check that no run of departures
+// exceeds the bucket bounds it from above.
+task automatic check_metered(int queues[$], longint code, int burst, int spread, output real lowest,
+                             output real highest, output int outside);
   real target = gm_shape_rate_bps(code);
   lowest = 1.0e12;
   highest = 0.0;
   outside = 0;
   foreach (queues[index]) begin
     int qid = queues[index];
-    real error = gm_shape_measured_bps(qid) / target - 1.0;
+    real rate = 0.0;
+    real error;
+    if (gm_shape_bound_departures(qid) >= 2)
+      rate = 8.0 * CLOCK_HZ * (gm_shape_window_bytes(qid) - burst) / (gm_shape_span(qid) + spread);
+    error = rate / target - 1.0;
     gm_shape_untrack(qid);
-    if (gm_shape_bound_departures(qid) < 2 || error > 0.0005 || error < -0.0005) begin
+    if (gm_shape_over_service(qid) != 0 || error > 0.0005 || error < -0.0005) begin
       if (outside < 5)
-        tb_error($sformatf("queue %0d shaped to %.4f Mb/s sent %.4f Mb/s over %0d departures", qid, target / 1.0e6,
-                           gm_shape_measured_bps(qid) / 1.0e6, gm_shape_bound_departures(qid)));
+        tb_error($sformatf("queue %0d shaped to %.4f Mb/s sent %.4f Mb/s from a full bucket over %0d departures, %0d beyond its bucket",
+                           qid, target / 1.0e6, rate / 1.0e6, gm_shape_bound_departures(qid) + 1,
+                           gm_shape_over_service(qid)));
       outside++;
     end
-    if (gm_shape_measured_bps(qid) < lowest) lowest = gm_shape_measured_bps(qid);
-    if (gm_shape_measured_bps(qid) > highest) highest = gm_shape_measured_bps(qid);
+    if (rate < lowest) lowest = rate;
+    if (rate > highest) highest = rate;
   end
 endtask
 
@@ -479,6 +550,10 @@ task automatic test_shape_many();
   int warmup = 20000;
   int window = 300000;
   int variation = 64;
+  // Two first beats on the one sending port differ in delay by the 4 cycles
+  // either way of the egress, and by up to seven one-beat packets pending
+  // ahead of one of them
+  int spread = 2 * 4 + 7;
   longint code = gm_shape_rate_code(0.19e9);
   int queues[$];
   longint start_packets;
@@ -502,18 +577,19 @@ task automatic test_shape_many();
     feed_queues(queues, 64, 64, 3);
     begin
       phase = "512 shaped queues on one port";
-      wait_cycles(warmup);
-      foreach (queues[index]) gm_shape_meter(queues[index], code, 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD, variation);
+      start_packets = cycle;
+      meter_from_full(queues, code, 64 + CHARGE_OVERHEAD, variation);
+      if (cycle - start_packets < warmup) wait_cycles(warmup - int'(cycle - start_packets));
       start_packets = port_packets[PORT];
       wait_cycles(window);
       stop_traffic = 1'b1;
     end
   join
 
-  check_metered(queues, code, lowest, highest, outside);
+  check_metered(queues, code, 64 + CHARGE_OVERHEAD, spread, lowest, highest, outside);
   carried = (port_packets[PORT] - start_packets) * CLOCK_HZ / window / 1.0e6;
   target = count * gm_shape_rate_bps(code) / (8.0 * (64 + CHARGE_OVERHEAD)) / 1.0e6;
-  measured($sformatf("%0d queues shaped to %.4f Gb/s with 64-byte packets on port %0d shaped to 100 Gb/s: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s, %0d outside 0.05 %%",
+  measured($sformatf("%0d queues shaped to %.4f Gb/s with 64-byte packets on port %0d shaped to 100 Gb/s: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s from a full bucket, %0d outside 0.05 %%",
                      count, gm_shape_rate_bps(code) / 1.0e9, PORT, carried, window, target, lowest / 1.0e6,
                      highest / 1.0e6, outside));
   if (carried < target * 0.9995)
@@ -529,6 +605,10 @@ task automatic test_shape_load();
   int warmup = 20000;
   int window = 200000;
   int variation = 200;
+  // Two first beats differ in delay by the 4 cycles either way of the
+  // egress, and by up to 127 one-beat packets pending on the 16 ports ahead
+  // of one of them
+  int spread = 2 * 4 + NUM_PORTS * 8 - 1;
   longint code = gm_shape_rate_code(0.19e9);
   int queues[$];
   longint start_packets;
@@ -561,8 +641,9 @@ task automatic test_shape_load();
     feed_queues(queues, 64, 64, 3);
     begin
       phase = "1,024 shaped queues at full load";
-      wait_cycles(warmup);
-      foreach (queues[index]) gm_shape_meter(queues[index], code, 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD, variation);
+      start_packets = cycle;
+      meter_from_full(queues, code, 64 + CHARGE_OVERHEAD, variation);
+      if (cycle - start_packets < warmup) wait_cycles(warmup - int'(cycle - start_packets));
       start_packets = egress_packets;
       for (int port = 0; port < NUM_PORTS; port++) start_bytes[port] = port_packets[port];
       wait_cycles(window);
@@ -570,7 +651,7 @@ task automatic test_shape_load();
     end
   join
 
-  check_metered(queues, code, lowest, highest, outside);
+  check_metered(queues, code, 64 + CHARGE_OVERHEAD, spread, lowest, highest, outside);
   for (int port = 0; port < NUM_PORTS; port++) begin
     real rate = 8.0 * (64 + CHARGE_OVERHEAD) * (port_packets[port] - start_bytes[port]) * CLOCK_HZ / window;
     if (rate < port_lowest) port_lowest = rate;
@@ -578,7 +659,7 @@ task automatic test_shape_load();
   end
   carried = (egress_packets - start_packets) * CLOCK_HZ / window / 1.0e6;
   target = count * gm_shape_rate_bps(code) / (8.0 * (64 + CHARGE_OVERHEAD)) / 1.0e6;
-  measured($sformatf("%0d queues shaped to %.4f Gb/s under shaped classes and ports: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s, %0d outside 0.05 %% (target 0.05 %%), ports %.3f to %.3f Gb/s charged against their 12.5 Gb/s",
+  measured($sformatf("%0d queues shaped to %.4f Gb/s under shaped classes and ports: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates (target within 0.05 %%), queues from %.4f to %.4f Mb/s from a full bucket, %0d outside 0.05 %%, ports %.3f to %.3f Gb/s charged against their 12.5 Gb/s",
                      count, gm_shape_rate_bps(code) / 1.0e9, carried, window, target, lowest / 1.0e6, highest / 1.0e6,
                      outside, port_lowest / 1.0e9, port_highest / 1.0e9));
   if (carried < target * 0.9995) tb_error($sformatf("the egress carried %.2f Mpps against %.2f", carried, target));
@@ -1020,6 +1101,7 @@ task automatic test_shape_idle();
   localparam int PORT = 3;
   localparam int BURST = 200;
   localparam int RATE = 4934;
+  localparam int IDLE_ONCE_LIMIT = 2000;
   int idle = 262144;
   int level;
   longint departure;
@@ -1056,6 +1138,18 @@ task automatic test_shape_idle();
   measured($sformatf("1 Mb/s port bucket after %0d idle cycles: level %0d bytes, expected %0d to %0d (%0d wraps of the cycle counter)",
                      idle, level, expected_low, expected_high, longint'(idle) >> TIME_W));
   if (level < expected_low || level > expected_high) tb_error($sformatf("PORT_LEVEL %0d after the idle time", level));
+
+  // A short run ends with one packet, which the partly refilled bucket lets go
+  // at once, so that a departure follows the idle time across the wrap
+  if ($test$plusargs("idle_once")) begin
+    departure = first_beats[PORT][1];
+    read_start = cycle;
+    offer(make_packet(160, 0, 1, 64, FAULT_NONE));
+    while (first_beats[PORT][1] == departure && cycle - read_start < IDLE_ONCE_LIMIT) @(posedge clk);
+    measured($sformatf("packet after the idle time left %0d cycles after it was offered", cycle - read_start));
+    if (first_beats[PORT][1] == departure) tb_error("no packet left after the idle time");
+    return;
+  end
 
   wait_cycles(2 * idle);
   reg_read(reg_port_level(PORT), level);
@@ -1180,6 +1274,21 @@ task automatic feed_backlog(int qid, int iport, int prio, int length, int cells)
     if (!feed_hold[qid] && gm_queue_cells(qid) < cells && send_queue.size() < 2)
       offer(make_packet(qid, iport, prio, length, FAULT_NONE));
     @(posedge clk);
+  end
+endtask
+
+// Offers a queue packets up to the given cells and charged bytes at once, so
+// that it is backlogged from its first departure, which its ideal times
+// assume
+task automatic prefill_queue(int qid, int iport, int prio, int length_min, int length_max, int cells,
+                             int bytes = 0);
+  int offered = 0;
+  int charged = 0;
+  while (offered < cells || charged < bytes) begin
+    int length = random_range(RNG_TEST, length_min, length_max);
+    offer(make_packet(qid, iport, prio, length, FAULT_NONE));
+    offered += cells_of_length(length);
+    charged += length + CHARGE_OVERHEAD;
   end
 endtask
 
@@ -1714,15 +1823,192 @@ task automatic test_shape_wait_cmds();
   expect_drained('{queues[0], queues[1]}, 20000);
 endtask
 
+// Two settings within one wait of a 100 Mb/s queue (burst of one charge,
+// 2,856 cycles per 64-byte charge). The first meets the queue in the wheel
+// and brings it back at once, so it sends one packet and is filed again
+// while its older entry still waits. The second comes before that older
+// entry returns. It does not bring the queue back, which then waits for its
+// own entry, at most one wait of the old rate after the completion. Every
+// setting starts a new bucket that the departures must keep to, and a queue
+// served from both entries would exceed it or fall behind.
+task automatic test_shape_set_twice();
+  localparam int QID = 245;
+  localparam int PORT = 7;
+  localparam int CLASS = 4;
+  real second_rates[2] = '{1.0e9, 100.0e6};
+  int rounds = 4;
+  int settle = 40;
+  int first_bound = 100;
+  int variation = 4;
+  longint slow = gm_shape_rate_code(100.0e6);
+  int wait_slow = charge_wait(slow);
+  longint worst_first;
+  real worst_over;
+  real worst_behind;
+  longint first_after[2] = '{0, 0};
+
+  void'($value$plusargs("rounds=%d", rounds));
+  enable_ports(1 << PORT);
+  create_queue(QID, PORT, CLASS);
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, slow, 64 + CHARGE_OVERHEAD);
+  cmd_collect(0);
+  shape_epochs[0].delete();
+  record_queue_stream(0, QID);
+  add_epoch(0, "creation", slow, 64 + CHARGE_OVERHEAD, 300, 0, 1'b1, 1'b1);
+
+  fork
+    feed_backlog(QID, PORT, CLASS, 64, 8);
+    begin
+      for (int round = 0; round < rounds; round++) begin
+        longint second = gm_shape_rate_code(second_rates[round % 2]);
+        longint departed;
+        int count;
+
+        // The second departure comes after any older entry of the last
+        // setting has returned
+        phase = "a setting that brings a waiting queue back";
+        wait_departures(0, 2, 3 * wait_slow);
+        departed = cycle;
+        wait_cycles(random_range(RNG_TEST, 50, 500));
+        count = stream_count[0];
+        set_shaper(SHAPER_QUEUE, QID, 0, 0, slow, 64 + CHARGE_OVERHEAD);
+        cmd_collect(0);
+        add_epoch(0, "first setting", slow, 64 + CHARGE_OVERHEAD, settle, first_bound, 1'b0, 1'b1);
+        wait_departures(0, 1, first_bound);
+        if (stream_count[0] > count && stream_cycles[0][stream_count[0] - 1] - shape_epochs[0][$].start > first_after[0])
+          first_after[0] = stream_cycles[0][stream_count[0] - 1] - shape_epochs[0][$].start;
+
+        phase = "a setting while the older entry waits";
+        wait_cycles(random_range(RNG_TEST, 50, 500));
+        count = stream_count[0];
+        set_shaper(SHAPER_QUEUE, QID, 0, 0, second, 64 + CHARGE_OVERHEAD);
+        cmd_collect(0);
+        if (cycle > departed + wait_slow - 100)
+          tb_error($sformatf("the second setting completed at cycle %0d, too late for the older entry of the wait from cycle %0d",
+                             cycle, departed));
+        add_epoch(0, "second setting", second, 64 + CHARGE_OVERHEAD, settle, wait_slow + first_bound, 1'b0, 1'b1);
+        wait_departures(0, 1, wait_slow + first_bound);
+        if (stream_count[0] > count && stream_cycles[0][stream_count[0] - 1] - shape_epochs[0][$].start > first_after[1])
+          first_after[1] = stream_cycles[0][stream_count[0] - 1] - shape_epochs[0][$].start;
+        wait_departures(0, 3, 4 * wait_slow);
+
+        if (second != slow) begin
+          phase = "back to 100 Mb/s";
+          set_shaper(SHAPER_QUEUE, QID, 0, 0, slow, 64 + CHARGE_OVERHEAD);
+          cmd_collect(0);
+          add_epoch(0, "setting back", slow, 64 + CHARGE_OVERHEAD, settle, first_bound, 1'b0, 1'b1);
+        end
+      end
+      wait_departures(0, 2, 3 * wait_slow);
+      stop_stream(0);
+      stop_traffic = 1'b1;
+    end
+  join
+
+  void'(check_epochs(0, variation, worst_first, worst_over, worst_behind));
+  measured($sformatf("%0d rounds of two settings within one wait of %0d cycles: %0d departures, first departure %0d cycles after a setting that meets the queue in the wheel (bound %0d) and %0d after one that meets it while its older entry waits (bound %0d), worst excess over the bucket %0s bytes (bound 0), worst lag %0s cycles beyond the bound (bound 0)",
+                     rounds, wait_slow, stream_count[0], first_after[0], first_bound, first_after[1],
+                     wait_slow + first_bound, worst_text(worst_over), worst_text(worst_behind)));
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+  expect_drained('{QID}, 20000);
+endtask
+
+// Decisions lost to voided picks. Unshaped 64-byte traffic on ports 0 to 14
+// keeps the scheduler at one decision per cycle from a backlog, beside a
+// queue on port 15 shaped to 25 Gb/s with a burst of one charge. A voided
+// pick takes a decision and sends nothing, so it shows as a packet missing
+// at the egress against a run without the shaped queue. With 64-byte
+// packets the open cycle is foreseen exactly and no pick may be voided.
+// With 128-byte packets (one beat as well) the foreseen cycle is early, and
+// each closing may cost one voided pick.
+task automatic test_shape_voids();
+  localparam int SHAPED_QID = 440;
+  localparam int SHAPED_PORT = 15;
+  int window = 4000;
+  int tolerance = 20;
+  int lengths[3] = '{0, 64, 128};
+  longint code = gm_shape_rate_code(25.0e9);
+  int unshaped[$];
+  real rates[3];
+  real lost[3];
+  int closings[3];
+
+  void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("tolerance=%d", tolerance));
+  enable_ports('1);
+  for (int port = 0; port < SHAPED_PORT; port++)
+    for (int cls = 0; cls < 2; cls++) begin
+      create_queue(400 + 2 * port + cls, port, cls);
+      unshaped.push_back(400 + 2 * port + cls);
+    end
+  create_queue(SHAPED_QID, SHAPED_PORT, 0);
+  cmd_collect(0);
+
+  for (int run = 0; run < 3; run++) begin
+    int length = lengths[run];
+    if (length > 0) begin
+      set_shaper(SHAPER_QUEUE, SHAPED_QID, 0, 0, code, length + CHARGE_OVERHEAD);
+      cmd_collect(0);
+    end
+    stop_traffic = 1'b0;
+    record_queue_stream(0, SHAPED_QID);
+    fork
+      begin
+        while (!stop_traffic)
+          if (length > 0 && gm_queue_cells(SHAPED_QID) < 16)
+            offer(make_packet(SHAPED_QID, SHAPED_PORT, 0, length, FAULT_NONE));
+          else
+            offer(make_packet(unshaped[random_range(RNG_TEST, 0, unshaped.size() - 1)],
+                              random_range(RNG_TEST, 0, SHAPED_PORT - 1), 0, 64, FAULT_NONE));
+      end
+      begin
+        int count;
+        phase = length > 0 ? $sformatf("shaped queue of %0d-byte packets beside a backlog", length)
+                           : "backlog alone";
+        set_ready_all(READY_NEVER);
+        wait_cycles(1500);
+        set_ready_all(READY_ALWAYS);
+        wait_cycles(200);
+        count = stream_count[0];
+        measure_rates(window, rates);
+        closings[run] = stream_count[0] - count;
+        lost[run] = window * (1.0 - rates[2]);
+        stop_traffic = 1'b1;
+      end
+    join
+    stop_stream(0);
+    wait_drained();
+  end
+
+  measured($sformatf("%0d cycles at one decision per cycle: %.0f packets short of one per cycle alone, %.0f beside a 25 Gb/s queue of 64-byte packets (%0d closings, bound %.0f), %.0f beside it with 128-byte packets (%0d closings, bound %.0f)",
+                     window, lost[0], lost[1], closings[1], lost[0] + tolerance, lost[2], closings[2],
+                     lost[0] + closings[2] + tolerance));
+  if (closings[1] < window / 20 || closings[2] < window / 30)
+    tb_error($sformatf("the shaped queue sent %0d and %0d packets, too few to measure", closings[1], closings[2]));
+  if (lost[1] > lost[0] + tolerance)
+    tb_error($sformatf("%.0f decisions lost beside 64-byte packets, whose open cycles are foreseen exactly",
+                       lost[1] - lost[0]));
+  if (lost[2] > lost[0] + closings[2] + tolerance)
+    tb_error($sformatf("%.0f decisions lost beside %0d closings of 128-byte packets, more than one per closing",
+                       lost[2] - lost[0], closings[2]));
+  set_shaper(SHAPER_QUEUE, SHAPED_QID, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+endtask
+
 // Shaped queues waiting in the wheel when a reset comes, a packet offered in
 // the first cycle after the reset, then the same queue numbers created and
 // shaped again. A queue coming back from a wait of before the reset would
-// leave ahead of its ideal times.
+// leave ahead of its ideal times. After the reset two unshaped queues send on
+// other ports, so the shaped ones have the burst and the lateness that
+// allow for the port round robin.
 task automatic test_shape_reset();
   int queues[4] = '{230, 231, 232, 233};
   real rates[4] = '{100.0e6, 1.0e9, 10.0e9, 25.0e9};
   int window = 30000;
   int variation = 4;
+  int round_robin = 16;
+  int bursts[4];
   int data;
   longint last_not_done = -1;
   longint unshaped_bytes[2];
@@ -1781,15 +2067,23 @@ task automatic test_shape_reset();
   stop_traffic = 1'b0;
   enable_ports(16'h0F00);
   for (int index = 0; index < 4; index++) begin
+    longint code = gm_shape_rate_code(rates[index]);
+    bursts[index] = 64 + CHARGE_OVERHEAD + int'((round_robin * code + (1 << 24) - 1) >> 24);
     create_queue(queues[index], 8 + index, 3);
-    if (index >= 2)
-      set_shaper(SHAPER_QUEUE, queues[index], 0, 0, gm_shape_rate_code(rates[index]), 64 + CHARGE_OVERHEAD);
+    if (index >= 2) set_shaper(SHAPER_QUEUE, queues[index], 0, 0, code, bursts[index]);
   end
   cmd_collect(0);
   for (int index = 0; index < 2; index++) unshaped_bytes[index] = queue_bytes[queues[index]];
-  for (int index = 2; index < 4; index++)
-    gm_shape_track(queues[index], gm_shape_rate_code(rates[index]), 64 + CHARGE_OVERHEAD, CHARGE_OVERHEAD,
-                   longint'(64 + CHARGE_OVERHEAD) << 24, variation);
+  for (int index = 2; index < 4; index++) begin
+    gm_shape_track(queues[index], gm_shape_rate_code(rates[index]), bursts[index], CHARGE_OVERHEAD,
+                   longint'(bursts[index]) << 24, variation);
+    gm_shape_allow_late(queues[index], round_robin);
+  end
+
+  // The shaped queues get their backlog ahead of the unshaped ones, whose
+  // feeds would otherwise take most of the ingress
+  prefill_queue(queues[2], 2, 3, 64, 64, 8);
+  prefill_queue(queues[3], 3, 3, 64, 64, 8);
   fork
     feed_backlog(queues[0], 0, 3, 64, 8);
     feed_backlog(queues[1], 1, 3, 64, 8);
@@ -1801,9 +2095,9 @@ task automatic test_shape_reset();
     end
   join
   for (int index = 2; index < 4; index++) begin
-    measured($sformatf("queue %0d at %.0f Gb/s after the reset: %0d departures, %0d to %0d cycles from the ideal (target 8 late, plus %0d either way for the egress)",
-                       queues[index], rates[index] / 1.0e9, gm_shape_departures(queues[index]),
-                       gm_shape_worst(queues[index], 0), gm_shape_worst(queues[index], 1), variation));
+    measured($sformatf("queue %0d at %.0f Gb/s after the reset, burst %0d bytes: %0d departures, %0d to %0d cycles from the ideal (target 8 late plus %0d of round robin, plus %0d either way for the egress)",
+                       queues[index], rates[index] / 1.0e9, bursts[index], gm_shape_departures(queues[index]),
+                       gm_shape_worst(queues[index], 0), gm_shape_worst(queues[index], 1), round_robin, variation));
     if (gm_shape_departures(queues[index]) < 100)
       tb_error($sformatf("queue %0d sent %0d packets after the reset", queues[index],
                          gm_shape_departures(queues[index])));
@@ -1841,6 +2135,8 @@ task automatic run_flow_shaping_test(string name);
     "shape_set": test_shape_set();
     "shape_wait_cmds": test_shape_wait_cmds();
     "shape_reset": test_shape_reset();
+    "shape_set_twice": test_shape_set_twice();
+    "shape_voids": test_shape_voids();
     default: fail($sformatf("unknown test %s", name));
   endcase
   gm_pfc_report();
