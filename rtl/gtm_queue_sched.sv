@@ -169,14 +169,12 @@ module gtm_queue_sched
   logic   [NUM_QUEUES-1:0] listed;
   logic                    qcfg_listed;
   logic                    act_listed;
-  logic                    act_read_valid;
   logic                    act_read_listed;
   logic                    act_read_away;
   logic                    act_read_pending;
   logic                    act_read_live;
 
   // Activation path
-  logic                    act_valid;
   qid_t                    act_qid;
   node_t                   act_node;
   logic                    act_front;
@@ -360,13 +358,11 @@ module gtm_queue_sched
       .i_setting_we    (setting_we),
       .i_setting_waddr (setting_waddr),
       .i_setting_node  (setting_node),
-      .o_read_valid    (act_read_valid),
       .o_read_addr     (act_read_addr),
       .i_read_listed   (act_read_listed),
       .i_read_away     (act_read_away),
       .i_read_pending  (act_read_pending),
       .i_read_live     (act_read_live),
-      .o_act_valid     (act_valid),
       .o_act_qid       (act_qid),
       .o_act_node      (act_node),
       .o_act_front     (act_front),
@@ -429,9 +425,7 @@ module gtm_queue_sched
       .i_upd_qid          (upd_qid),
       .i_qcfg_addr        (qcfg_in_addr),
       .o_qcfg_listed      (qcfg_listed),
-      .i_act_valid        (act_valid),
       .o_act_listed       (act_listed),
-      .i_act_read_valid   (act_read_valid),
       .i_act_read_addr    (act_read_addr),
       .o_act_read_listed  (act_read_listed),
       .o_act_read_away    (act_read_away),

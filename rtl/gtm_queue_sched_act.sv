@@ -34,7 +34,6 @@ module gtm_queue_sched_act
     input node_t               i_setting_node,
 
     // Look-ups of the queue entering the last stage
-    output logic o_read_valid,
     output logic [QADDR_W-1:0] o_read_addr,
     input logic i_read_listed,
     input logic i_read_away,
@@ -42,7 +41,6 @@ module gtm_queue_sched_act
     input logic i_read_live,
 
     // Last stage, and its append to a class list
-    output logic  o_act_valid,
     output qid_t  o_act_qid,
     output node_t o_act_node,
     output logic  o_act_front,
@@ -203,17 +201,15 @@ module gtm_queue_sched_act
     end
   end
 
-  assign o_read_valid = act_read_r.valid;
-  assign o_read_addr  = qaddr_t'(act_read_r.act.qid);
+  assign o_read_addr = qaddr_t'(act_read_r.act.qid);
 
   // The membership is looked up as the activation enters its last stage, to
   // keep that lookup out of the append. Only the activation path appends, so
   // a queue found in no list stays so. A queue found listed may leave while
   // the activation waits, but only when a flush has emptied it, and the
-  // activation is then rightly dropped. A queue found out stays out too,
-  // apart from the change made by the entry it follows. Only this stage
-  // brings a queue back from flight or the wheel, with one exception that
-  // never meets a queue held here: an open reply for an emptied queue.
+  // activation is then rightly dropped. Only this stage brings a queue back
+  // from flight or the wheel, so what it finds out there holds too, apart
+  // from the change made by the entry it follows.
   logic act_read_same;
   logic act_absorb;
 
@@ -269,7 +265,6 @@ module gtm_queue_sched_act
   assign act_append = act_pop && !act_member && act_head.op == ACT_QUEUE
       && (act_r.rejoin ? act_rejoin_append : !act_r.away);
 
-  assign o_act_valid = act_r.valid;
   assign o_act_qid = act_head.qid;
   assign o_act_node = act_node;
   assign o_act_front = act_front;
