@@ -79,8 +79,8 @@ sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),\
 # files with the same flags, and each mutant builds a model of its own, so
 # these are compiled once for each set of flags. The cache sits in the build
 # folder, which the mutant runs share through the environment: a mutant's model
-# is built with the flags of the design's own, so only the files of the
-# mutated module compile again.
+# is built with the flags of the design's own, so only the group of files that
+# Verilator put the mutated module in compiles again.
 CCACHE := $(shell command -v ccache)
 ifneq ($(CCACHE),)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache

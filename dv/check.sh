@@ -70,6 +70,10 @@ else
 fi
 echo "$verdict" >"$result"
 echo "$verdict"
+if [[ -n $error_re ]]; then
+  grep '^MEASURED' "$log" | sed 's/^/    /'
+fi
+
 # Wall-clock and processor seconds of the check, for the timing of the run.
 # The builtin writes to a file because a subshell would count from zero.
 times >"$result.times"
