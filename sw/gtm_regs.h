@@ -206,6 +206,8 @@
 /* Multicast queue of port p (0..15) at priority c (0..7) */
 #define GTM_MCAST_QUEUE(p, c)        (0x0800u + 32u * (uint32_t)(p) + 4u * (uint32_t)(c))
 #define GTM_MCAST_QUEUE_QID_MASK     0x00000FFFu
+/* Entry in use; a copy for an entry that is not is dropped */
+#define GTM_MCAST_QUEUE_EN           0x00008000u
 
 /* Group table: write the group to GROUP_INDEX, then read or write its ports */
 #define GTM_GROUP_INDEX              0x0A00u
