@@ -604,7 +604,7 @@ A packet whose sideband has ``mcast`` set is sent to a group instead of a
 queue. Its ``dest`` field holds the group number in its low 10 bits, and the
 two upper bits are ignored. A group is a set of member ports, up to all 16.
 The copy for member port ``p`` goes into the multicast queue of ``p`` for the
-packet's priority, which software sets in ``MCAST_QUEUE[p][prio]``. The
+packet's priority, which software sets and enables in ``MCAST_QUEUE[p][prio]``. The
 packet is stored once, and every copy that is admitted points at the same
 cells (replication by reference).
 
@@ -753,7 +753,8 @@ index register and a data register.
      - ``MCAST_QUEUE[p][c]``, port p, priority c
      - RW
      - 0
-     - 11:0 ``QID``, the queue of the copies for port p at priority c
+     - 11:0 ``QID``, the queue of the copies for port p at priority c,
+       15 ``EN``, the entry is enabled
    * - 0x0A00
      - ``GROUP_INDEX``
      - RW
@@ -765,18 +766,26 @@ index register and a data register.
      - 0 for every group
      - 15:0 ``PORTS``, bit p set when port p is a member
 
-``QID`` keeps all 12 bits as written. A copy whose queue is
-``NUM_QUEUES`` or above is dropped as an arrival to a disabled queue. The
-multicast queues of different ports at one priority must be different
-queues, so that a queue never holds two copies of one packet and never counts
-more cells than the buffer holds. A write of ``MCAST_QUEUE[p][c]`` whose
-``QID`` is held by ``MCAST_QUEUE[q][c]`` of another port ``q`` completes
-with ``o_pslverr`` high and changes nothing. A write of the value that the
+Every entry is disabled after reset, with ``QID`` 0. ``QID`` keeps all 12
+bits as written, also while the entry is disabled, and the other bits read as
+zero. A copy for port ``p`` whose entry ``MCAST_QUEUE[p][prio]`` is disabled,
+or whose ``QID`` is ``NUM_QUEUES`` or above, is dropped as an arrival to a
+disabled queue. It still makes its admission request in port order, with the
+entry's ``QID`` as its ``qid``, and is decided ``ADM_DROP_DISABLED``. It is
+counted in ``DROP_COUNT`` and on no queue's counters. For example, a packet
+sent to a group of all 16 ports at a priority whose entries were never set
+makes 16 requests, all dropped, and adds 16 to ``DROP_COUNT``.
+
+The enabled multicast queues of different ports at one priority must be
+different queues, so that a queue never holds two copies of one packet and
+never counts more cells than the buffer holds. A write of
+``MCAST_QUEUE[p][c]`` with ``EN`` set whose ``QID`` is held by an enabled
+``MCAST_QUEUE[q][c]`` of another port ``q`` completes with ``o_pslverr``
+high and changes nothing. A write with ``EN`` clear is always accepted and
+disables the entry, which then holds no queue. A write of the value that the
 entry already holds, or of a queue that another port holds at another
-priority, is accepted. Every entry holds queue 0 after reset, so software
-sets the entries of every port that its groups use at a priority before it
-sends multicast at that priority, and two ports swap their queues through a
-free queue. Every
+priority, is accepted. Two ports swap their queues by disabling one entry
+first or through a free queue. Every
 group has no members after reset. The other words of the group window
 (0x0A08 to 0x0A3C) complete with ``o_pslverr`` high and have no effect. A
 read of ``GROUP_MEMBERS`` can hold ``o_pready`` low for a few cycles more
@@ -786,8 +795,8 @@ A write of ``MCAST_QUEUE`` or ``GROUP_MEMBERS`` applies to the packets whose
 replication starts after it. A packet that arrives while the write is in
 progress uses the old or the new value, and the outcome is free. Every copy
 keeps the queue that it was decided for, so the setting never splits the
-accounting of a copy. A reset clears the group table and the multicast
-queues.
+accounting of a copy. A reset clears the group table and disables every
+multicast queue entry.
 
 In a build without multicast (``MCAST_EN`` = 0) a packet with the ``mcast``
 flag is treated as malformed: it makes no admission request and no event, is
@@ -1430,7 +1439,8 @@ A copy is dequeued some cycles before its first beat leaves, and every
 dequeued copy leaves, so at idle ``TX_PACKETS`` and ``TX_BYTES`` count the
 copies that have left. A malformed packet is not counted on its queue (it is
 counted in ``LEN_ERROR_COUNT``). A decision for a queue number of
-``NUM_QUEUES`` or above counts nowhere. The counters wrap at 2^64. The
+``NUM_QUEUES`` or above, or for a copy of a disabled multicast queue entry,
+counts nowhere. The counters wrap at 2^64. The
 initialization walk clears every counter, and a counter takes an event within
 64 cycles of the event (the decision on the event port, the first beat of a
 transmitted copy, or the discard), so a testbench compares them at idle.

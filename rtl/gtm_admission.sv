@@ -21,6 +21,7 @@ module gtm_admission
     // Requests and in-order verdicts
     input  logic         i_req_valid,
     input  adm_req_t     i_req,
+    input  logic         i_req_unset,
     output logic         o_req_ready,
     output logic         o_verdict_valid,
     output adm_verdict_t o_verdict,
@@ -48,6 +49,7 @@ module gtm_admission
     // Occupancy event port
     output logic     o_occ_adm_valid,
     output occ_adm_t o_occ_adm,
+    output logic     o_occ_adm_unset,
     output logic     o_occ_rel_valid,
     output occ_rel_t o_occ_rel,
 
@@ -221,6 +223,7 @@ module gtm_admission
   logic     r1_valid_r;
   adm_req_t r1_req_r;
   logic     r1_in_range_r;
+  logic     r1_unset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -234,6 +237,7 @@ module gtm_admission
     if (req_fire) begin
       r1_req_r      <= i_req;
       r1_in_range_r <= queue_in_range(i_req.qid);
+      r1_unset_r    <= i_req_unset;
     end
   end
 
@@ -241,6 +245,7 @@ module gtm_admission
   logic                         d_valid_r;
   adm_req_t                     d_req_r;
   logic                         d_live_r;
+  logic                         d_unset_r;
   logic                         d_lossless_r;
   logic         [  ALPHA_W-1:0] d_alpha_r;
   logic         [   POOL_W-1:0] d_pool_r;
@@ -301,7 +306,8 @@ module gtm_admission
   );
 
   assign r1_qstate = '{live: r1_enabled, profile: r1_profile};
-  assign r1_live = r1_in_range_r && r1_qstate.live;
+  // A multicast copy whose queue entry is unset is decided as for a queue that is not live
+  assign r1_live = r1_in_range_r && !r1_unset_r && r1_qstate.live;
 
   assign r1_rel_now = rel_queue && rel_r.qid == r1_req_r.qid ? rel_cells : '0;
   assign r1_held = r1_adm - r1_rel_base - r1_rel_now;
@@ -394,6 +400,7 @@ module gtm_admission
     if (r1_valid_r) begin
       d_req_r        <= r1_req_r;
       d_live_r       <= r1_live;
+      d_unset_r      <= r1_unset_r;
       d_lossless_r   <= r1_prio_cfg.lossless;
       d_alpha_r      <= i_cfg.alpha[r1_qstate.profile];
       d_pool_r       <= r1_pool;
@@ -597,6 +604,7 @@ module gtm_admission
   always_ff @(posedge i_clk) begin
     if (d_valid_r) begin
       o_occ_adm <= '{req: d_req_r, verdict: verdict};
+      o_occ_adm_unset <= d_unset_r;
     end
     if (rel_valid_r) begin
       o_occ_rel <= rel_r;
@@ -695,6 +703,10 @@ module gtm_admission
 
   a_later_copy_admits_no_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_charges |-> w_adds);
+
+  a_unset_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_occ_adm_valid && o_occ_adm_unset |-> o_occ_adm.verdict.code == ADM_DROP_DISABLED);
 
   a_admitted_cells_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_adds |-> int'(w_cells_r) > 0);

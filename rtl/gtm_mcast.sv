@@ -6,7 +6,9 @@
 // the copies of the one before are issued, so copies of back-to-back packets
 // leave at one per cycle. Every copy issued is also reported to the ingress,
 // which pairs it with its verdict. The unit owns the multicast queue and group
-// table windows, and refuses a queue that another port holds at that priority.
+// table windows. A copy whose queue entry is not enabled goes to admission
+// flagged unset and is dropped there, and enabling a queue that another port
+// holds at that priority is refused.
 module gtm_mcast
   import gtm_pkg::*;
 (
@@ -21,6 +23,7 @@ module gtm_mcast
     // Admission requests, one per packet or copy
     output logic     o_adm_req_valid,
     output adm_req_t o_adm_req,
+    output logic     o_adm_req_unset,
     input  logic     i_adm_req_ready,
 
     // Copies issued, pushed to the ingress copy queue
@@ -40,6 +43,7 @@ module gtm_mcast
 
   localparam int QUEUE_ENTRIES = NUM_PORTS * NUM_CLASSES;
   localparam int QUEUE_INDEX_W = $clog2(QUEUE_ENTRIES);
+  localparam int QUEUE_ENABLE_BIT = 15;
   localparam logic [3:0] GROUP_INDEX_WORD = 4'd0;
   localparam logic [3:0] GROUP_MEMBERS_WORD = 4'd1;
 
@@ -57,28 +61,35 @@ module gtm_mcast
   endfunction
 
   // Multicast queue of each (port, priority), written only from the window.
-  // A write that names a queue another port holds at the same priority is
-  // refused, so that one packet never puts two copies into one queue.
+  // Only enabled entries are compared, and a write that enables a queue
+  // another port's enabled entry holds at the same priority is refused, so
+  // that one packet never puts two copies into one queue. The queue field is
+  // kept as written while the entry is disabled.
   qid_t queue_r[QUEUE_ENTRIES];
+  logic [QUEUE_ENTRIES-1:0] queue_en_r;
   queue_index_t queue_win_index;
   port_t queue_win_port;
   prio_t queue_win_prio;
   qid_t queue_win_qid;
+  logic queue_win_en;
   logic queue_write;
   logic queue_taken;
   logic queue_win_ready_r;
   logic queue_win_error_r;
   qid_t queue_win_rdata_r;
+  logic queue_win_rdata_en_r;
 
   assign queue_win_index = i_win_req.addr[QUEUE_INDEX_W+1:2];
   assign {queue_win_port, queue_win_prio} = queue_win_index;
   assign queue_win_qid = i_win_req.wdata[QID_W-1:0];
+  assign queue_win_en = i_win_req.wdata[QUEUE_ENABLE_BIT];
   assign queue_write = i_queue_win_valid && i_win_req.write;
 
   always_comb begin
     queue_taken = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (port_t'(port) != queue_win_port && queue_r[{port_t'(port), queue_win_prio}] == queue_win_qid) begin
+      if (queue_win_en && port_t'(port) != queue_win_port && queue_en_r[{port_t'(port), queue_win_prio}] &&
+          queue_r[{port_t'(port), queue_win_prio}] == queue_win_qid) begin
         queue_taken = 1'b1;
       end
     end
@@ -89,8 +100,10 @@ module gtm_mcast
       for (int entry = 0; entry < QUEUE_ENTRIES; entry++) begin
         queue_r[entry] <= '0;
       end
+      queue_en_r <= '0;
     end else if (queue_write && !queue_taken) begin
       queue_r[queue_win_index] <= queue_win_qid;
+      queue_en_r[queue_win_index] <= queue_win_en;
     end
   end
 
@@ -99,17 +112,22 @@ module gtm_mcast
       queue_win_ready_r <= 1'b0;
       queue_win_error_r <= 1'b0;
       queue_win_rdata_r <= '0;
+      queue_win_rdata_en_r <= 1'b0;
     end else begin
       queue_win_ready_r <= i_queue_win_valid;
       queue_win_error_r <= queue_write && queue_taken;
       if (i_queue_win_valid) begin
         queue_win_rdata_r <= queue_r[queue_win_index];
+        queue_win_rdata_en_r <= queue_en_r[queue_win_index];
       end
     end
   end
 
   assign o_queue_win_ready = queue_win_ready_r;
-  assign o_queue_win_rsp = '{error: queue_win_error_r, rdata: REG_DATA_W'(queue_win_rdata_r)};
+  assign o_queue_win_rsp = '{
+          error: queue_win_error_r,
+          rdata: REG_DATA_W'({queue_win_rdata_en_r, (QUEUE_ENABLE_BIT - QID_W)'(0), queue_win_rdata_r})
+      };
 
   // Group table window
   logic [3:0] group_word;
@@ -224,6 +242,7 @@ module gtm_mcast
   logic first_copy_r;
   logic out_valid_r;
   adm_req_t out_r;
+  logic out_unset_r;
 
   logic out_free;
   logic expand_empty;
@@ -238,11 +257,13 @@ module gtm_mcast
   logic load_from_next;
   logic load_from_read;
   logic next_valid_nxt;
+  queue_index_t copy_entry;
 
   assign out_free = !out_valid_r || i_adm_req_ready;
   assign expand_empty = !read_valid_r && !next_valid_r && !issue_valid_r;
 
   assign copy_port = lowest_port(members_r);
+  assign copy_entry = {copy_port, pkt_r.prio};
   assign members_left = members_r & ~(port_set_t'(1) << copy_port);
   assign empty_group = issue_valid_r && members_r == '0;
   assign issue_copy = issue_valid_r && members_r != '0 && out_free && i_copy_room;
@@ -314,6 +335,7 @@ module gtm_mcast
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
       out_r <= '0;
+      out_unset_r <= 1'b0;
     end else begin
       if (i_adm_req_ready) begin
         out_valid_r <= 1'b0;
@@ -321,10 +343,12 @@ module gtm_mcast
       if (issue_unicast) begin
         out_valid_r <= 1'b1;
         out_r <= i_pkt;
+        out_unset_r <= 1'b0;
       end else if (issue_copy) begin
         out_valid_r <= 1'b1;
+        out_unset_r <= !queue_en_r[copy_entry];
         out_r <= '{
-            qid: queue_r[{copy_port, pkt_r.prio}],
+            qid: queue_r[copy_entry],
             iport: pkt_r.iport,
             prio: pkt_r.prio,
             cells: pkt_r.cells,
@@ -339,11 +363,12 @@ module gtm_mcast
 
   assign o_adm_req_valid = out_valid_r;
   assign o_adm_req = out_r;
+  assign o_adm_req_unset = out_unset_r;
 
   // Copies reported to the ingress, including the marker of an empty group
   assign o_copy_valid = issue_copy || (empty_group && i_copy_room);
   assign o_copy = '{
-          qid: queue_r[{copy_port, pkt_r.prio}],
+          qid: queue_r[copy_entry],
           last: members_left == '0 || empty_group,
           none: empty_group
       };
@@ -392,7 +417,32 @@ module gtm_mcast
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_adm_req_valid && !i_adm_req_ready |=> o_adm_req_valid && $stable(
       o_adm_req
+  ) && $stable(
+      o_adm_req_unset
   ));
+
+  a_unset_only_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm_req_unset |-> o_adm_req.mcast);
+
+  // Enabled entries of one priority name different queues
+  logic queue_shared;
+
+  always_comb begin
+    queue_shared = 1'b0;
+    for (int prio = 0; prio < NUM_CLASSES; prio++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int other = port + 1; other < NUM_PORTS; other++) begin
+          if (queue_en_r[port*NUM_CLASSES+prio] && queue_en_r[other*NUM_CLASSES+prio] &&
+              queue_r[port*NUM_CLASSES+prio] == queue_r[other*NUM_CLASSES+prio]) begin
+            queue_shared = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_enabled_queues_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !queue_shared);
 `endif
 
 endmodule

@@ -17,9 +17,11 @@ module gtm_stats
     input logic      i_tx_valid,
     input stats_tx_t i_tx,
 
-    // Admission decisions, as on the event port
+    // Admission decisions, as on the event port, and whether the decision was
+    // for a multicast copy of an unset entry, which counts on no queue
     input logic     i_adm_valid,
     input occ_adm_t i_adm,
+    input logic     i_adm_unset,
 
     // Copies discarded by a flush or delete
     input  logic i_flush_drop_valid,
@@ -85,7 +87,7 @@ module gtm_stats
   assign tx_event = i_tx_valid && queue_in_range(i_tx.qid);
   assign adm_drop = !adm_admitted(i_adm.verdict.code);
   assign adm_mark = i_adm.verdict.code == ADM_MARK;
-  assign adm_event = i_adm_valid && (adm_drop || adm_mark) && queue_in_range(i_adm.req.qid);
+  assign adm_event = i_adm_valid && !i_adm_unset && (adm_drop || adm_mark) && queue_in_range(i_adm.req.qid);
 
   // A flush drop waits for a cycle without a counted decision. An out-of-range
   // queue number has no counter and is taken at once.

@@ -13,6 +13,7 @@ enum {
   CELL = 128,
   MTU = 9216,
   RING = 1 << 16,
+  QUEUE_EN = 1 << 15,
   EGRESS_RELEASE_LAG = 8
 };
 
@@ -20,6 +21,7 @@ enum mpacket_state { MP_WAIT, MP_DONE, MP_MISSED, MP_LOST };
 
 struct copy {
   int qid;
+  int unset;
   int admitted;
   int marked;
   int released;
@@ -72,6 +74,7 @@ static struct {
   unsigned groups[GROUPS];
   int group_index;
   int queues[PORTS][PRIOS];
+  int enabled[PORTS][PRIOS];
   struct mpacket *packets;
   int count;
   int capacity;
@@ -195,22 +198,24 @@ void gm_mcast_reset(long long cycle)
   mc.first_open = mc.count;
   memset(mc.groups, 0, sizeof mc.groups);
   memset(mc.queues, 0, sizeof mc.queues);
+  memset(mc.enabled, 0, sizeof mc.enabled);
   mc.group_index = 0;
   for (index = 0; index < 4096; index++)
     mc.fifos[index].count = 0;
 }
 
-/* A multicast queue that another port holds at the same priority is refused */
+/* Enabling a multicast queue that another port's enabled entry holds at the
+   same priority is refused */
 int gm_mcast_write_error(int addr, int data, int strb, int expect_error)
 {
   if (mc.built && addr >= 0x0A08 && addr <= 0x0A3F && (addr & 3) == 0)
     return 1;
-  if (mc.built && !expect_error && addr >= 0x0800 && addr < 0x0A00) {
+  if (mc.built && !expect_error && addr >= 0x0800 && addr < 0x0A00 && (data & QUEUE_EN)) {
     int port = (addr - 0x0800) / 32;
     int prio = (addr & 0x1F) / 4;
 
     for (int other = 0; other < PORTS; other++)
-      if (other != port && mc.queues[other][prio] == (data & 0xFFF))
+      if (other != port && mc.enabled[other][prio] && mc.queues[other][prio] == (data & 0xFFF))
         return 1;
   }
   (void)strb;
@@ -222,8 +227,10 @@ void gm_mcast_write(long long cycle, int addr, int data)
   (void)cycle;
   if (!mc.built)
     return;
-  if (addr >= 0x0800 && addr < 0x0A00)
+  if (addr >= 0x0800 && addr < 0x0A00) {
     mc.queues[(addr - 0x0800) / 32][(addr & 0x1F) / 4] = data & 0xFFF;
+    mc.enabled[(addr - 0x0800) / 32][(addr & 0x1F) / 4] = (data & QUEUE_EN) != 0;
+  }
   else if (addr == 0x0A00)
     mc.group_index = data & 0x3FF;
   else if (addr == 0x0A04)
@@ -349,21 +356,27 @@ int gm_mcast_adm(long long cycle, long long adm)
   packet->requested |= 1u << port;
   qid = mc.queues[port][packet->prio];
   copy->qid = qid;
+  copy->unset = !mc.enabled[port][packet->prio];
   copy->decided = cycle;
 
-  /* The model's verdict decides its counts */
+  /* The model's verdict decides its counts. A copy of an unset entry is
+     dropped as for a queue that is not live, whatever its queue field names. */
   later = packet->model_shared;
-  choices = gmc_live_choices(qid, packet->sent_cycle, live);
-  chosen = live[0];
-  expected = copy_verdict(packet, qid, live[0]);
-  for (choice = 1; choice < choices && verdict != expected; choice++)
-    if (copy_verdict(packet, qid, live[choice]) == verdict) {
-      chosen = live[choice];
-      expected = verdict;
-    }
+  if (copy->unset) {
+    expected = GMC_DROP_DISABLED << 1;
+  } else {
+    choices = gmc_live_choices(qid, packet->sent_cycle, live);
+    chosen = live[0];
+    expected = copy_verdict(packet, qid, live[0]);
+    for (choice = 1; choice < choices && verdict != expected; choice++)
+      if (copy_verdict(packet, qid, live[choice]) == verdict) {
+        chosen = live[choice];
+        expected = verdict;
+      }
+    if (verdict == expected)
+      gmc_live_chosen(qid, chosen, expected >> 1);
+  }
   model_code = expected >> 1;
-  if (verdict == expected)
-    gmc_live_chosen(qid, chosen, model_code);
   if (!gmc_lossless(packet->prio))
     gm_wred_evaluated();
   if (verdict != expected)
@@ -379,7 +392,8 @@ int gm_mcast_adm(long long cycle, long long adm)
   /* The block's verdict decides the copy's fate */
   code = verdict >> 1;
   gmc_count_verdict(code);
-  gm_stats_verdict(cycle, qid, code);
+  if (!copy->unset)
+    gm_stats_verdict(cycle, qid, code);
   if (code == GMC_ADMIT || code == GMC_MARK) {
     if (packet->admitted == 0)
       packet->headroom = verdict & 1;

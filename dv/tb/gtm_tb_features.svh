@@ -1,6 +1,7 @@
 // Registers of multicast, WRED and the counters, IP headers and the ECN check
 
 localparam int REG_MCAST_QUEUE = 'h0800;
+localparam int MCAST_QUEUE_EN = 'h8000;
 localparam int REG_GROUP_INDEX = 'h0A00;
 localparam int REG_GROUP_MEMBERS = 'h0A04;
 localparam int REG_WRED = 'h0600;
@@ -94,7 +95,7 @@ endtask
 
 // Register helpers
 task automatic set_mcast_queue(int port, int prio, int qid);
-  reg_write(REG_MCAST_QUEUE + 32 * port + 4 * prio, qid);
+  reg_write(REG_MCAST_QUEUE + 32 * port + 4 * prio, MCAST_QUEUE_EN | qid);
 endtask
 
 task automatic set_group(int group, int members);

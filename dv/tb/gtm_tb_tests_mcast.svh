@@ -7,6 +7,7 @@ int mcast_groups[$];
 int group_members[1024];
 longint lossless_drops;
 longint decisions_mcast;
+longint mcast_disabled_drops;
 
 // Lossless drops as the event port reports them, apart from the model
 always @(posedge clk)
@@ -237,18 +238,61 @@ task automatic test_mcast_mixed();
   mcast_drain_report();
 endtask
 
-// A multicast queue that another port holds at the same priority is refused
-// and changes nothing, and copies still go to one queue per port
+// Multicast queue entries start disabled, so copies for them are dropped as
+// arrivals to a disabled queue. Enabling a queue that another port's enabled
+// entry holds at the same priority is refused and changes nothing, while a
+// disabled entry holds no queue. Copies then still go to one queue per port.
+always @(posedge clk)
+  if (rst_n && occ_adm_valid === 1'b1 && occ_adm.req.mcast && occ_adm.verdict.code == ADM_DROP_DISABLED)
+    mcast_disabled_drops++;
+
 task automatic test_mcast_mapping();
   int rdata;
   bit slverr;
   int queue_of[NUM_PORTS];
   longint releases[NUM_PORTS];
+  longint disabled_before;
+  longint value;
+  int drop_count;
+  int drop_count_after;
+  int unset_packets = 8;
+  int unset_prio = 2;
+  int shared_queue;
 
   require_mcast();
   enable_ports('1);
-  create_mcast_queues();
+
+  // Copies of entries never set, while queue 0 is live on the priority's class
+  phase = "entries after reset";
+  for (int port = 0; port < NUM_PORTS; port++)
+    for (int prio = 0; prio < NUM_CLASSES; prio++)
+      reg_expect(REG_MCAST_QUEUE + 32 * port + 4 * prio, 0, $sformatf("MCAST_QUEUE[%0d][%0d] after reset", port, prio));
+  create_queue(0, 0, unset_prio);
+  cmd_collect(0);
   create_groups(3);
+  reg_read(REG_DROP_COUNT, drop_count);
+  disabled_before = mcast_disabled_drops;
+  for (int index = 0; index < unset_packets; index++) offer(make_mcast_packet(1, index, unset_prio, 64));
+  wait_ingress_idle();
+  while (gm_outstanding() != 0) @(posedge clk);
+  wait_cycles(100);
+  if (gm_mcast_copies(0) != 0) tb_error($sformatf("%0d copies of unset entries were admitted", gm_mcast_copies(0)));
+  if (mcast_disabled_drops - disabled_before != NUM_PORTS * unset_packets)
+    tb_error($sformatf("%0d copies of %0d packets to 16 unset entries dropped as disabled, expected %0d",
+                       mcast_disabled_drops - disabled_before, unset_packets, NUM_PORTS * unset_packets));
+  reg_read(REG_DROP_COUNT, drop_count_after);
+  if (drop_count_after - drop_count != NUM_PORTS * unset_packets)
+    tb_error($sformatf("DROP_COUNT rose by %0d for %0d copies of unset entries", drop_count_after - drop_count,
+                       NUM_PORTS * unset_packets));
+  if (stats_built) begin
+    stats_read(0, 2, 1'b0, value);
+    if (value != 0) tb_error($sformatf("queue 0 counts %0d drops of copies of unset entries", value));
+  end
+  measured($sformatf("%0d packets to 16 unset entries: %0d copies admitted, %0d dropped as disabled, DROP_COUNT up by %0d",
+                     unset_packets, gm_mcast_copies(0), mcast_disabled_drops - disabled_before,
+                     drop_count_after - drop_count));
+
+  create_mcast_queues();
   for (int port = 0; port < NUM_PORTS; port++) queue_of[port] = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * port;
 
   phase = "refused mappings";
@@ -257,39 +301,60 @@ task automatic test_mcast_mapping();
     int other = (port + random_range(RNG_TEST, 1, NUM_PORTS - 1)) % NUM_PORTS;
     int prio = random_range(RNG_TEST, 0, NUM_CLASSES - 1);
     int taken = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * other + prio;
-    apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * port + 4 * prio, taken, 4'hF, rdata, slverr);
+    apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * port + 4 * prio, MCAST_QUEUE_EN | taken, 4'hF, rdata, slverr);
     if (!slverr) tb_error($sformatf("MCAST_QUEUE[%0d][%0d] took queue %0d of port %0d", port, prio, taken, other));
-    reg_expect(REG_MCAST_QUEUE + 32 * port + 4 * prio, MCAST_QUEUE_BASE % NUM_QUEUES + 8 * port + prio,
+    reg_expect(REG_MCAST_QUEUE + 32 * port + 4 * prio, MCAST_QUEUE_EN | (MCAST_QUEUE_BASE % NUM_QUEUES + 8 * port + prio),
                "a refused MCAST_QUEUE");
   end
 
   // The same queue at another priority, a port's own queue again, and a swap
   // through a free queue are all accepted
   phase = "accepted mappings";
-  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 1 + 4 * 2, queue_of[0], 4'hF, rdata, slverr);
+  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 1 + 4 * 2, MCAST_QUEUE_EN | queue_of[0], 4'hF, rdata, slverr);
   if (slverr) tb_error("the queue of port 0 at priority 0 was refused to port 1 at priority 2");
-  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 1 + 4 * 2, queue_of[1] + 2, 4'hF, rdata, slverr);
+  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 1 + 4 * 2, MCAST_QUEUE_EN | (queue_of[1] + 2), 4'hF, rdata, slverr);
   if (slverr) tb_error("port 1 could not take its own queue back");
-  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 3, queue_of[3], 4'hF, rdata, slverr);
+  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 3, MCAST_QUEUE_EN | queue_of[3], 4'hF, rdata, slverr);
   if (slverr) tb_error("a write of the queue an entry already holds was refused");
   set_mcast_queue(4, 0, 100);
   set_mcast_queue(5, 0, queue_of[4]);
   set_mcast_queue(4, 0, queue_of[5]);
-  reg_expect(REG_MCAST_QUEUE + 32 * 4, queue_of[5], "MCAST_QUEUE[4][0] after the swap");
-  reg_expect(REG_MCAST_QUEUE + 32 * 5, queue_of[4], "MCAST_QUEUE[5][0] after the swap");
+  reg_expect(REG_MCAST_QUEUE + 32 * 4, MCAST_QUEUE_EN | queue_of[5], "MCAST_QUEUE[4][0] after the swap");
+  reg_expect(REG_MCAST_QUEUE + 32 * 5, MCAST_QUEUE_EN | queue_of[4], "MCAST_QUEUE[5][0] after the swap");
   queue_of[4] = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * 5;
   queue_of[5] = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * 4;
 
-  // One copy per port of every packet to all 16 ports, each in its own queue
+  // A disabled entry is written whatever it names and holds no queue. Port 7
+  // gives its queue to port 8, and the queue of port 8 stays unused.
+  phase = "disabled entries";
+  shared_queue = queue_of[7];
+  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 7, queue_of[9], 4'hF, rdata, slverr);
+  if (slverr) tb_error("a disabled MCAST_QUEUE[7][0] naming the queue of port 9 was refused");
+  reg_expect(REG_MCAST_QUEUE + 32 * 7, queue_of[9], "MCAST_QUEUE[7][0] disabled");
+  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 8, MCAST_QUEUE_EN | shared_queue, 4'hF, rdata, slverr);
+  if (slverr) tb_error("port 8 could not enable the queue that port 7 disabled");
+  apb_transfer(1'b1, REG_MCAST_QUEUE + 32 * 7, MCAST_QUEUE_EN | shared_queue, 4'hF, rdata, slverr);
+  if (!slverr) tb_error("port 7 enabled the queue that port 8 holds");
+  reg_expect(REG_MCAST_QUEUE + 32 * 7, queue_of[9], "MCAST_QUEUE[7][0] after a refused write");
+  reg_expect(REG_MCAST_QUEUE + 32 * 8, MCAST_QUEUE_EN | shared_queue, "MCAST_QUEUE[8][0]");
+  queue_of[8] = shared_queue;
+  queue_of[7] = MCAST_QUEUE_BASE % NUM_QUEUES + 8 * 8;
+
+  // One copy per enabled port of every packet to all 16 ports, each in its
+  // own queue. Port 7 gets none, and its old queue now serves port 8.
   phase = "copies after the refusals";
   for (int port = 0; port < NUM_PORTS; port++) releases[port] = mcast_copies_done[queue_of[port]];
+  disabled_before = mcast_disabled_drops;
   for (int index = 0; index < 20; index++) offer(make_mcast_packet(1, index % NUM_PORTS, 0, 64));
   mcast_drain_report();
   for (int port = 0; port < NUM_PORTS; port++)
-    if (mcast_copies_done[queue_of[port]] - releases[port] != 20)
-      tb_error($sformatf("queue %0d of port %0d released %0d copies of 20", queue_of[port], port,
-                         mcast_copies_done[queue_of[port]] - releases[port]));
-  measured($sformatf("32 writes of a queue held by another port refused, 3 writes and a swap accepted, %0d copies of 20 packets to 16 ports in 16 queues",
+    if (mcast_copies_done[queue_of[port]] - releases[port] != (port == 7 ? 0 : 20))
+      tb_error($sformatf("queue %0d of port %0d released %0d copies of %0d", queue_of[port], port,
+                         mcast_copies_done[queue_of[port]] - releases[port], port == 7 ? 0 : 20));
+  if (mcast_disabled_drops - disabled_before != 20)
+    tb_error($sformatf("%0d copies for the disabled entry of port 7 dropped as disabled, expected 20",
+                       mcast_disabled_drops - disabled_before));
+  measured($sformatf("32 writes of a queue held by another port refused, 3 writes and a swap accepted, a disabled entry's queue enabled by another port and refused back, %0d copies of 20 packets to 15 ports in 15 queues",
                      gm_mcast_copies(0)));
 endtask
 

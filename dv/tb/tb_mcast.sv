@@ -30,6 +30,7 @@ module tb_mcast
   localparam int REG_HEADROOM = 'h0410;
   localparam int REG_POOL_SIZE = 'h0500;
   localparam int REG_MCAST_QUEUE = 'h0800;
+  localparam int MCAST_QUEUE_EN = 'h8000;
   localparam int REG_GROUP_INDEX = 'h0A00;
   localparam int REG_GROUP_MEMBERS = 'h0A04;
 
@@ -618,7 +619,7 @@ module tb_mcast
     mcast_queue_of[NUM_PORTS-1][1] = DEAD_QUEUE;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        reg_write(REG_MCAST_QUEUE + 32 * port + 4 * cls, mcast_queue_of[port][cls]);
+        reg_write(REG_MCAST_QUEUE + 32 * port + 4 * cls, MCAST_QUEUE_EN | mcast_queue_of[port][cls]);
       end
     end
 
@@ -660,8 +661,9 @@ module tb_mcast
   task automatic test_registers();
     int data;
     bit slverr;
-    reg_write(REG_MCAST_QUEUE, 'h111);
-    reg_write(REG_MCAST_QUEUE + 4, 'h222);
+    reg_expect(REG_MCAST_QUEUE + 32 * 15 + 4 * 7, 0, "MCAST_QUEUE[15][7] after reset");
+    reg_write(REG_MCAST_QUEUE, MCAST_QUEUE_EN | 'h111);
+    reg_write(REG_MCAST_QUEUE + 4, MCAST_QUEUE_EN | 'h222);
     reg_expect(REG_GROUP_INDEX, 0, "GROUP_INDEX after reset");
     reg_expect(REG_GROUP_MEMBERS, 0, "GROUP_MEMBERS of group 0 after reset");
     reg_write(REG_GROUP_INDEX, 'hFFFF_F3FF);
@@ -672,14 +674,30 @@ module tb_mcast
     reg_write(REG_GROUP_INDEX, 7);
     reg_expect(REG_GROUP_MEMBERS, 0, "GROUP_MEMBERS of group 7");
     reg_write(REG_MCAST_QUEUE + 32 * 3 + 4 * 6, 'hFFFF_FABC);
-    reg_expect(REG_MCAST_QUEUE + 32 * 3 + 4 * 6, 'hABC, "MCAST_QUEUE[3][6]");
+    reg_expect(REG_MCAST_QUEUE + 32 * 3 + 4 * 6, 'h8ABC, "MCAST_QUEUE[3][6]");
     reg_expect(REG_MCAST_QUEUE + 32 * 3 + 4 * 5, 0, "MCAST_QUEUE[3][5] after reset");
+
+    // Only enabled entries hold their queue against the other ports
+    apb(1'b1, REG_MCAST_QUEUE + 32 * 5, MCAST_QUEUE_EN | 'h111, data, slverr);
+    if (!slverr) error("MCAST_QUEUE[5][0] was enabled on the queue of MCAST_QUEUE[0][0]");
+    reg_expect(REG_MCAST_QUEUE + 32 * 5, 0, "MCAST_QUEUE[5][0] after a refused write");
+    reg_write(REG_MCAST_QUEUE + 32 * 5, 'h111);
+    reg_expect(REG_MCAST_QUEUE + 32 * 5, 'h111, "MCAST_QUEUE[5][0] written disabled");
+    reg_write(REG_MCAST_QUEUE + 32 * 5 + 4, MCAST_QUEUE_EN | 'h111);
+    reg_expect(REG_MCAST_QUEUE + 32 * 5 + 4, 'h8111, "MCAST_QUEUE[5][1]");
+    reg_write(REG_MCAST_QUEUE + 32 * 9 + 4 * 6, 'hABC);
+    reg_write(REG_MCAST_QUEUE + 32 * 3 + 4 * 6, 'h7ABC);
+    reg_expect(REG_MCAST_QUEUE + 32 * 3 + 4 * 6, 'hABC, "MCAST_QUEUE[3][6] disabled");
+    reg_write(REG_MCAST_QUEUE + 32 * 9 + 4 * 6, MCAST_QUEUE_EN | 'hABC);
+    apb(1'b1, REG_MCAST_QUEUE + 32 * 3 + 4 * 6, MCAST_QUEUE_EN | 'hABC, data, slverr);
+    if (!slverr) error("MCAST_QUEUE[3][6] took back the queue that MCAST_QUEUE[9][6] enabled");
+    reg_expect(REG_MCAST_QUEUE + 32 * 3 + 4 * 6, 'hABC, "MCAST_QUEUE[3][6] after a refused write");
     apb(1'b0, REG_GROUP_INDEX + 8, 0, data, slverr);
     if (!slverr || data != 0) error("read of an unmapped group window word did not fail");
     apb(1'b1, REG_GROUP_INDEX + 'h3C, 1, data, slverr);
     if (!slverr) error("write of an unmapped group window word did not fail");
-    reg_expect(REG_MCAST_QUEUE, 'h111, "MCAST_QUEUE[0][0]");
-    reg_expect(REG_MCAST_QUEUE + 4, 'h222, "MCAST_QUEUE[0][1]");
+    reg_expect(REG_MCAST_QUEUE, 'h8111, "MCAST_QUEUE[0][0]");
+    reg_expect(REG_MCAST_QUEUE + 4, 'h8222, "MCAST_QUEUE[0][1]");
     reg_write(REG_GROUP_INDEX, 'h3FF);
     reg_write(REG_GROUP_MEMBERS, 0);
   endtask

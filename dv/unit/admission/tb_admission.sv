@@ -57,6 +57,7 @@ module tb_admission
       .i_cfg          (cfg),
       .i_req_valid    (req_valid),
       .i_req          (req),
+      .i_req_unset    (1'b0),
       .o_req_ready    (req_ready),
       .o_verdict_valid(verdict_valid),
       .o_verdict      (verdict),

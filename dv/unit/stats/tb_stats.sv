@@ -27,6 +27,7 @@ module tb_stats
   stats_tx_t tx;
   logic      adm_valid;
   occ_adm_t  adm;
+  logic      adm_unset;
   logic      flush_valid;
   qid_t      flush_qid;
   logic      flush_ready;
@@ -46,6 +47,7 @@ module tb_stats
       .i_tx              (tx),
       .i_adm_valid       (adm_valid),
       .i_adm             (adm),
+      .i_adm_unset       (adm_unset),
       .i_flush_drop_valid(flush_valid),
       .i_flush_drop_qid  (flush_qid),
       .o_flush_drop_ready(flush_ready),
@@ -135,6 +137,7 @@ module tb_stats
     adm = occ_adm_t'({$urandom, $urandom});
     adm.req.qid = pick_queue();
     adm.verdict.code = adm_code_e'($urandom_range(0, 10));
+    adm_unset = $urandom_range(0, 19) == 0;
     if (carry_run) begin
       tx = '{qid: queue_set[0], length: len_t'(MTU_BYTES)};
       adm_valid = 1'b0;
@@ -155,8 +158,8 @@ module tb_stats
       count(int'(tx.qid), 0, 1);
       count(int'(tx.qid), 1, longint'(tx.length));
     end
-    if (adm_valid && !adm_admitted(adm.verdict.code)) count(int'(adm.req.qid), 2, 1);
-    if (adm_valid && adm.verdict.code == ADM_MARK) count(int'(adm.req.qid), 3, 1);
+    if (adm_valid && !adm_unset && !adm_admitted(adm.verdict.code)) count(int'(adm.req.qid), 2, 1);
+    if (adm_valid && !adm_unset && adm.verdict.code == ADM_MARK) count(int'(adm.req.qid), 3, 1);
     if (flush_valid && flush_ready) count(int'(flush_qid), 2, 1);
     if (flush_valid && !flush_ready) flush_waits++;
     flush_wait_run = flush_valid && !flush_ready ? flush_wait_run + 1 : 0;
@@ -360,6 +363,7 @@ module tb_stats
     flush_qid = '0;
     tx = '0;
     adm = '0;
+    adm_unset = 1'b0;
     win_valid = 1'b0;
     win_req = '0;
     foreach (total[queue, counter]) begin
