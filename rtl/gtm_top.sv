@@ -180,7 +180,9 @@ module gtm_top
   // Enqueue path
   logic adm_req_valid;
   adm_req_t adm_req;
+  logic adm_req_unset;
   logic adm_req_ready;
+  logic occ_adm_unset;
   logic pkt_req_valid;
   adm_req_t pkt_req;
   logic pkt_req_ready;
@@ -294,6 +296,7 @@ module gtm_top
         .o_pkt_ready      (pkt_req_ready),
         .o_adm_req_valid  (adm_req_valid),
         .o_adm_req        (adm_req),
+        .o_adm_req_unset  (adm_req_unset),
         .i_adm_req_ready  (adm_req_open),
         .o_copy_valid     (copy_valid),
         .o_copy           (copy),
@@ -311,6 +314,7 @@ module gtm_top
 
     assign adm_req_valid = pkt_req_valid;
     assign adm_req = pkt_req;
+    assign adm_req_unset = 1'b0;
     assign pkt_req_ready = adm_req_open;
     assign copy_valid = 1'b0;
     assign copy = '0;
@@ -382,6 +386,7 @@ module gtm_top
       .i_cfg(cfg),
       .i_req_valid(adm_req_valid && !stats_adm_hold),
       .i_req(adm_req),
+      .i_req_unset(adm_req_unset),
       .o_req_ready(adm_req_ready),
       .o_verdict_valid(adm_verdict_valid),
       .o_verdict(adm_verdict),
@@ -399,6 +404,7 @@ module gtm_top
       .o_wred_win_rsp(win_rsp[WIN_WRED]),
       .o_occ_adm_valid(o_occ_adm_valid),
       .o_occ_adm(o_occ_adm),
+      .o_occ_adm_unset(occ_adm_unset),
       .o_occ_rel_valid(o_occ_rel_valid),
       .o_occ_rel(o_occ_rel),
       .o_pg_desc(pg_desc),
@@ -638,6 +644,7 @@ module gtm_top
       .i_tx(stats_tx),
       .i_adm_valid(o_occ_adm_valid),
       .i_adm(o_occ_adm),
+      .i_adm_unset(occ_adm_unset),
       .i_flush_drop_valid(flush_drop_valid),
       .i_flush_drop_qid(flush_drop_qid),
       .o_flush_drop_ready(flush_drop_ready),
