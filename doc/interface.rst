@@ -785,8 +785,9 @@ high and changes nothing. A write with ``EN`` clear is always accepted and
 disables the entry, which then holds no queue. A write of the value that the
 entry already holds, or of a queue that another port holds at another
 priority, is accepted. Two ports swap their queues by disabling one entry
-first or through a free queue. Every
-group has no members after reset. The other words of the group window
+first or through a free queue.
+
+Every group has no members after reset. The other words of the group window
 (0x0A08 to 0x0A3C) complete with ``o_pslverr`` high and have no effect. A
 read of ``GROUP_MEMBERS`` can hold ``o_pready`` low for a few cycles more
 than other registers while packets are being replicated.
