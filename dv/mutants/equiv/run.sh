@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Prove one mutant row equivalent to the design with eqy
+# Prove one mutant row equivalent to the design with eqy or SymbiYosys
 #
 # usage: run.sh ID JOB [SIZE]
-#   JOB is an eqy job file beside this script, with @ROOT@, @MUTATED@ and
-#   @SIZE@ filled in here. The proof runs in build/equiv/ID, niced and on
-#   at most two cores. The exit status is eqy's own.
+#   JOB is an eqy job (.eqy) or a SymbiYosys job (.sby) beside this script,
+#   with @ROOT@, @MUTATED@ and @SIZE@ filled in here. The proof runs in
+#   build/equiv/ID, niced and on at most two cores. The exit status is the
+#   prover's own, which is 0 only when every part of the job passed.
 set -euo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -41,6 +42,11 @@ if cmp -s "$root/$file" "$mutated"; then
   exit 2
 fi
 
-sed -e "s|@ROOT@|$root|g" -e "s|@MUTATED@|$mutated|g" -e "s|@SIZE@|$size|g" "$job" >"$work/job.eqy"
+kind=${job##*.}
+sed -e "s|@ROOT@|$root|g" -e "s|@MUTATED@|$mutated|g" -e "s|@SIZE@|$size|g" "$job" >"$work/job.$kind"
 cd "$work"
-nice eqy -j 2 -f job.eqy -d "$work/eqy"
+case $kind in
+  eqy) nice eqy -j 2 -f job.eqy -d "$work/eqy" ;;
+  sby) nice sby -j 2 -f --prefix "$work/sby" job.sby ;;
+  *) echo "no prover for a .$kind job" >&2; exit 2 ;;
+esac
