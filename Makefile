@@ -65,10 +65,11 @@ VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
 SIM_CXX_OPT ?=
 sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
 
-# Testbench tops whose test sequence Verilator inlines into one process of
-# over a hundred thousand lines (about 500,000 in tb, 160,000 in
-# tb_admission): the files of that process compile at SEQUENCE_CXX_OPT (see
-# dv/sequence_opt.mk), the design's at OPT_FAST
+# Testbench tops whose test sequences Verilator inlines into processes of
+# many thousand lines (tb runs each test in a process of its own, about
+# 700,000 lines in all; tb_admission one process of 160,000): the files of
+# those processes compile at SEQUENCE_CXX_OPT (see dv/sequence_opt.mk), the
+# design's at OPT_FAST
 SEQUENCE_TOPS := tb tb_admission
 SEQUENCE_CXX_OPT ?= -O0
 sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),\

@@ -1,12 +1,11 @@
 # Read by the make of a Verilator model after the model's own makefile (the
 # Makefile passes it with -MAKEFLAGS for the top-level testbenches).
 #
-# Verilator inlines every task that a process calls, so the top-level
-# testbench's test sequence, all its tests with their helper tasks, becomes
-# one coroutine of about 500,000 lines of C++ in a file of its own. GCC took
-# about 25 minutes over that one function at Verilator's -Os, and takes about
-# two minutes of one core at -O0, while the sequence spends most of its time
-# waiting for clock edges. The files of the model that hold the testbench's
+# Verilator inlines every task that a process calls, so a test sequence with
+# its helper tasks becomes one coroutine of many thousand lines of C++. When
+# all the top-level tests shared one process, GCC took about 25 minutes over
+# that one function at Verilator's -Os. A sequence spends most of its time
+# waiting for clock edges, so little is lost at -O0. The files of the model that hold the testbench's
 # processes with timing compile at SEQUENCE_CXX_OPT; the other files, with
 # the design's evaluation, keep OPT_FAST.
 SEQUENCE_CXX_OPT ?= -O0

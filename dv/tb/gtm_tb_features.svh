@@ -287,27 +287,3 @@ task automatic egress_mark_check(int port, int seq);
   ecn_state.delete(key);
 endtask
 
-// Tests of this file's features
-task automatic run_feature_test();
-  case (test_name)
-    "mcast": test_mcast();
-    "mcast_rate": test_mcast_rate();
-    "mcast_mixed": test_mcast_mixed();
-    "mcast_mapping": test_mcast_mapping();
-    "flush_drops": test_flush_drops();
-    "mcast_exhaust": test_mcast_exhaust();
-    "mcast_xoff": test_mcast_xoff();
-    "wred": test_wred();
-    "stats": test_stats();
-    "cmds": test_cmds();
-    "move": test_move();
-    "cmds_random": test_cmds_random();
-    "mcast_flush": test_mcast_flush();
-    "mcast_cmds_random": test_mcast_cmds_random();
-    "mcast_reserve": test_mcast_reserve();
-    "flush_full": test_flush_full();
-    "move_edges": test_move_edges();
-    "cmds_edges": test_cmds_edges();
-    default: fail($sformatf("unknown test %s", test_name));
-  endcase
-endtask

@@ -1,6 +1,8 @@
 // Test sequences, the end-of-test checks and the test selection
 
 string test_name;
+bit sequence_go;
+bit sequence_taken;
 int seed;
 int packet_count;
 int active_queues[$];
@@ -628,23 +630,7 @@ initial begin
   @(reset_released);
   probe_units();
   phase = "test sequence";
-  case (test_name)
-    "smoke": test_smoke();
-    "random": test_random();
-    "b2b64": test_b2b64();
-    "rate200": test_rate200();
-    "malformed": test_malformed();
-    "exhaust": test_exhaust();
-    "reset": test_reset();
-    "strict": test_strict();
-    "fair_queues": test_fair(1'b0);
-    "fair_classes": test_fair(1'b1);
-    "pfc_stop", "pfc_resume", "pfc_lossless", "pfc_unstarted", "pfc_lossy", "pfc_reset", "shape_rates",
-        "shape_port", "shape_classes", "shape_idle", "shape_fair", "shape_commands", "shape_sparse", "shape_hot",
-        "shape_many", "shape_load", "shape_move", "shape_close", "shape_loop", "shape_lanes", "shape_beside",
-        "shape_set", "shape_wait_cmds", "shape_reset", "shape_flush", "shape_set_twice", "shape_voids":
-      run_flow_shaping_test(test_name);
-    default: run_feature_test();
-  endcase
-  finish_test();
+  sequence_go = 1'b1;
+  @(negedge clk);
+  if (!sequence_taken) fail($sformatf("unknown test %s", test_name));
 end

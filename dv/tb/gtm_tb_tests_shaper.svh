@@ -2107,37 +2107,3 @@ task automatic test_shape_reset();
                      queue_bytes[queues[0]] - unshaped_bytes[0], queue_bytes[queues[1]] - unshaped_bytes[1]));
 endtask
 
-task automatic run_flow_shaping_test(string name);
-  if (name.substr(0, 5) == "shape_") gm_shape_built(1);
-  case (name)
-    "pfc_stop": test_pfc_stop();
-    "pfc_resume": test_pfc_resume();
-    "pfc_lossless": test_pfc_lossless();
-    "pfc_unstarted": test_pfc_unstarted();
-    "pfc_lossy": test_pfc_lossy();
-    "pfc_reset": test_pfc_reset();
-    "shape_rates": test_shape_rates();
-    "shape_sparse": test_shape_sparse();
-    "shape_hot": test_shape_hot();
-    "shape_many": test_shape_many();
-    "shape_load": test_shape_load();
-    "shape_move": test_shape_move();
-    "shape_flush": test_shape_flush();
-    "shape_port": test_shape_port();
-    "shape_classes": test_shape_classes();
-    "shape_close": test_shape_close();
-    "shape_idle": test_shape_idle();
-    "shape_fair": test_shape_fair();
-    "shape_commands": test_shape_commands();
-    "shape_loop": test_shape_loop();
-    "shape_lanes": test_shape_lanes();
-    "shape_beside": test_shape_beside();
-    "shape_set": test_shape_set();
-    "shape_wait_cmds": test_shape_wait_cmds();
-    "shape_reset": test_shape_reset();
-    "shape_set_twice": test_shape_set_twice();
-    "shape_voids": test_shape_voids();
-    default: fail($sformatf("unknown test %s", name));
-  endcase
-  gm_pfc_report();
-endtask

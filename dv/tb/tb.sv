@@ -226,5 +226,6 @@ module tb
 `include "gtm_tb_tests_wred.svh"
 `include "gtm_tb_tests_cmds.svh"
 `include "gtm_tb_cover.svh"
+`include "gtm_tb_select.svh"
 
 endmodule
