@@ -72,9 +72,12 @@ sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW
 # design's at OPT_FAST
 SEQUENCE_TOPS := tb tb_admission
 SEQUENCE_CXX_OPT ?= -O0
-# Verilator would otherwise join the files into as many groups as build jobs,
-# and a group that holds a sequence compiles at OPT_FAST.
-sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),--output-groups 0 \
+# The files go into eight compile groups whatever the number of build jobs,
+# so the cache serves every machine. A group that holds a sequence compiles
+# at OPT_FAST, which for tb, its sequences split by test, cost 1,571 s of one
+# core on a loaded machine, against 1,722 s with each file compiled on its
+# own and the sequences at -O0.
+sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),--output-groups 8 \
   -MAKEFLAGS "-f $(abspath dv/sequence_opt.mk) SEQUENCE_CXX_OPT=$(SEQUENCE_CXX_OPT)")
 
 # Compiler cache of the models' C++, used when ccache is installed (.ci/run
