@@ -805,13 +805,10 @@ module tb_mcast
     wait_idle();
   endtask
 
-  initial begin
+  // Start of every test: counts, reset and watchdog
+  task automatic start();
     int seed;
-    int packet_count;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    if (!$value$plusargs("packets=%d", packet_count)) packet_count = 2000;
-
     errors = 0;
     cycle = 0;
     next_seq = 0;
@@ -830,50 +827,96 @@ module tb_mcast
     fork
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
-        $display("TEST FAILED: watchdog: %0d packets sent, %0d waiting to be sent, %0d requests expected, %0d copies received",
-                 next_seq, send_queue.size(), expect_reqs.size(), copies_received);
+        $display(
+            "TEST FAILED: watchdog: %0d packets sent, %0d waiting to be sent, %0d requests expected, %0d copies received",
+            next_seq, send_queue.size(), expect_reqs.size(), copies_received);
         $finish;
       end
     join_none
+  endtask
 
-    case (test_name)
-      "registers": begin
-        test_registers();
-      end
-      "flush_busy": begin
-        setup(1'b0);
-        test_flush(packet_count);
-        $display("MEASURED mcast_flush_busy: %0d copies flushed, %0d received, %0d shared releases",
-                 copies_flushed, copies_received, rel_shared_only);
-        if (copies_flushed == 0) error("no copy was flushed");
-        check_idle();
-      end
-      "exhaust": begin
-        setup(1'b1);
-        test_exhaust(packet_count);
-        $display("MEASURED mcast_exhaust: %0d copies admitted, %0d dropped (%0d buffer, %0d pool, %0d queue, %0d descriptors), %0d dropped after an earlier copy of their packet was admitted, %0d lossless drops",
-                 copies_admitted, verdict_drops, adm_code_count[ADM_DROP_BUFFER], adm_code_count[ADM_DROP_POOL],
-                 adm_code_count[ADM_DROP_QUEUE], adm_code_count[ADM_DROP_DESC], mid_replication_drops, lossless_drops);
-        if (lossless_drops != 0) error($sformatf("%0d lossless copies dropped", lossless_drops));
-        if (adm_code_count[ADM_DROP_POOL] == 0 || adm_code_count[ADM_DROP_DESC] == 0)
-          error("the lossy pool or the descriptors never ran out");
-        if (mid_replication_drops == 0) error("no copy was dropped after an earlier copy of its packet was admitted");
-        check_idle();
-      end
-      default: begin
-        setup(1'b0);
-        test_random(packet_count);
-        $display("MEASURED mcast_random: %0d packets, %0d copies admitted, %0d received, %0d dropped, %0d empty group, %0d malformed",
-                 next_seq, copies_admitted, copies_received, verdict_drops, empty_group_drops, malformed_sent);
-        if (empty_group_drops == 0 || copies_received == 0) error("no empty group or no copy received");
-        check_idle();
-      end
-    endcase
-
+  task automatic end_test();
     $display("MEASURED mcast_%s: %0d cycles", test_name, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
+  endtask
+
+  // Test selection
+  function automatic string chosen_test();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "random";
+    return name;
+  endfunction
+
+  function automatic int packet_count();
+    int count;
+    if (!$value$plusargs("packets=%d", count)) count = 2000;
+    return count;
+  endfunction
+
+  // One process per test, because Verilator inlines every task that a process
+  // calls and one process holding all of them compiled for minutes
+  initial begin
+    if (chosen_test() == "registers") begin
+      test_name = chosen_test();
+      start();
+      test_registers();
+      end_test();
+    end
+  end
+
+  initial begin
+    if (chosen_test() == "flush_busy") begin
+      test_name = chosen_test();
+      start();
+      setup(1'b0);
+      test_flush(packet_count());
+      $display("MEASURED mcast_flush_busy: %0d copies flushed, %0d received, %0d shared releases",
+               copies_flushed, copies_received, rel_shared_only);
+      if (copies_flushed == 0) error("no copy was flushed");
+      check_idle();
+      end_test();
+    end
+  end
+
+  initial begin
+    if (chosen_test() == "exhaust") begin
+      test_name = chosen_test();
+      start();
+      setup(1'b1);
+      test_exhaust(packet_count());
+      $display(
+          "MEASURED mcast_exhaust: %0d copies admitted, %0d dropped (%0d buffer, %0d pool, %0d queue, %0d descriptors), %0d dropped after an earlier copy of their packet was admitted, %0d lossless drops",
+          copies_admitted, verdict_drops, adm_code_count[ADM_DROP_BUFFER],
+          adm_code_count[ADM_DROP_POOL], adm_code_count[ADM_DROP_QUEUE],
+          adm_code_count[ADM_DROP_DESC], mid_replication_drops, lossless_drops);
+      if (lossless_drops != 0) error($sformatf("%0d lossless copies dropped", lossless_drops));
+      if (adm_code_count[ADM_DROP_POOL] == 0 || adm_code_count[ADM_DROP_DESC] == 0)
+        error("the lossy pool or the descriptors never ran out");
+      if (mid_replication_drops == 0)
+        error("no copy was dropped after an earlier copy of its packet was admitted");
+      check_idle();
+      end_test();
+    end
+  end
+
+  // Any other name runs the random test
+  initial begin
+    if (!(chosen_test() inside {"registers", "flush_busy", "exhaust"})) begin
+      test_name = chosen_test();
+      start();
+      setup(1'b0);
+      test_random(packet_count());
+      $display(
+          "MEASURED mcast_random: %0d packets, %0d copies admitted, %0d received, %0d dropped, %0d empty group, %0d malformed",
+          next_seq, copies_admitted, copies_received, verdict_drops, empty_group_drops,
+          malformed_sent);
+      if (empty_group_drops == 0 || copies_received == 0)
+        error("no empty group or no copy received");
+      check_idle();
+      end_test();
+    end
   end
 
 endmodule
