@@ -61,6 +61,12 @@ VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
 
+# Verilator's -j also sets the number of compile groups, and one group makes a
+# mutant recompile the whole model, which the compiler cache cannot save. The
+# groups are therefore fixed, whatever JOBS is (none at 0, -j's when empty).
+VERILATOR_GROUPS ?= 0
+group_flags = $(if $(VERILATOR_GROUPS),--output-groups $(VERILATOR_GROUPS))
+
 # Optimization of the model's C++ (Verilator's own when empty)
 SIM_CXX_OPT ?=
 sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
@@ -106,7 +112,7 @@ $(VERILATOR_DIR)/%/status: FORCE
 	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(objcache_flags) \
 	    $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
 	    --top-module $($(BENCH_TEST_$*)_TOP) \
-	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
+	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) $(group_flags) \
 	) >$(@D)/build.log 2>&1; echo $$? >$@; }; } 2>$(@D)/build.time
 
 $(RESULTS)/test.%.verilator: $$(VERILATOR_DIR)/$$(BENCH_$$*)/status
@@ -166,7 +172,7 @@ $(COVERAGE_DIR)/%/status: FORCE
 	    -MAKEFLAGS "OPT_FAST=$(COVERAGE_CXX_OPT) OPT_SLOW=$(COVERAGE_CXX_OPT) OPT_GLOBAL=$(COVERAGE_CXX_OPT)" \
 	    --top-module $($(BENCH_TEST_$*)_TOP) -f $($(BENCH_TEST_$*)_FILES) \
 	    $(foreach source,$($(BENCH_TEST_$*)_C),$(abspath $(@D)/dpi/$(notdir $(source:.c=.o)))) \
-	    --Mdir $(@D) -o sim -j $(JOBS) \
+	    --Mdir $(@D) -o sim -j $(JOBS) $(group_flags) \
 	) >$(@D)/build.log 2>&1; echo $$? >$@; }; } 2>$(@D)/build.time
 
 $(RESULTS)/coverage.%: $$(COVERAGE_DIR)/$$(BENCH_$$*)/status
