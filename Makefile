@@ -64,6 +64,7 @@ VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
 # Verilator's -j also sets the number of compile groups, and one group makes a
 # mutant recompile the whole model, which the compiler cache cannot save. The
 # groups are therefore fixed, whatever JOBS is (none at 0, -j's when empty).
+# The SEQUENCE_TOPS below keep none, as their flags come later.
 VERILATOR_GROUPS ?= 0
 group_flags = $(if $(VERILATOR_GROUPS),--output-groups $(VERILATOR_GROUPS))
 
@@ -112,10 +113,10 @@ $(VERILATOR_DIR)/%/status: FORCE
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
 	  done; \
-	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(objcache_flags) \
+	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(objcache_flags) $(group_flags) \
 	    $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
 	    --top-module $($(BENCH_TEST_$*)_TOP) \
-	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) $(group_flags) \
+	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
 	) >$(@D)/build.log 2>&1; echo $$? >$@; }; } 2>$(@D)/build.time
 
 $(RESULTS)/test.%.verilator: $$(VERILATOR_DIR)/$$(BENCH_$$*)/status
