@@ -710,17 +710,40 @@ module tb_admission
     end
   endtask
 
-  task automatic step();
-    @(negedge clk);
-    cycle++;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $finish;
+  // Per-cycle checks and drive, in a process of their own. Verilator inlines
+  // a task at every call, and the sequence calls step() from many places.
+  // A step asked for at a falling edge waits for the next one, as a wait for
+  // the edge would.
+  bit step_wanted;
+  time step_asked;
+  event step_done;
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    step_wanted = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (step_wanted && $time > step_asked) begin
+        cycle++;
+        if (cycle > WATCHDOG_CYCLES) begin
+          $display("TEST FAILED: watchdog after %0d cycles", cycle);
+          $finish;
+        end
+        check_events();
+        drive_inputs();
+        #1;
+        record_handshakes();
+        step_wanted = 1'b0;
+        ->step_done;
+      end
     end
-    check_events();
-    drive_inputs();
-    #1;
-    record_handshakes();
+  end
+
+  task automatic step();
+    step_wanted = 1'b1;
+    step_asked  = $time;
+    @(step_done);
   endtask
 
   // Stop requests, give every packet back and wait for the events to drain
