@@ -64,7 +64,8 @@ VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
 # Verilator's -j also sets the number of compile groups, and one group makes a
 # mutant recompile the whole model, which the compiler cache cannot save. The
 # groups are therefore fixed, whatever JOBS is (none at 0, -j's when empty).
-# The SEQUENCE_TOPS below keep none, as their flags come later.
+# The SEQUENCE_TOPS below keep none, as their flags come later. The coverage
+# models build no mutant and keep -j's groups, which compile faster.
 VERILATOR_GROUPS ?= 0
 group_flags = $(if $(VERILATOR_GROUPS),--output-groups $(VERILATOR_GROUPS))
 
@@ -176,7 +177,7 @@ $(COVERAGE_DIR)/%/status: FORCE
 	    -MAKEFLAGS "OPT_FAST=$(COVERAGE_CXX_OPT) OPT_SLOW=$(COVERAGE_CXX_OPT) OPT_GLOBAL=$(COVERAGE_CXX_OPT)" \
 	    --top-module $($(BENCH_TEST_$*)_TOP) -f $($(BENCH_TEST_$*)_FILES) \
 	    $(foreach source,$($(BENCH_TEST_$*)_C),$(abspath $(@D)/dpi/$(notdir $(source:.c=.o)))) \
-	    --Mdir $(@D) -o sim -j $(JOBS) $(group_flags) \
+	    --Mdir $(@D) -o sim -j $(JOBS) \
 	) >$(@D)/build.log 2>&1; echo $$? >$@; }; } 2>$(@D)/build.time
 
 $(RESULTS)/coverage.%: $$(COVERAGE_DIR)/$$(BENCH_$$*)/status
