@@ -75,10 +75,9 @@ sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW
 
 # Testbench tops whose test sequences Verilator inlines into processes of
 # many thousand lines (tb runs each test in a process of its own, about
-# 700,000 lines in all; tb_admission one process of 160,000): the files of
-# those processes compile at SEQUENCE_CXX_OPT (see dv/sequence_opt.mk), the
-# design's at OPT_FAST
-SEQUENCE_TOPS := tb tb_admission
+# 700,000 lines in all): the files of those processes compile at
+# SEQUENCE_CXX_OPT (see dv/sequence_opt.mk), the design's at OPT_FAST
+SEQUENCE_TOPS := tb
 SEQUENCE_CXX_OPT ?= -O0
 # Verilator would otherwise join the files into as many groups as build jobs,
 # and a group that holds a sequence compiles at OPT_FAST.
