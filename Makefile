@@ -61,16 +61,23 @@ VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
 
+# Verilator's -j also sets the number of compile groups, and one group makes a
+# mutant recompile the whole model, which the compiler cache cannot save. The
+# groups are therefore fixed, whatever JOBS is (none at 0, -j's when empty).
+# The SEQUENCE_TOPS below keep none, as their flags come later. The coverage
+# models build no mutant and keep -j's groups, which compile faster.
+VERILATOR_GROUPS ?= 0
+group_flags = $(if $(VERILATOR_GROUPS),--output-groups $(VERILATOR_GROUPS))
+
 # Optimization of the model's C++ (Verilator's own when empty)
 SIM_CXX_OPT ?=
 sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
 
 # Testbench tops whose test sequences Verilator inlines into processes of
 # many thousand lines (tb runs each test in a process of its own, about
-# 700,000 lines in all; tb_admission one process of 160,000): the files of
-# those processes compile at SEQUENCE_CXX_OPT (see dv/sequence_opt.mk), the
-# design's at OPT_FAST
-SEQUENCE_TOPS := tb tb_admission
+# 700,000 lines in all): the files of those processes compile at
+# SEQUENCE_CXX_OPT (see dv/sequence_opt.mk), the design's at OPT_FAST
+SEQUENCE_TOPS := tb
 SEQUENCE_CXX_OPT ?= -O0
 # The files go into eight compile groups whatever the number of build jobs,
 # so the cache serves every machine. A group that holds a sequence compiles
@@ -109,7 +116,7 @@ $(VERILATOR_DIR)/%/status: FORCE
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
 	  done; \
-	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(objcache_flags) \
+	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(objcache_flags) $(group_flags) \
 	    $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
 	    --top-module $($(BENCH_TEST_$*)_TOP) \
 	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
