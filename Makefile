@@ -64,28 +64,20 @@ VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
 # Verilator's -j also sets the number of compile groups, and one group makes a
 # mutant recompile the whole model, which the compiler cache cannot save. The
 # groups are therefore fixed, whatever JOBS is (none at 0, -j's when empty).
-# The SEQUENCE_TOPS below keep none, as their flags come later. The coverage
-# models build no mutant and keep -j's groups, which compile faster.
+# The coverage models build no mutant and keep -j's groups, which compile
+# faster.
 VERILATOR_GROUPS ?= 0
-group_flags = $(if $(VERILATOR_GROUPS),--output-groups $(VERILATOR_GROUPS))
+
+# The top-level testbench runs each test in a process of its own, about
+# 700,000 lines of C++ in all, and goes into eight groups: that cost 1,571 s
+# of one core on a loaded machine, against 1,722 s with each file compiled on
+# its own and the sequences at -O0.
+GROUPED_TOPS := tb
+group_flags = --output-groups $(if $(filter $(GROUPED_TOPS),$(1)),8,$(VERILATOR_GROUPS))
 
 # Optimization of the model's C++ (Verilator's own when empty)
 SIM_CXX_OPT ?=
 sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
-
-# Testbench tops whose test sequences Verilator inlines into processes of
-# many thousand lines (tb runs each test in a process of its own, about
-# 700,000 lines in all): the files of those processes compile at
-# SEQUENCE_CXX_OPT (see dv/sequence_opt.mk), the design's at OPT_FAST
-SEQUENCE_TOPS := tb
-SEQUENCE_CXX_OPT ?= -O0
-# The files go into eight compile groups whatever the number of build jobs,
-# so the cache serves every machine. A group that holds a sequence compiles
-# at OPT_FAST, which for tb, its sequences split by test, cost 1,571 s of one
-# core on a loaded machine, against 1,722 s with each file compiled on its
-# own and the sequences at -O0.
-sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),--output-groups 8 \
-  -MAKEFLAGS "-f $(abspath dv/sequence_opt.mk) SEQUENCE_CXX_OPT=$(SEQUENCE_CXX_OPT)")
 
 # Compiler cache of the models' C++, used when ccache is installed (.ci/run
 # installs it where it can). Every model compiles the same Verilator runtime
@@ -116,8 +108,8 @@ $(VERILATOR_DIR)/%/status: FORCE
 	    $(CC) $(DPI_CFLAGS) -c $$source -o $$object.new || exit; \
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
 	  done; \
-	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(objcache_flags) $(group_flags) \
-	    $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
+	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(objcache_flags) \
+	    $(call group_flags,$($(BENCH_TEST_$*)_TOP)) \
 	    --top-module $($(BENCH_TEST_$*)_TOP) \
 	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
 	) >$(@D)/build.log 2>&1; echo $$? >$@; }; } 2>$(@D)/build.time
