@@ -61,21 +61,23 @@ VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
 
+# Verilator's -j also sets the number of compile groups, and one group makes a
+# mutant recompile the whole model, which the compiler cache cannot save. The
+# groups are therefore fixed, whatever JOBS is (none at 0, -j's when empty).
+# The coverage models build no mutant and keep -j's groups, which compile
+# faster.
+VERILATOR_GROUPS ?= 0
+
+# The top-level testbench runs each test in a process of its own, about
+# 700,000 lines of C++ in all, and goes into eight groups: that cost 1,571 s
+# of one core on a loaded machine, against 1,722 s with each file compiled on
+# its own and the sequences at -O0.
+GROUPED_TOPS := tb
+group_flags = --output-groups $(if $(filter $(GROUPED_TOPS),$(1)),8,$(VERILATOR_GROUPS))
+
 # Optimization of the model's C++ (Verilator's own when empty)
 SIM_CXX_OPT ?=
 sim_cxx_flags = $(if $(SIM_CXX_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT)")
-
-# Testbench tops whose test sequences Verilator inlines into processes of
-# many thousand lines (tb runs each test in a process of its own, about
-# 700,000 lines in all; tb_admission one process of 160,000): the files of
-# those processes compile at SEQUENCE_CXX_OPT (see dv/sequence_opt.mk), the
-# design's at OPT_FAST
-SEQUENCE_TOPS := tb tb_admission
-SEQUENCE_CXX_OPT ?= -O0
-# Verilator would otherwise join the files into as many groups as build jobs,
-# and a group that holds a sequence compiles at OPT_FAST.
-sequence_flags = $(if $(filter $(SEQUENCE_TOPS),$(1)),--output-groups 0 \
-  -MAKEFLAGS "-f $(abspath dv/sequence_opt.mk) SEQUENCE_CXX_OPT=$(SEQUENCE_CXX_OPT)")
 
 # Compiler cache of the models' C++, used when ccache is installed (.ci/run
 # installs it where it can). Every model compiles the same Verilator runtime
@@ -107,7 +109,7 @@ $(VERILATOR_DIR)/%/status: FORCE
 	    cmp -s $$object.new $$object || { mv $$object.new $$object; rm -f $(@D)/sim; }; \
 	  done; \
 	  verilator $(VERILATOR_SIM_FLAGS) $(sim_cxx_flags) $(objcache_flags) \
-	    $(call sequence_flags,$($(BENCH_TEST_$*)_TOP)) \
+	    $(call group_flags,$($(BENCH_TEST_$*)_TOP)) \
 	    --top-module $($(BENCH_TEST_$*)_TOP) \
 	    -f $($(BENCH_TEST_$*)_FILES) $(call bench_objects,$*) --Mdir $(@D) -o sim -j $(JOBS) \
 	) >$(@D)/build.log 2>&1; echo $$? >$@; }; } 2>$(@D)/build.time
