@@ -817,8 +817,11 @@ int gm_adm(long long cycle, long long adm)
   if (verdict == gm.expected) {
     if (!chosen_live && gm_cmds_delete_free(qid))
       gm_cmds_dead_seen(qid);
-    if (chosen_live && (verdict >> 1) != ADM_DROP_DISABLED)
+    if (chosen_live && (verdict >> 1) != ADM_DROP_DISABLED) {
+      if (gm_cmds_dead(qid))
+        gm_cmds_live_after_dead(qid);
       queue->live_seen = 1;
+    }
     queue->profile = chosen_profile;
   } else {
     gm.mismatches++;
@@ -1401,8 +1404,11 @@ void gmc_live_chosen(int qid, int live, int code)
     return;
   if (!live && gm_cmds_delete_free(qid))
     gm_cmds_dead_seen(qid);
-  if (live && code != ADM_DROP_DISABLED)
+  if (live && code != ADM_DROP_DISABLED) {
+    if (gm_cmds_dead(qid))
+      gm_cmds_live_after_dead(qid);
     gm.queues[qid].live_seen = 1;
+  }
 }
 
 int gmc_decide(int qid, int iport, int prio, int cells, int ecn, int later_copy)

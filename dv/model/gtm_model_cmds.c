@@ -25,6 +25,7 @@ struct history {
   int capacity;
   int touched;
   int dead_seen;
+  int revived;
 };
 
 static struct {
@@ -52,6 +53,7 @@ void gm_feat_reset(long long cycle)
     ft.queues[qid].count = 0;
     ft.queues[qid].touched = 0;
     ft.queues[qid].dead_seen = 0;
+    ft.queues[qid].revived = 0;
   }
   memset(ft.port_enabled, 0, sizeof ft.port_enabled);
   gm_wred_reset();
@@ -120,10 +122,12 @@ void gm_cmds_pushed(long long cycle, int opcode, int qid, int port, int cls)
   step->cls = cls;
   step->push = cycle;
   step->end = PENDING;
-  if (opcode == OP_CREATE)
+  if (opcode == OP_CREATE) {
     history->dead_seen = 0;
-  else
+    history->revived = 0;
+  } else {
     history->touched = 1;
+  }
 }
 
 void gm_cmds_completed(long long cycle, int opcode, int qid)
@@ -136,8 +140,10 @@ void gm_cmds_completed(long long cycle, int opcode, int qid)
       history->steps[index].end = cycle;
       break;
     }
-  if (opcode == OP_DELETE)
+  if (opcode == OP_DELETE) {
     history->dead_seen = 0;
+    history->revived = 0;
+  }
 }
 
 /* A command that the block refused, although the model expected it to pass,
@@ -173,12 +179,37 @@ int gm_cmds_delete_free(int qid)
 
 int gm_cmds_dead(int qid)
 {
-  return ft.queues[qid & (QUEUES - 1)].dead_seen;
+  const struct history *history = &ft.queues[qid & (QUEUES - 1)];
+
+  return history->dead_seen && !history->revived;
 }
 
 void gm_cmds_dead_seen(int qid)
 {
   ft.queues[qid & (QUEUES - 1)].dead_seen = 1;
+}
+
+/* A queue seen live after its delete was seen dead. With a create pushed
+   behind the delete, the block has finished the delete and run the create
+   before software read either completion, so the queue stays live. With
+   only a create ahead of the delete, the disabled drop came before that
+   create, so the delete has yet to make the queue not live. */
+void gm_cmds_live_after_dead(int qid)
+{
+  struct history *history = &ft.queues[qid & (QUEUES - 1)];
+  int index, deleting = 0;
+
+  for (index = 0; index < history->count; index++) {
+    const struct step *step = &history->steps[index];
+
+    if (step->opcode == OP_DELETE && step->end == PENDING)
+      deleting = 1;
+    else if (step->opcode == OP_CREATE && step->end == PENDING && deleting) {
+      history->revived = 1;
+      return;
+    }
+  }
+  history->dead_seen = 0;
 }
 
 int gm_cmds_touched(int qid)

@@ -80,6 +80,7 @@ void gm_cmds_cancel(int opcode, int qid);
 int gm_cmds_delete_free(int qid);
 int gm_cmds_dead(int qid);
 void gm_cmds_dead_seen(int qid);
+void gm_cmds_live_after_dead(int qid);
 int gm_cmds_touched(int qid);
 unsigned gm_cmds_ports(int qid, long long sent);
 int gm_cmds_may_overtake(int qid, long long older_sent, long long newer_sent, int port);

@@ -94,6 +94,42 @@ int gm_selftest(void)
   errors = gm_errors();
   expect(create(600, 0, 0, 1000, 0, 9) != 0 && gm_errors() > errors, "queue 600 must be BAD_QUEUE");
 
+  /* A create pushed behind a delete runs once the delete is done */
+  gm_init(QUEUES, CELLS);
+  gm_cmds_build(1);
+  create(20, 1, 0, 1000, 0, 1);
+  write_reg(0x80, 20);
+  write_reg(0x90, 3 | 2 << 8);
+  write_reg(0x80, 20 | 1 << 16);
+  write_reg(0x84, 1000);
+  write_reg(0x90, 1 | 3 << 8);
+  expect(packet(20, 0, 0, 100, 2, 0), "disabled once the delete runs");
+  expect(packet(20, 0, 0, 100, 0, 0), "admit once the create behind the delete runs");
+  gm_rel(now++, rel_record(20, 0, 0, 1, 0));
+  expect(packet(20, 0, 0, 100, 0, 0), "admit after the create behind the delete");
+  gm_rel(now++, rel_record(20, 0, 0, 1, 0));
+  expect(!packet(20, 0, 0, 100, 2, 0), "disabled refused after the create behind the delete");
+  expect(gm_cmd_cpl(now++, (int)(0x80000000u | 2u << 16 | 3u << 8)) == 0, "delete completes OK");
+  expect(gm_cmd_cpl(now++, (int)(0x80000000u | 3u << 16 | 1u << 8)) == 0, "create completes OK");
+
+  /* A create pushed ahead of a delete */
+  gm_init(QUEUES, CELLS);
+  write_reg(0x80, 21 | 1 << 16);
+  write_reg(0x84, 1000);
+  write_reg(0x90, 1 | 4 << 8);
+  write_reg(0x80, 21);
+  write_reg(0x90, 3 | 5 << 8);
+  expect(packet(21, 0, 0, 100, 2, 0), "disabled before the create ahead of the delete");
+  expect(packet(21, 0, 0, 100, 0, 0), "admit once that create runs");
+  gm_rel(now++, rel_record(21, 0, 0, 1, 0));
+  expect(packet(21, 0, 0, 100, 0, 0), "admit until the delete starts");
+  gm_rel(now++, rel_record(21, 0, 0, 1, 0));
+  expect(packet(21, 0, 0, 100, 2, 0), "disabled once the delete starts");
+  expect(!packet(21, 0, 0, 100, 0, 0), "admit refused once the delete was seen");
+  expect(gm_cmd_cpl(now++, (int)(0x80000000u | 4u << 16 | 1u << 8)) == 0, "create completes OK");
+  expect(gm_cmd_cpl(now++, (int)(0x80000000u | 5u << 16 | 3u << 8)) == 0, "delete completes OK");
+  gm_cmds_build(0);
+
   /* Drop counting, each packet once */
   gm_init(QUEUES, CELLS);
   gm_pkt_sent(now++, next_seq++, tuser(9, 0, 0, 0), 1);
