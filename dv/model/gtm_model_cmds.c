@@ -208,7 +208,8 @@ unsigned gm_cmds_ports(int qid, long long sent)
   return ports;
 }
 
-/* The older packet can have been dequeued to another node before a move. A
+/* The older packet can have been dequeued to another node before a move, or
+   before a delete of a queue that was then created again on another node. A
    node of the same port and another class counts too, as the egress keeps
    each class's packets apart. The newer one may have been sent before the
    move too, since it takes the new node whenever it is dequeued after it,
@@ -223,8 +224,8 @@ int gm_cmds_may_overtake(int qid, long long older_sent, long long newer_sent, in
   for (index = 0; index < history->count; index++) {
     const struct step *step = &history->steps[index];
 
-    if (step->opcode == OP_MOVE && older_sent <= step->end &&
-        (step->port != node_port || step->cls != node_class))
+    if ((step->opcode == OP_MOVE || (step->opcode == OP_CREATE && node_port >= 0)) &&
+        older_sent <= step->end && (step->port != node_port || step->cls != node_class))
       return 1;
     if (step->opcode == OP_CREATE || step->opcode == OP_MOVE) {
       node_port = step->port;
