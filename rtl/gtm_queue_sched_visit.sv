@@ -53,6 +53,10 @@ module gtm_queue_sched_visit
   localparam int COUNT_W = $clog2(NUM_QUEUES + 1);
   localparam int VISIT_PERIOD = 16;
   localparam int VISIT_GAP_W = $clog2(VISIT_PERIOD);
+  localparam int VISIT_GROUP_SIZE = 16;
+  localparam int VISIT_GROUPS = NUM_NODES / VISIT_GROUP_SIZE;
+  localparam int VISIT_GROUP_W = $clog2(VISIT_GROUPS);
+  localparam int VISIT_MEMBER_W = $clog2(VISIT_GROUP_SIZE);
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -64,33 +68,37 @@ module gtm_queue_sched_visit
     node_t  node;
   } moved_event_t;
 
-  qaddr_t                         qcfg_in_addr;
-  node_t                          qcfg_in_node;
-  qaddr_t                         upd_addr;
-  logic                           move_member;
-  logic         [ NUM_QUEUES-1:0] moved_r;
-  logic         [ NUM_QUEUES-1:0] moved_nxt;
-  count_t                         moved_count_r   [NUM_NODES];
-  count_t                         moved_count_nxt [NUM_NODES];
-  logic         [  NUM_NODES-1:0] moved_held_r;
-  moved_event_t                   moved_set_r;
-  moved_event_t                   moved_mark_r;
-  moved_event_t                   moved_clear_r;
-  logic                           move_set;
-  logic                           act_moved;
-  logic                           qcfg_moved;
-  logic                           upd_moved;
-  logic                           migrate_valid_r;
-  qid_t                           migrate_qid_r;
-  logic         [VISIT_GAP_W-1:0] visit_gap_r;
-  logic                           visit_want;
-  node_t                          visit_want_node;
-  logic                           visit_hold_r;
-  node_t                          visit_node_r;
-  logic                           upd_evict;
-  logic                           evict_mark;
-  logic                           evict_valid_r;
-  qid_t                           evict_qid_r;
+  qaddr_t                            qcfg_in_addr;
+  node_t                             qcfg_in_node;
+  qaddr_t                            upd_addr;
+  logic                              move_member;
+  logic         [    NUM_QUEUES-1:0] moved_r;
+  logic         [    NUM_QUEUES-1:0] moved_nxt;
+  count_t                            moved_count_r      [   NUM_NODES];
+  count_t                            moved_count_nxt    [   NUM_NODES];
+  logic         [     NUM_NODES-1:0] moved_held_r;
+  moved_event_t                      moved_set_r;
+  moved_event_t                      moved_mark_r;
+  moved_event_t                      moved_clear_r;
+  logic                              move_set;
+  logic                              act_moved;
+  logic                              qcfg_moved;
+  logic                              upd_moved;
+  logic                              migrate_valid_r;
+  qid_t                              migrate_qid_r;
+  logic         [   VISIT_GAP_W-1:0] visit_gap_r;
+  logic         [  VISIT_GROUPS-1:0] group_held_r;
+  logic         [  VISIT_GROUPS-1:0] group_after_r;
+  logic         [VISIT_MEMBER_W-1:0] group_first_r      [VISIT_GROUPS];
+  logic         [VISIT_MEMBER_W-1:0] group_first_after_r[VISIT_GROUPS];
+  logic                              visit_want;
+  node_t                             visit_want_node;
+  logic                              visit_hold_r;
+  node_t                             visit_node_r;
+  logic                              upd_evict;
+  logic                              evict_mark;
+  logic                              evict_valid_r;
+  qid_t                              evict_qid_r;
 
   assign qcfg_in_addr = qaddr_t'(i_qcfg.qid);
   assign qcfg_in_node = node_of(i_qcfg.port, i_qcfg.cls);
@@ -208,21 +216,64 @@ module gtm_queue_sched_visit
   assign o_migrate_qid   = migrate_qid_r;
 
   // Migration visits, in turn over the nodes that hold moved queues: the
-  // first such node after the last one visited, else the lowest
+  // first such node after the last one visited, else the lowest. The search
+  // takes two cycles to meet the clock. The lowest such node of each group
+  // of 16 is registered first, and the choice of the group follows. The
+  // groups are one cycle old, so the chosen node is checked against the
+  // current flags, and a node whose last moved queue has just left gets no
+  // visit. The search then runs again with the new flags.
+  for (genvar group = 0; group < VISIT_GROUPS; group++) begin : g_visit_group
+    logic [VISIT_GROUP_SIZE-1:0] held;
+    logic [VISIT_GROUP_SIZE-1:0] after;
+    logic [  VISIT_MEMBER_W-1:0] first;
+    logic [  VISIT_MEMBER_W-1:0] first_after;
+
+    for (genvar member = 0; member < VISIT_GROUP_SIZE; member++) begin : g_member
+      assign held[member] = moved_held_r[group*VISIT_GROUP_SIZE+member];
+    end
+
+    always_comb begin
+      first = '0;
+      first_after = '0;
+      for (int member = VISIT_GROUP_SIZE - 1; member >= 0; member--) begin
+        after[member] = held[member] && node_t'(group * VISIT_GROUP_SIZE + member) > visit_node_r;
+        if (held[member]) begin
+          first = VISIT_MEMBER_W'(member);
+        end
+        if (after[member]) begin
+          first_after = VISIT_MEMBER_W'(member);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        group_held_r[group] <= 1'b0;
+        group_after_r[group] <= 1'b0;
+        group_first_r[group] <= '0;
+        group_first_after_r[group] <= '0;
+      end else begin
+        group_held_r[group] <= held != '0;
+        group_after_r[group] <= after != '0;
+        group_first_r[group] <= first;
+        group_first_after_r[group] <= first_after;
+      end
+    end
+  end
+
   always_comb begin
-    visit_want = 1'b0;
     visit_want_node = '0;
-    for (int node = NUM_NODES - 1; node >= 0; node--) begin
-      if (moved_held_r[node]) begin
-        visit_want = 1'b1;
-        visit_want_node = node_t'(node);
+    for (int group = VISIT_GROUPS - 1; group >= 0; group--) begin
+      if (group_held_r[group]) begin
+        visit_want_node = {VISIT_GROUP_W'(group), group_first_r[group]};
       end
     end
-    for (int node = NUM_NODES - 1; node >= 0; node--) begin
-      if (moved_held_r[node] && node_t'(node) > visit_node_r) begin
-        visit_want_node = node_t'(node);
+    for (int group = VISIT_GROUPS - 1; group >= 0; group--) begin
+      if (group_after_r[group]) begin
+        visit_want_node = {VISIT_GROUP_W'(group), group_first_after_r[group]};
       end
     end
+    visit_want = group_held_r != '0 && moved_held_r[visit_want_node];
   end
 
   always_ff @(posedge i_clk) begin
@@ -268,6 +319,21 @@ module gtm_queue_sched_visit
 
   a_moved_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) moved_total == $countones(moved_r));
+
+  // Flags that have not changed since the groups were registered are found
+  logic [NUM_NODES-1:0] moved_held_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_held_prev_r <= '0;
+    end else begin
+      moved_held_prev_r <= moved_held_r;
+    end
+  end
+
+  a_visit_finds_held_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      moved_held_r != '0 && moved_held_prev_r == moved_held_r |-> visit_want);
 
   a_cleared_flag_was_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
