@@ -446,4 +446,4 @@ top_mcast_cmds_any_seed2_C := $(GM_C)
 top_mcast_cmds_any_seed2_ARGS := +TEST=mcast_cmds_random +any_node +packets=3000
 top_mcast_cmds_any_seed2_SEED := 2
 top_mcast_cmds_any_seed2_SIMS := sim
-top_mcast_cmds_any_seed2_KNOWN := the reference model takes the departure and the discard of two copies of one packet the wrong way round twice, in queues 2050 and 2090 and in queues 2075 and 2139, so the counters of those queues differ from it by one packet at idle, see the known issues
+top_mcast_cmds_any_seed2_KNOWN := the reference model takes the departure and the discard of two copies of one packet the wrong way round for three packets, in queues 2109 and 2133, 2151 and 2167, and 2100 and 2148, so the counters of those queues differ from it by one packet at idle, see the known issues
