@@ -72,6 +72,7 @@ module gtm_queue_sched
     input  logic  [SOON_WAIT_W-1:0] i_open_wait,
     input  logic                    i_next_valid,
     input  logic  [     NEXT_W-1:0] i_next_wait,
+    input  logic                    i_next_far,
     input  logic                    i_hot,
     input  logic                    i_busy,
     input  logic                    i_defer,
@@ -169,12 +170,14 @@ module gtm_queue_sched
   logic   [NUM_QUEUES-1:0] listed;
   logic                    qcfg_listed;
   logic                    act_listed;
+  logic                    act_read_valid;
   logic                    act_read_listed;
   logic                    act_read_away;
   logic                    act_read_pending;
   logic                    act_read_live;
 
   // Activation path
+  logic                    act_valid;
   qid_t                    act_qid;
   node_t                   act_node;
   logic                    act_front;
@@ -191,6 +194,7 @@ module gtm_queue_sched
   logic                    rejoin_empty;
   qid_t                    rejoin_qid;
   logic                    rejoin_front;
+  logic                    rejoin_wheel;
   logic                    rejoin_load;
   logic                    replies_backed_up;
 
@@ -314,6 +318,7 @@ module gtm_queue_sched
       .i_open_wait     (i_open_wait),
       .i_next_valid    (i_next_valid),
       .i_next_wait     (i_next_wait),
+      .i_next_far      (i_next_far),
       .i_hot           (i_hot),
       .i_busy          (i_busy),
       .i_defer         (i_defer),
@@ -351,6 +356,7 @@ module gtm_queue_sched
       .i_rejoin_empty  (rejoin_empty),
       .i_rejoin_qid    (rejoin_qid),
       .i_rejoin_front  (rejoin_front),
+      .i_rejoin_wheel  (rejoin_wheel),
       .o_rejoin_load   (rejoin_load),
       .i_migrate_valid (migrate_valid),
       .i_migrate_qid   (migrate_qid),
@@ -358,11 +364,13 @@ module gtm_queue_sched
       .i_setting_we    (setting_we),
       .i_setting_waddr (setting_waddr),
       .i_setting_node  (setting_node),
+      .o_read_valid    (act_read_valid),
       .o_read_addr     (act_read_addr),
       .i_read_listed   (act_read_listed),
       .i_read_away     (act_read_away),
       .i_read_pending  (act_read_pending),
       .i_read_live     (act_read_live),
+      .o_act_valid     (act_valid),
       .o_act_qid       (act_qid),
       .o_act_node      (act_node),
       .o_act_front     (act_front),
@@ -425,7 +433,9 @@ module gtm_queue_sched
       .i_upd_qid          (upd_qid),
       .i_qcfg_addr        (qcfg_in_addr),
       .o_qcfg_listed      (qcfg_listed),
+      .i_act_valid        (act_valid),
       .o_act_listed       (act_listed),
+      .i_act_read_valid   (act_read_valid),
       .i_act_read_addr    (act_read_addr),
       .o_act_read_listed  (act_read_listed),
       .o_act_read_away    (act_read_away),
@@ -448,6 +458,7 @@ module gtm_queue_sched
       .o_rejoin_empty     (rejoin_empty),
       .o_rejoin_qid       (rejoin_qid),
       .o_rejoin_front     (rejoin_front),
+      .o_rejoin_wheel     (rejoin_wheel),
       .o_replies_backed_up(replies_backed_up),
       .i_open_valid       (i_open_valid),
       .i_open_qid         (i_open_qid),

@@ -23,6 +23,7 @@ module gtm_queue_sched_act
     input  logic i_rejoin_empty,
     input  qid_t i_rejoin_qid,
     input  logic i_rejoin_front,
+    input  logic i_rejoin_wheel,
     output logic o_rejoin_load,
     input  logic i_migrate_valid,
     input  qid_t i_migrate_qid,
@@ -34,6 +35,7 @@ module gtm_queue_sched_act
     input node_t               i_setting_node,
 
     // Look-ups of the queue entering the last stage
+    output logic o_read_valid,
     output logic [QADDR_W-1:0] o_read_addr,
     input logic i_read_listed,
     input logic i_read_away,
@@ -41,6 +43,7 @@ module gtm_queue_sched_act
     input logic i_read_live,
 
     // Last stage, and its append to a class list
+    output logic  o_act_valid,
     output qid_t  o_act_qid,
     output node_t o_act_node,
     output logic  o_act_front,
@@ -74,6 +77,7 @@ module gtm_queue_sched_act
     logic valid;
     logic rejoin;
     logic front;
+    logic settle;
     act_t act;
   } act_read_t;
 
@@ -143,7 +147,11 @@ module gtm_queue_sched_act
   // An activation carries only its queue, so its node is read from a copy of
   // the settings that holds port and class. The read is repeated every cycle
   // while the activation waits, because read data lasts one cycle only.
-  assign act_advance = act_read_r.valid && (!act_r.valid || act_pop);
+  // A queue back from the wheel waits here one cycle more, so that its first
+  // decision comes 6 cycles after its expiry, which the rejoin lead and the
+  // open mark of its bucket are set for. Without it the decision could come
+  // one cycle before the open cycle and be voided.
+  assign act_advance = act_read_r.valid && !act_read_r.settle && (!act_r.valid || act_pop);
   assign migrate_load = i_migrate_valid && (!act_read_r.valid || act_advance);
   assign rejoin_load = !migrate_load && !i_rejoin_empty && (!act_read_r.valid || act_advance);
   assign fifo_load = !migrate_load && !rejoin_load && !act_fifo_empty
@@ -185,6 +193,7 @@ module gtm_queue_sched_act
           valid: 1'b1,
           rejoin: 1'b0,
           front: 1'b0,
+          settle: 1'b0,
           act: '{op: ACT_QUEUE, qid: i_migrate_qid, port: '0, cls: '0}
       };
     end else if (rejoin_load) begin
@@ -192,24 +201,35 @@ module gtm_queue_sched_act
           valid: 1'b1,
           rejoin: 1'b1,
           front: i_rejoin_front,
+          settle: i_rejoin_wheel,
           act: '{op: ACT_QUEUE, qid: i_rejoin_qid, port: '0, cls: '0}
       };
     end else if (fifo_load) begin
-      act_read_r <= '{valid: 1'b1, rejoin: 1'b0, front: 1'b0, act: act_fifo_head};
+      act_read_r <= '{
+          valid: 1'b1,
+          rejoin: 1'b0,
+          front: 1'b0,
+          settle: 1'b0,
+          act: act_fifo_head
+      };
     end else if (act_advance) begin
       act_read_r.valid <= 1'b0;
+    end else begin
+      act_read_r.settle <= 1'b0;
     end
   end
 
-  assign o_read_addr = qaddr_t'(act_read_r.act.qid);
+  assign o_read_valid = act_read_r.valid;
+  assign o_read_addr  = qaddr_t'(act_read_r.act.qid);
 
   // The membership is looked up as the activation enters its last stage, to
   // keep that lookup out of the append. Only the activation path appends, so
   // a queue found in no list stays so. A queue found listed may leave while
   // the activation waits, but only when a flush has emptied it, and the
-  // activation is then rightly dropped. Only this stage brings a queue back
-  // from flight or the wheel, so what it finds out there holds too, apart
-  // from the change made by the entry it follows.
+  // activation is then rightly dropped. A queue found out stays out too,
+  // apart from the change made by the entry it follows. Only this stage
+  // brings a queue back from flight or the wheel, with one exception that
+  // never meets a queue held here: an open reply for an emptied queue.
   logic act_read_same;
   logic act_absorb;
 
@@ -265,6 +285,7 @@ module gtm_queue_sched_act
   assign act_append = act_pop && !act_member && act_head.op == ACT_QUEUE
       && (act_r.rejoin ? act_rejoin_append : !act_r.away);
 
+  assign o_act_valid = act_r.valid;
   assign o_act_qid = act_head.qid;
   assign o_act_node = act_node;
   assign o_act_front = act_front;

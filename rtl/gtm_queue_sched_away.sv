@@ -2,8 +2,9 @@
 // sends a shaped queue out, in flight until its bucket replies or in the
 // wheel until its entry expires, and the reply or expiry brings it back
 // through the activation path. An activation that finds its queue out is
-// remembered until then. This block also files the queues in the wheel and
-// marks the buckets of those it returns as open.
+// remembered until then. An open reply for a queue with nothing pending
+// ends its flight here instead. This block also files the queues in the
+// wheel and marks the buckets of those it returns as open.
 module gtm_queue_sched_away
   import gtm_pkg::*;
 #(
@@ -26,7 +27,9 @@ module gtm_queue_sched_away
     // Membership and flags looked up
     input  logic [   QADDR_W-1:0] i_qcfg_addr,
     output logic                  o_qcfg_listed,
+    input  logic                  i_act_valid,
     output logic                  o_act_listed,
+    input  logic                  i_act_read_valid,
     input  logic [   QADDR_W-1:0] i_act_read_addr,
     output logic                  o_act_read_listed,
     output logic                  o_act_read_away,
@@ -55,6 +58,7 @@ module gtm_queue_sched_away
     output logic o_rejoin_empty,
     output qid_t o_rejoin_qid,
     output logic o_rejoin_front,
+    output logic o_rejoin_wheel,
     output logic o_replies_backed_up,
 
     // Bucket replies for queues in flight, and refreshes after a cut wait
@@ -118,6 +122,7 @@ module gtm_queue_sched_away
   typedef struct packed {
     qid_t qid;
     logic front;
+    logic wheel;
   } rejoin_t;
 
   typedef struct packed {
@@ -157,6 +162,8 @@ module gtm_queue_sched_away
   qid_t set_rejoin_qid_r;
   logic set_push;
   logic open_take;
+  logic open_seen;
+  logic open_done;
   logic closed_take;
   logic expire_take;
   logic expire_rejoin;
@@ -217,14 +224,29 @@ module gtm_queue_sched_away
   assign o_refresh_valid = i_expire_valid && expire_current && !expire_rejoin && !set_rejoin_valid_r;
   assign o_refresh_qid = i_expire_qid;
   assign set_push = set_rejoin_valid_r && !open_take;
-  assign rejoin_push = open_take || expire_take && expire_rejoin || set_push;
+  // An emptied queue has nothing to append, so its open reply ends the
+  // flight at once and leaves the activation path to the activations. It
+  // still goes through that path while an activation of the queue is there,
+  // because that activation has found the queue away and will be absorbed.
+  assign open_seen = i_act_read_valid && i_act_read_addr == qaddr_t'(i_open_qid)
+      || i_act_valid && i_act_addr == qaddr_t'(i_open_qid);
+  assign open_done = open_take && !pending_r[qaddr_t'(i_open_qid)] && !open_seen;
+  assign rejoin_push = open_take && !open_done || expire_take && expire_rejoin || set_push;
   always_comb begin
     if (open_take) begin
-      rejoin_push_data = '{qid: i_open_qid, front: i_open_front};
+      rejoin_push_data = '{qid: i_open_qid, front: i_open_front, wheel: 1'b0};
     end else if (set_push) begin
-      rejoin_push_data = '{qid: set_rejoin_qid_r, front: front_r[qaddr_t'(set_rejoin_qid_r)]};
+      rejoin_push_data = '{
+          qid: set_rejoin_qid_r,
+          front: front_r[qaddr_t'(set_rejoin_qid_r)],
+          wheel: 1'b0
+      };
     end else begin
-      rejoin_push_data = '{qid: i_expire_qid, front: front_r[qaddr_t'(i_expire_qid)]};
+      rejoin_push_data = '{
+          qid: i_expire_qid,
+          front: front_r[qaddr_t'(i_expire_qid)],
+          wheel: 1'b1
+      };
     end
   end
 
@@ -349,6 +371,9 @@ module gtm_queue_sched_away
         away_r[i_act_addr]    <= 1'b0;
         pending_r[i_act_addr] <= 1'b0;
       end
+      if (open_done) begin
+        away_r[qaddr_t'(i_open_qid)] <= 1'b0;
+      end
       if (i_act_absorb) begin
         pending_r[i_act_addr] <= 1'b1;
       end
@@ -376,6 +401,7 @@ module gtm_queue_sched_away
   assign o_rejoin_empty = rejoin_empty;
   assign o_rejoin_qid   = rejoin_head.qid;
   assign o_rejoin_front = rejoin_head.front;
+  assign o_rejoin_wheel = rejoin_head.wheel;
 
   gtm_fifo #(
       .DEPTH(INSERT_DEPTH),
@@ -458,6 +484,13 @@ module gtm_queue_sched_away
   a_one_reply_each :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(open_take && closed_take && i_open_qid == i_closed_qid));
+
+  a_absorb_while_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act_absorb |-> away_r[i_act_addr]);
+
+  a_done_not_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_done |-> !(i_act_rejoin_pop && i_act_addr == qaddr_t'(i_open_qid)));
 
   a_append_not_member :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
