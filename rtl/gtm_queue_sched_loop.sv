@@ -89,6 +89,7 @@ module gtm_queue_sched_loop
     input  logic  [SOON_WAIT_W-1:0] i_open_wait,
     input  logic                    i_next_valid,
     input  logic  [     NEXT_W-1:0] i_next_wait,
+    input  logic                    i_next_far,
     input  logic                    i_hot,
     input  logic                    i_busy,
     input  logic                    i_defer,
@@ -189,6 +190,7 @@ module gtm_queue_sched_loop
   logic                           upd_void;
   logic                           upd_void_leave;
   logic                           upd_cold;
+  logic                           upd_far;
   logic                           upd_away;
   logic                           upd_sent_pos;
   deficit_t                       upd_sent;
@@ -324,15 +326,17 @@ module gtm_queue_sched_loop
   // deficit kept; any other goes out to wait for its open cycle. A served
   // queue that is cold leaves while its refill is computed. A hot charge
   // that finds the refill stages taken by a cold one is voided the same way.
+  // A hot charge whose foreseen open cycle lies beyond the soon window
+  // leaves as a cold one does, because its next pick would only be voided.
   assign upd_void = upd_base_serve && i_shaped && (!i_open || upd_slot_lost);
   assign upd_void_leave = upd_base_serve && i_shaped && !i_open && !i_soon && !i_upd_opening;
   assign upd_park = upd_void && !upd_void_leave && i_soon && !upd_single
       && i_open_wait > SOON_WAIT_W'(2);
   assign upd_sent = upd_deficit - deficit_t'(i_peek_len);
   assign upd_sent_pos = upd_sent > 0;
-  assign upd_cold = upd_served && i_shaped && !i_hot && i_peek_more;
-  assign upd_away = upd_void_leave || upd_parks
-      || upd_served && i_shaped && (!i_hot || !i_peek_more);
+  assign upd_far = i_hot && i_next_far && i_peek_len >= len_t'(FORESEE_LEN);
+  assign upd_cold = upd_served && i_shaped && (!i_hot || upd_far) && i_peek_more;
+  assign upd_away = upd_void_leave || upd_parks || upd_cold || upd_served && i_shaped && !i_peek_more;
   assign upd_keep = (upd_frozen || i_upd_moved || upd_visit_r || upd_void) && !upd_gone;
   assign upd_after_send = upd_served ? upd_sent : upd_deficit;
   // This sum can wrap only when the queue stays, where it is not used

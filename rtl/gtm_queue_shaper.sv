@@ -36,6 +36,8 @@ module gtm_queue_shaper
     // before it, in cycles from the update
     output logic                   o_next_valid,
     output logic [     NEXT_W-1:0] o_next_wait,
+    // That open cycle is known to lie beyond the soon window
+    output logic                   o_next_far,
     output logic                   o_hot,
     output logic                   o_busy,
     output logic                   o_defer,
@@ -136,6 +138,7 @@ module gtm_queue_shaper
   qaddr_t                   y_qaddr;
   logic   [    OPEN_SPAN:0] y_soon;
   logic                     y_next_valid;
+  logic                     y_next_far;
   logic   [     NEXT_W-1:0] y_next_cycle;
 
   logic                     init_done_r;
@@ -309,6 +312,7 @@ module gtm_queue_shaper
       .o_open_wait   (o_open_wait),
       .o_next_valid  (o_next_valid),
       .o_next_wait   (o_next_wait),
+      .o_next_far    (o_next_far),
       .o_hot         (o_hot),
       .o_reply_due   (o_reply_due),
       .i_issue_valid (issue_valid),
@@ -322,6 +326,7 @@ module gtm_queue_shaper
       .i_y_qaddr     (y_qaddr),
       .i_y_soon      (y_soon),
       .i_y_next_valid(y_next_valid),
+      .i_y_next_far  (y_next_far),
       .i_y_next_cycle(y_next_cycle)
   );
 
@@ -369,6 +374,7 @@ module gtm_queue_shaper
       .o_y_qaddr        (y_qaddr),
       .o_y_soon         (y_soon),
       .o_y_next_valid   (y_next_valid),
+      .o_y_next_far     (y_next_far),
       .o_y_next_cycle   (y_next_cycle),
       .o_open_valid     (o_open_valid),
       .o_open_qid       (o_open_qid),

@@ -70,6 +70,7 @@ module gtm_queue_shaper_bucket
     output logic [QADDR_W-1:0] o_y_qaddr,
     output logic [OPEN_SPAN:0] o_y_soon,
     output logic               o_y_next_valid,
+    output logic               o_y_next_far,
     output logic [ NEXT_W-1:0] o_y_next_cycle,
 
     // Replies
@@ -164,6 +165,7 @@ module gtm_queue_shaper_bucket
   params_t                           c_params_r      [1:COLD_LAST];
   level_t                            c_level_r       [1:COLD_LAST];
   charge_t                           c_charge_r      [1:COLD_LAST];
+  charge_t                           c_foresee_r     [1:COLD_LAST];
   logic        [               31:0] c1_elapsed_r;
   prod_t                             cold_prod;
 
@@ -339,14 +341,16 @@ module gtm_queue_shaper_bucket
   end
 
   always_ff @(posedge i_clk) begin
-    c_params_r[1] <= issue_params;
-    c_level_r[1]  <= issue_level;
-    c_charge_r[1] <= issue_charge;
-    c1_elapsed_r  <= 32'(issue_elapsed);
+    c_params_r[1]  <= issue_params;
+    c_level_r[1]   <= issue_level;
+    c_charge_r[1]  <= issue_charge;
+    c_foresee_r[1] <= issue_foresee;
+    c1_elapsed_r   <= 32'(issue_elapsed);
     for (int stage = 2; stage <= COLD_LAST; stage++) begin
-      c_params_r[stage] <= c_params_r[stage-1];
-      c_level_r[stage]  <= c_level_r[stage-1];
-      c_charge_r[stage] <= c_charge_r[stage-1];
+      c_params_r[stage]  <= c_params_r[stage-1];
+      c_level_r[stage]   <= c_level_r[stage-1];
+      c_charge_r[stage]  <= c_charge_r[stage-1];
+      c_foresee_r[stage] <= c_foresee_r[stage-1];
     end
   end
 
@@ -403,7 +407,7 @@ module gtm_queue_shaper_bucket
       x_level_r   <= c_level_r[COLD_LAST];
       x_prod_r    <= cold_prod;
       x_charge_r  <= c_charge_r[COLD_LAST];
-      x_foresee_r <= '0;
+      x_foresee_r <= c_foresee_r[COLD_LAST];
     end else if (defer_valid_r) begin
       x_params_r  <= defer_params_r;
       x_level_r   <= defer_level_r;
@@ -436,6 +440,7 @@ module gtm_queue_shaper_bucket
       .i_capped    (y_capped_r),
       .o_soon      (y_soon),
       .o_next_valid(o_y_next_valid),
+      .o_next_far  (o_y_next_far),
       .o_next_cycle(o_y_next_cycle)
   );
 

@@ -36,6 +36,7 @@ module gtm_queue_shaper_look
     output logic [SOON_WAIT_W-1:0] o_open_wait,
     output logic                   o_next_valid,
     output logic [     NEXT_W-1:0] o_next_wait,
+    output logic                   o_next_far,
     output logic                   o_hot,
     output logic                   o_reply_due,
 
@@ -53,6 +54,7 @@ module gtm_queue_shaper_look
     input logic [QADDR_W-1:0] i_y_qaddr,
     input logic [OPEN_SPAN:0] i_y_soon,
     input logic               i_y_next_valid,
+    input logic               i_y_next_far,
     input logic [ NEXT_W-1:0] i_y_next_cycle
 );
 
@@ -73,6 +75,7 @@ module gtm_queue_shaper_look
 
   typedef struct packed {
     logic              valid;
+    logic              far;
     logic [NEXT_W-1:0] cycle;
   } next_open_t;
 
@@ -108,7 +111,7 @@ module gtm_queue_shaper_look
   next_open_t              next_seen;
 
   assign y_soon = gate_t'(i_y_soon);
-  assign y_next_open = '{valid: i_y_next_valid, cycle: i_y_next_cycle};
+  assign y_next_open = '{valid: i_y_next_valid, far: i_y_next_far, cycle: i_y_next_cycle};
 
   // Look-up, in the pick cycle
   always_comb begin
@@ -167,7 +170,7 @@ module gtm_queue_shaper_look
     end
   end
 
-  // Open cycles foreseen by hot charges, by age
+  // Open cycles foreseen by charges, by age
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int age = 1; age <= NEXT_SPAN; age++) begin
@@ -181,6 +184,9 @@ module gtm_queue_shaper_look
       next_hist_r[HOT_Y_AGE+1] <= i_y_valid && i_y_hot && !i_y_deferred ? y_next_open : '0;
       next_hist_r[HOT_Y_AGE+2] <= i_y_valid && i_y_hot && i_y_deferred ? y_next_open
           : next_hist_r[HOT_Y_AGE+1];
+      if (i_y_valid && !i_y_hot) begin
+        next_hist_r[COLD_Y_AGE+1] <= y_next_open;
+      end
     end
   end
 
@@ -242,7 +248,7 @@ module gtm_queue_shaper_look
     end
   end
 
-  // Foresight for the charge of this update, from the hot charge before it.
+  // Foresight for the charge of this update, from the charge before it.
   // The history is read by compare, so that no age can index past its end.
   always_comb begin
     next_seen = '0;
@@ -255,13 +261,16 @@ module gtm_queue_shaper_look
 
   always_comb begin
     gate_next = '0;
-    if (look_hit_r && look_hist_hot_r && look_age_r >= look_y_age
-        && look_age_r <= age_t'(NEXT_SPAN)) begin
-      gate_next = look_age_r == look_y_age ? y_next_open : next_seen;
+    if (gate_exact) begin
+      gate_next = look_age_r == (look_hist_hot_r ? look_y_age : age_t'(COLD_Y_AGE)) ? y_next_open
+          : next_seen;
     end
   end
 
   assign o_next_valid = gate_next.valid;
+  // Beyond the span of the charge before, and so beyond the soon window of
+  // this update only while that charge is at most that far back
+  assign o_next_far = gate_next.far && look_age_r <= age_t'(NEXT_SPAN - SOON);
   assign o_next_wait = gate_next.cycle > NEXT_W'(look_age_r) ? gate_next.cycle - NEXT_W'(look_age_r)
       : '0;
 

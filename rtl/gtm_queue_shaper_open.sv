@@ -25,6 +25,7 @@ module gtm_queue_shaper_open
     input  logic               i_capped,
     output logic [OPEN_SPAN:0] o_soon,
     output logic               o_next_valid,
+    output logic               o_next_far,
     output logic [ NEXT_W-1:0] o_next_cycle
 );
 
@@ -83,6 +84,8 @@ module gtm_queue_shaper_open
       end
     end
   end
+
+  assign o_next_far = foresee_r && next == '0;
 
 `ifndef SYNTHESIS
   // Checks

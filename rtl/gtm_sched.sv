@@ -123,6 +123,7 @@ module gtm_sched
   logic                               defer;
   logic                               op_late;
   logic  [NEXT_W-1:0]                 next_wait;
+  logic                               next_far;
   qid_t                               opened_qid;
   logic                               shaper_init_done;
   logic                               wheel_init_done;
@@ -196,6 +197,7 @@ module gtm_sched
       .i_open_wait     (open_wait),
       .i_next_valid    (next_valid),
       .i_next_wait     (next_wait),
+      .i_next_far      (next_far),
       .i_hot           (hot),
       .i_busy          (busy),
       .i_defer         (defer),
@@ -255,6 +257,7 @@ module gtm_sched
       .o_open_wait    (open_wait),
       .o_next_valid   (next_valid),
       .o_next_wait    (next_wait),
+      .o_next_far     (next_far),
       .o_hot          (hot),
       .o_busy         (busy),
       .o_defer        (defer),

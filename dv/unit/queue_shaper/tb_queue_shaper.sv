@@ -88,6 +88,7 @@ module tb_queue_shaper
 
       .o_next_valid   (),
       .o_next_wait    (),
+      .o_next_far     (),
       /* verilator lint_on PINCONNECTEMPTY */
       .o_hot          (hot),
       .o_busy         (busy),
