@@ -369,9 +369,14 @@ endtask
 // Starts the meter of each backlogged queue at a departure whose bucket is
 // exactly full. Every feed is held, and each queue is metered and fed again
 // once it has been empty for the refill of its burst plus one charge, which
-// its level after its last decision needs at most to reach the burst.
-task automatic meter_from_full(int queues[$], longint code, int burst, int variation);
+// its level after its last decision needs at most to reach the burst. The
+// queue then gets the packets that its burst lets go at once and one more,
+// so that it is still backlogged when its bucket closes. Left to the feed's
+// round over all queues, the packet after the burst could come after the
+// bucket had filled again, and the queue would read one packet short.
+task automatic meter_from_full(int queues[$], longint code, int burst, int length, int variation);
   longint refill = gm_shape_wait(-(longint'(2 * burst) << 24), code) + 16;
+  int backlog = burst / (length + CHARGE_OVERHEAD) + 1;
   longint empty_since[$];
   int left = queues.size();
 
@@ -387,6 +392,7 @@ task automatic meter_from_full(int queues[$], longint code, int burst, int varia
       if (empty_since[index] < 0 && gm_queue_cells(qid) == 0) empty_since[index] = cycle;
       if (empty_since[index] >= 0 && cycle - empty_since[index] >= refill) begin
         gm_shape_meter(qid, code, burst, CHARGE_OVERHEAD, variation);
+        repeat (backlog) offer(make_packet(qid, qid % NUM_PORTS, 0, length, FAULT_NONE));
         meter_hold[qid] = 1'b0;
         left--;
       end
@@ -578,7 +584,7 @@ task automatic test_shape_many();
     begin
       phase = "512 shaped queues on one port";
       start_packets = cycle;
-      meter_from_full(queues, code, 64 + CHARGE_OVERHEAD, variation);
+      meter_from_full(queues, code, 64 + CHARGE_OVERHEAD, 64, variation);
       if (cycle - start_packets < warmup) wait_cycles(warmup - int'(cycle - start_packets));
       start_packets = port_packets[PORT];
       wait_cycles(window);
@@ -603,7 +609,7 @@ endtask
 task automatic test_shape_load();
   int count = 1024;
   int warmup = 20000;
-  int window = 200000;
+  int window = 300000;
   int variation = 200;
   // Two first beats differ in delay by the 4 cycles either way of the
   // egress, and by up to 127 one-beat packets pending on the 16 ports ahead
@@ -642,7 +648,7 @@ task automatic test_shape_load();
     begin
       phase = "1,024 shaped queues at full load";
       start_packets = cycle;
-      meter_from_full(queues, code, 64 + CHARGE_OVERHEAD, variation);
+      meter_from_full(queues, code, 64 + CHARGE_OVERHEAD, 64, variation);
       if (cycle - start_packets < warmup) wait_cycles(warmup - int'(cycle - start_packets));
       start_packets = egress_packets;
       for (int port = 0; port < NUM_PORTS; port++) start_bytes[port] = port_packets[port];
