@@ -1022,11 +1022,17 @@ a queue at any rate is picked in its open cycle without a voided decision in
 between. When the foreseen open cycle is early (a longer packet, or a
 bucket that filled up), the first pick
 finds the bucket closed and is voided: it sends and charges nothing, and the
-queue waits as above. A closing costs at most one voided decision.
+queue waits as above. A closing costs at most one voided decision. When the
+charge before came at most 15 cycles earlier and foresees no open cycle
+within 30 cycles of itself, a charge of 64 bytes or longer closes the bucket
+beyond the soon window. The queue then leaves its list with that charge, as
+after a cold charge (below), and its bucket's reply brings it back, so no
+pick of it is voided.
 
 A charge is hot when the queue's bucket was charged, refreshed or set in
 the last 31 cycles, or when the last operation found it full. A hot charge
-takes its refill from shifts and adds and stays in the list. Any other
+takes its refill from shifts and adds and stays in the list, unless its
+foreseen open cycle lies beyond the soon window as above. Any other
 charge is cold: the queue leaves its list for about 10 cycles while the
 refill multiply runs, and the class goes on with the queues behind it. When
 its bucket opens within the soon window, it then returns to the front of its
