@@ -31,6 +31,7 @@ module gtm_look_miter
     input logic [QADDR_W-1:0] i_y_qaddr,
     input logic [OPEN_SPAN:0] i_y_soon,
     input logic               i_y_next_valid,
+    input logic               i_y_next_far,
     input logic [ NEXT_W-1:0] i_y_next_cycle
 );
 
@@ -45,6 +46,7 @@ module gtm_look_miter
     logic [SOON_WAIT_W-1:0] open_wait;
     logic                   next_valid;
     logic [NEXT_W-1:0]      next_wait;
+    logic                   next_far;
     logic                   hot;
     logic                   reply_due;
   } look_out_t;
@@ -83,6 +85,7 @@ module gtm_look_miter
       .o_open_wait   (gold.open_wait),
       .o_next_valid  (gold.next_valid),
       .o_next_wait   (gold.next_wait),
+      .o_next_far    (gold.next_far),
       .o_hot         (gold.hot),
       .o_reply_due   (gold.reply_due),
       .i_issue_valid (i_issue_valid),
@@ -96,6 +99,7 @@ module gtm_look_miter
       .i_y_qaddr     (i_y_qaddr),
       .i_y_soon      (i_y_soon),
       .i_y_next_valid(i_y_next_valid),
+      .i_y_next_far  (i_y_next_far),
       .i_y_next_cycle(i_y_next_cycle)
   );
 
@@ -118,6 +122,7 @@ module gtm_look_miter
       .o_open_wait   (mutant.open_wait),
       .o_next_valid  (mutant.next_valid),
       .o_next_wait   (mutant.next_wait),
+      .o_next_far    (mutant.next_far),
       .o_hot         (mutant.hot),
       .o_reply_due   (mutant.reply_due),
       .i_issue_valid (i_issue_valid),
@@ -131,6 +136,7 @@ module gtm_look_miter
       .i_y_qaddr     (i_y_qaddr),
       .i_y_soon      (i_y_soon),
       .i_y_next_valid(i_y_next_valid),
+      .i_y_next_far  (i_y_next_far),
       .i_y_next_cycle(i_y_next_cycle)
   );
 
@@ -176,6 +182,7 @@ module gtm_look_miter
     assert (mutant.soon == gold.soon);
     assert (mutant.next_valid == gold.next_valid);
     assert (mutant.next_wait == gold.next_wait);
+    assert (mutant.next_far == gold.next_far);
     assert (mutant.hot == gold.hot);
     assert (mutant.reply_due == gold.reply_due);
   end
