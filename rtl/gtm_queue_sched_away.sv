@@ -164,6 +164,8 @@ module gtm_queue_sched_away
   logic open_take;
   logic open_seen;
   logic open_done;
+  logic expire_seen;
+  logic expire_done;
   logic closed_take;
   logic expire_take;
   logic expire_rejoin;
@@ -231,7 +233,14 @@ module gtm_queue_sched_away
   assign open_seen = i_act_read_valid && i_act_read_addr == qaddr_t'(i_open_qid)
       || i_act_valid && i_act_addr == qaddr_t'(i_open_qid);
   assign open_done = open_take && !pending_r[qaddr_t'(i_open_qid)] && !open_seen;
-  assign rejoin_push = open_take && !open_done || expire_take && expire_rejoin || set_push;
+  // The same holds for an emptied queue back from the wheel. Its open mark
+  // is still made, and a pick that comes before it is voided.
+  assign expire_seen = i_act_read_valid && i_act_read_addr == qaddr_t'(i_expire_qid)
+      || i_act_valid && i_act_addr == qaddr_t'(i_expire_qid);
+  assign expire_done = expire_take && expire_rejoin && !pending_r[qaddr_t'(i_expire_qid)]
+      && !expire_seen;
+  assign rejoin_push = open_take && !open_done || expire_take && expire_rejoin && !expire_done
+      || set_push;
   always_comb begin
     if (open_take) begin
       rejoin_push_data = '{qid: i_open_qid, front: i_open_front, wheel: 1'b0};
@@ -374,6 +383,9 @@ module gtm_queue_sched_away
       if (open_done) begin
         away_r[qaddr_t'(i_open_qid)] <= 1'b0;
       end
+      if (expire_done) begin
+        away_r[qaddr_t'(i_expire_qid)] <= 1'b0;
+      end
       if (i_act_absorb) begin
         pending_r[i_act_addr] <= 1'b1;
       end
@@ -491,6 +503,10 @@ module gtm_queue_sched_away
   a_done_not_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_done |-> !(i_act_rejoin_pop && i_act_addr == qaddr_t'(i_open_qid)));
+
+  a_expire_done_not_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      expire_done |-> !(i_act_rejoin_pop && i_act_addr == qaddr_t'(i_expire_qid)));
 
   a_append_not_member :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
