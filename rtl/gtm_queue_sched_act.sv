@@ -228,8 +228,9 @@ module gtm_queue_sched_act
   // the activation waits, but only when a flush has emptied it, and the
   // activation is then rightly dropped. A queue found out stays out too,
   // apart from the change made by the entry it follows. Only this stage
-  // brings a queue back from flight or the wheel, with one exception that
-  // never meets a queue held here: an open reply for an emptied queue.
+  // brings a queue back from flight or the wheel, with two exceptions that
+  // never meet a queue held here: the open reply and the expiry of an
+  // emptied queue.
   logic act_read_same;
   logic act_absorb;
 

@@ -2,9 +2,9 @@
 // sends a shaped queue out, in flight until its bucket replies or in the
 // wheel until its entry expires, and the reply or expiry brings it back
 // through the activation path. An activation that finds its queue out is
-// remembered until then. An open reply for a queue with nothing pending
-// ends its flight here instead. This block also files the queues in the
-// wheel and marks the buckets of those it returns as open.
+// remembered until then. The open reply or the expiry of a queue with
+// nothing pending ends its flight here instead. This block also files the
+// queues in the wheel and marks the buckets of those it returns as open.
 module gtm_queue_sched_away
   import gtm_pkg::*;
 #(

@@ -336,7 +336,8 @@ module gtm_queue_sched_loop
   assign upd_sent_pos = upd_sent > 0;
   assign upd_far = i_hot && i_next_far && i_peek_len >= len_t'(FORESEE_LEN);
   assign upd_cold = upd_served && i_shaped && (!i_hot || upd_far) && i_peek_more;
-  assign upd_away = upd_void_leave || upd_parks || upd_cold || upd_served && i_shaped && !i_peek_more;
+  assign upd_away = upd_void_leave || upd_parks || upd_cold
+      || upd_served && i_shaped && !i_peek_more;
   assign upd_keep = (upd_frozen || i_upd_moved || upd_visit_r || upd_void) && !upd_gone;
   assign upd_after_send = upd_served ? upd_sent : upd_deficit;
   // This sum can wrap only when the queue stays, where it is not used

@@ -75,7 +75,7 @@ module gtm_queue_shaper_look
 
   typedef struct packed {
     logic              valid;
-    logic              far;
+    logic              beyond;
     logic [NEXT_W-1:0] cycle;
   } next_open_t;
 
@@ -111,7 +111,7 @@ module gtm_queue_shaper_look
   next_open_t              next_seen;
 
   assign y_soon = gate_t'(i_y_soon);
-  assign y_next_open = '{valid: i_y_next_valid, far: i_y_next_far, cycle: i_y_next_cycle};
+  assign y_next_open = '{valid: i_y_next_valid, beyond: i_y_next_far, cycle: i_y_next_cycle};
 
   // Look-up, in the pick cycle
   always_comb begin
@@ -270,7 +270,7 @@ module gtm_queue_shaper_look
   assign o_next_valid = gate_next.valid;
   // Beyond the span of the charge before, and so beyond the soon window of
   // this update only while that charge is at most that far back
-  assign o_next_far = gate_next.far && look_age_r <= age_t'(NEXT_SPAN - SOON);
+  assign o_next_far = gate_next.beyond && look_age_r <= age_t'(NEXT_SPAN - SOON);
   assign o_next_wait = gate_next.cycle > NEXT_W'(look_age_r) ? gate_next.cycle - NEXT_W'(look_age_r)
       : '0;
 
