@@ -648,8 +648,31 @@ module gtm_queue_sched_loop
         && i_listed[qaddr_t'(tail_r[node])]);
   end
 
-  a_served_bucket_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_served && i_shaped |-> i_open);
+  // A closing of a queue's bucket costs at most one voided pick. The bucket
+  // pipeline checks that every charge finds its bucket open and the queue
+  // shaper that a bucket reads closed only after a charge closed it, so a
+  // queue here must have been charged since its last void of a closed
+  // bucket. Voids for a lost level-stage slot find the bucket open and are
+  // not counted.
+  logic                  upd_closed_void;
+  logic [NUM_QUEUES-1:0] void_spent_r;
+
+  assign upd_closed_void = upd_base_serve && i_shaped && !i_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      void_spent_r <= '1;
+    end else if (upd_served && i_shaped) begin
+      void_spent_r[upd_addr] <= 1'b0;
+    end else if (upd_closed_void) begin
+      void_spent_r[upd_addr] <= 1'b1;
+    end
+  end
+
+  a_one_void_per_closing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_closed_void |-> !void_spent_r[upd_addr])
+  else $error("queue %0d voided again before a charge", upd_qid_r);
 
   a_one_link_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

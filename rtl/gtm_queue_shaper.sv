@@ -381,6 +381,33 @@ module gtm_queue_shaper
 
 `ifndef SYNTHESIS
   // Checks
+  qaddr_t                  look_qaddr_r;
+  logic   [NUM_QUEUES-1:0] result_closed_r;
+  logic                    look_result_closed;
+
+  always_ff @(posedge i_clk) begin
+    look_qaddr_r <= qaddr_t'(i_look_qid);
+  end
+
+  // Whether the latest result of each queue left its level below zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_closed_r <= '0;
+    end else if (y_valid) begin
+      result_closed_r[y_qaddr] <= !y_soon[0];
+    end
+  end
+
+  assign look_result_closed = result_closed_r[look_qaddr_r]
+      || y_valid && y_qaddr == look_qaddr_r && !y_soon[0];
+
+  // A bucket reads closed at an update only while the latest result of its
+  // queue is below zero, so that every voided pick follows a closing charge
+  a_closed_after_closing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_valid && o_shaped && !o_open |-> look_result_closed)
+  else $error("queue %0d reads closed after a result at or above zero", look_qaddr_r);
+
   a_set_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_set_valid && !o_set_ready |=> i_set_valid && $stable(

@@ -541,6 +541,14 @@ module gtm_queue_shaper_bucket
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(issue.hot && o_busy) && !(c_op_r[COLD_LAST].valid && defer_valid_r));
 
+  // A charge is made only from an open bucket: its level, refilled up to the
+  // cycle of the decision, is zero or more. A charge of zero bytes changes
+  // no level and cannot be told from a refresh here.
+  a_charge_from_open_bucket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      y_op_r.valid && y_charge_r != '0 |-> y_sum_r >= sum_t'(0))
+  else $error("queue %0d charged from a closed bucket", y_op_r.qaddr);
+
   a_level_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       y_op_r.valid |-> y_level <= level_t'({y_burst_r, FRAC_W'(0)}));
