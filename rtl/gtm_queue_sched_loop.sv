@@ -672,7 +672,7 @@ module gtm_queue_sched_loop
   a_one_void_per_closing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       upd_closed_void |-> !void_spent_r[upd_addr])
-  else $error("queue %0d voided again before a charge", upd_qid_r);
+  else $error("queue %0d voided again before a charge", $sampled(upd_qid_r));
 
   a_one_link_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -406,7 +406,7 @@ module gtm_queue_shaper
   a_closed_after_closing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       look_valid && o_shaped && !o_open |-> look_result_closed)
-  else $error("queue %0d reads closed after a result at or above zero", look_qaddr_r);
+  else $error("queue %0d reads closed after a result at or above zero", $sampled(look_qaddr_r));
 
   a_set_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -547,7 +547,7 @@ module gtm_queue_shaper_bucket
   a_charge_from_open_bucket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       y_op_r.valid && y_charge_r != '0 |-> y_sum_r >= sum_t'(0))
-  else $error("queue %0d charged from a closed bucket", y_op_r.qaddr);
+  else $error("queue %0d charged from a closed bucket", $sampled(y_op_r.qaddr));
 
   a_level_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
