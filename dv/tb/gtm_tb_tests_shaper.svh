@@ -317,11 +317,13 @@ endfunction
 // window (a queue that opens within it stays in its class list) and one
 // cycle past the rejoin lead. Each runs alone for the window, one after the
 // other, or all at once on their own ports with +together, where each has
-// a burst of one charge plus +round_robin cycles of its rate.
+// a burst of one charge plus +round_robin cycles of its rate. +gbits=N runs
+// one lone queue at N Gb/s instead.
 task automatic test_shape_loop();
   int soon_window = 15;
   int rejoin_lead = 9;
   int window = 850000;
+  int gbits = 0;
   real rates[$];
   int longest[$] = '{64, 64, 64, 64, 64};
   int depth[$] = '{32, 32, 32, 32, 32};
@@ -329,10 +331,16 @@ task automatic test_shape_loop();
   void'($value$plusargs("soon_window=%d", soon_window));
   void'($value$plusargs("rejoin_lead=%d", rejoin_lead));
   void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("gbits=%d", gbits));
   rates = '{25.0e9, 50.0e9, 100.0e9, rate_for_wait(soon_window + 1), rate_for_wait(rejoin_lead + 1)};
-  measured($sformatf("soon window %0d cycles and rejoin lead %0d cycles, waits of %0d and %0d cycles%0s", soon_window,
-                     rejoin_lead, soon_window + 1, rejoin_lead + 1,
-                     $test$plusargs("together") ? ", all queues at once" : ", one queue at a time"));
+  if (gbits > 0) begin
+    if ($test$plusargs("together")) tb_error("+gbits runs one lone queue and takes no +together");
+    rates = '{gbits * 1.0e9};
+  end
+  if (gbits == 0)
+    measured($sformatf("soon window %0d cycles and rejoin lead %0d cycles, waits of %0d and %0d cycles%0s",
+                       soon_window, rejoin_lead, soon_window + 1, rejoin_lead + 1,
+                       $test$plusargs("together") ? ", all queues at once" : ", one queue at a time"));
   if ($test$plusargs("together")) begin
     run_lone_queues(rates, longest, depth, window, 0, 0, 1'b1);
   end else begin
