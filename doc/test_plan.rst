@@ -60,15 +60,17 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
        the lateness of such a wait, and none runs a wait shorter than the
        rejoin lead beside other queues.
    * - A closing costs at most one voided decision
-     - ``shape_voids``. Unit test ``queue_shaper`` counts voided picks
-       without a bound.
-     - A voided decision sends and charges nothing, so the ports show it
-       only as a decision missing from a backlog that takes one decision
-       per cycle. ``shape_voids`` bounds the decisions lost to at most one
-       per closing, but it lost none even with 128-byte packets, where the
-       specification expects one voided pick per closing. So it cannot tell
-       whether a voided pick costs a decision, and the rule stays unchecked
-       at the top level (see the cases below).
+     - Assertions ``a_charge_from_open_bucket``, ``a_closed_after_closing``
+       and ``a_one_void_per_closing`` in every test that runs the queue
+       buckets, and ``shape_voids`` at the ports
+     - The bucket pipeline checks that every charge finds its bucket open,
+       the queue shaper that a bucket reads closed only after a result
+       below zero, and the queue scheduler that a queue voided at a closed
+       bucket was charged since its last such void. The last one fails in
+       ``sched_shape``, ``shape_hot`` and ``shape_sparse``, where a queue
+       voided on its way to the wheel is voided again at its first pick
+       after the wheel returns it (see the known issues of the top-level
+       README). ``shape_voids`` loses no decision at the ports.
    * - A class or port sends at most one packet past the decision that
        takes its bucket below zero, and opens at most 24 cycles after its
        level is back to zero
@@ -131,10 +133,10 @@ Cases waiting for a test
        ``mcast_cmds_random`` keeps the copies apart.
      - R18
    * - A pick of a lone queue that finds its bucket still closed, at 25, 50
-       and 100 Gb/s with 64-byte packets and with longer next packets
-     - The pick is voided, pops and charges nothing, and happens at most
-       once per closing. The ports show only the departures, so this needs
-       the queue scheduler and the queue buckets in one unit testbench.
+       and 100 Gb/s with longer next packets
+     - The assertions above check every voided pick, but only
+       ``shape_hot`` (64 to 256 bytes at 10, 50 and 100 Gb/s) mixes
+       lengths, and no test aims at this case
      - R21
    * - A shaped queue beside backlogged queues in its class at 50 and
        100 Gb/s, whose waits are shorter than the rejoin lead

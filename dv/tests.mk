@@ -68,6 +68,7 @@ sched_shape_TOP := tb_sched
 sched_shape_FILES := dv/unit/sched/tb_sched.f
 sched_shape_SEED := 1
 sched_shape_ARGS := +shape
+sched_shape_KNOWN := a queue voided at a closed bucket is voided again at its first pick after the wheel returns it, so a_one_void_per_closing fires, see the known issues
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -399,20 +400,32 @@ top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
 
-# These pass with the queue buckets as built, in the simulator
+# These pass with the queue buckets as built, in the simulator, but for the
+# voided-pick assertion where a reason is given
 top_shape_rates_KNOWN :=
 top_shape_rates_mixed_KNOWN :=
 top_shape_many_KNOWN :=
 top_shape_many_SIMS := sim
 top_shape_load_SIMS := sim
 top_shape_load_KNOWN := the 1,024 shaped queues carry 212.50 Mpps against 289.52, each packet meeting an empty queue and taking two turns of the activation stage, see the known issues
-top_shape_sparse_KNOWN :=
+top_shape_sparse_KNOWN := a queue voided at a closed bucket is voided again at its first pick after the wheel returns it, so a_one_void_per_closing fires, see the known issues
 top_shape_sparse_time16_KNOWN :=
 top_shape_rates_time16_KNOWN :=
-top_shape_hot_KNOWN :=
+top_shape_hot_KNOWN := a queue voided at a closed bucket is voided again at its first pick after the wheel returns it, so a_one_void_per_closing fires, see the known issues
 top_shape_hot_SIMS := sim
 top_shape_move_KNOWN :=
 top_shape_move_SIMS := sim
+
+# A lone shaped queue of 64-byte packets at 100 and at 25 Gb/s over the
+# whole 850,000 cycles, against its ideal times and its long-run rate. Each
+# takes about ten minutes of one core in the simulator, hence the limit.
+TESTS += top_shape_lone100 top_shape_lone25
+$(foreach gbits,100 25,$(eval top_shape_lone$(gbits)_TOP := tb)\
+  $(eval top_shape_lone$(gbits)_FILES := dv/tb/tb.f)\
+  $(eval top_shape_lone$(gbits)_C := $(GM_C))\
+  $(eval top_shape_lone$(gbits)_ARGS := +TEST=shape_loop +gbits=$(gbits) +window=850000 +watchdog=1500000)\
+  $(eval top_shape_lone$(gbits)_SIMS := sim)\
+  $(eval top_shape_lone$(gbits)_TIMEOUT := 1800))
 
 # Two settings of a shaped queue within one wait in the wheel
 TESTS += top_shape_set_twice
