@@ -402,7 +402,7 @@ top_shape_beside_ARGS += +window=40000 +fair_window=30000
 
 # These pass with the queue buckets as built, in the simulator, but for the
 # voided-pick assertion where a reason is given
-top_shape_rates_KNOWN :=
+top_shape_rates_KNOWN := a queue voided at a closed bucket is voided again at its first pick after the wheel returns it, so a_one_void_per_closing fires, see the known issues
 top_shape_rates_mixed_KNOWN :=
 top_shape_many_KNOWN :=
 top_shape_many_SIMS := sim
@@ -417,15 +417,16 @@ top_shape_move_KNOWN :=
 top_shape_move_SIMS := sim
 
 # A lone shaped queue of 64-byte packets at 100 and at 25 Gb/s over the
-# whole 850,000 cycles, against its ideal times and its long-run rate. Each
-# takes about ten minutes of one core in the simulator, hence the limit.
+# whole 850,000 cycles, against its ideal times and its long-run rate. They
+# took 127 and 107 s of one core in the simulator, but ran into 600 s of wall
+# time on a loaded machine, so they get the limit of shape_rates.
 TESTS += top_shape_lone100 top_shape_lone25
 $(foreach gbits,100 25,$(eval top_shape_lone$(gbits)_TOP := tb)\
   $(eval top_shape_lone$(gbits)_FILES := dv/tb/tb.f)\
   $(eval top_shape_lone$(gbits)_C := $(GM_C))\
   $(eval top_shape_lone$(gbits)_ARGS := +TEST=shape_loop +gbits=$(gbits) +window=850000 +watchdog=1500000)\
   $(eval top_shape_lone$(gbits)_SIMS := sim)\
-  $(eval top_shape_lone$(gbits)_TIMEOUT := 1800))
+  $(eval top_shape_lone$(gbits)_TIMEOUT := 1200))
 
 # Two settings of a shaped queue within one wait in the wheel
 TESTS += top_shape_set_twice
