@@ -67,7 +67,7 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
        the queue shaper that a bucket reads closed only after a result
        below zero, and the queue scheduler that a queue voided at a closed
        bucket was charged since its last such void. The last one fails in
-       ``sched_shape`` and nine top-level shaping tests, where a queue
+       ``sched_shape`` and twelve top-level shaping tests, where a queue
        voided on its way to the wheel is voided again at its first pick
        after the wheel returns it (see the known issues of the top-level
        README). ``shape_voids`` loses no decision at the ports.

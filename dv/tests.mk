@@ -403,6 +403,9 @@ top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_w
 top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
+top_shape_set_KNOWN := $(VOIDED_PICK_KNOWN)
+top_shape_wait_cmds_KNOWN := $(VOIDED_PICK_KNOWN)
+top_shape_reset_KNOWN := $(VOIDED_PICK_KNOWN)
 
 # These pass with the queue buckets as built, in the simulator, but for the
 # voided-pick assertion where a reason is given
