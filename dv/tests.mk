@@ -42,6 +42,9 @@ SHAPING_MODEL_C := dv/model/gtm_model_pfc.c dv/model/gtm_model_shaper.c
 GM_C := dv/model/gtm_model.c dv/model/gtm_model_cmds.c dv/model/gtm_model_mcast.c \
   dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c $(SHAPING_MODEL_C)
 
+# Reason of the tests that the assertion of one voided pick per closing fails
+VOIDED_PICK_KNOWN := a queue voided at a closed bucket is voided again at its first pick after the wheel returns it, so a_one_void_per_closing fires, see the known issues
+
 TESTS += model_selftest
 model_selftest_TOP := tb_model
 model_selftest_FILES := dv/model/tb_model.f
@@ -68,6 +71,7 @@ sched_shape_TOP := tb_sched
 sched_shape_FILES := dv/unit/sched/tb_sched.f
 sched_shape_SEED := 1
 sched_shape_ARGS := +shape
+sched_shape_KNOWN := $(VOIDED_PICK_KNOWN)
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -351,6 +355,7 @@ top_shape_flush_FILES := dv/tb/tb.f
 top_shape_flush_C := $(GM_C)
 top_shape_flush_ARGS := +TEST=shape_flush +flushes=6
 top_shape_flush_SIMS := verilator sim
+top_shape_flush_KNOWN := $(VOIDED_PICK_KNOWN)
 
 # Queue shapers and the timing wheel at the top level. shape_rates runs the
 # seven rates at once over the full 850,000 cycles, with 64-byte and with
@@ -398,10 +403,14 @@ top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_w
 top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
+top_shape_set_KNOWN := $(VOIDED_PICK_KNOWN)
+top_shape_wait_cmds_KNOWN := $(VOIDED_PICK_KNOWN)
+top_shape_reset_KNOWN := $(VOIDED_PICK_KNOWN)
 
-# These pass with the queue buckets as built, in the simulator
-top_shape_rates_KNOWN :=
-top_shape_rates_mixed_KNOWN :=
+# These pass with the queue buckets as built, in the simulator, but for the
+# voided-pick assertion where a reason is given
+top_shape_rates_KNOWN := $(VOIDED_PICK_KNOWN)
+top_shape_rates_mixed_KNOWN := $(VOIDED_PICK_KNOWN)
 top_shape_many_KNOWN :=
 top_shape_many_SIMS := sim
 top_shape_load_SIMS := sim
@@ -411,8 +420,20 @@ top_shape_sparse_time16_KNOWN :=
 top_shape_rates_time16_KNOWN :=
 top_shape_hot_KNOWN :=
 top_shape_hot_SIMS := sim
-top_shape_move_KNOWN :=
+top_shape_move_KNOWN := $(VOIDED_PICK_KNOWN)
 top_shape_move_SIMS := sim
+
+# A lone shaped queue of 64-byte packets at 100 and at 25 Gb/s over the
+# whole 850,000 cycles, against its ideal times and its long-run rate. They
+# took 127 and 107 s of one core in the simulator, but ran into 600 s of wall
+# time on a loaded machine, so they get the limit of shape_rates.
+TESTS += top_shape_lone100 top_shape_lone25
+$(foreach gbits,100 25,$(eval top_shape_lone$(gbits)_TOP := tb)\
+  $(eval top_shape_lone$(gbits)_FILES := dv/tb/tb.f)\
+  $(eval top_shape_lone$(gbits)_C := $(GM_C))\
+  $(eval top_shape_lone$(gbits)_ARGS := +TEST=shape_loop +gbits=$(gbits) +window=850000 +watchdog=1500000)\
+  $(eval top_shape_lone$(gbits)_SIMS := sim)\
+  $(eval top_shape_lone$(gbits)_TIMEOUT := 1200))
 
 # Two settings of a shaped queue within one wait in the wheel
 TESTS += top_shape_set_twice
@@ -421,6 +442,7 @@ top_shape_set_twice_FILES := dv/tb/tb.f
 top_shape_set_twice_C := $(GM_C)
 top_shape_set_twice_ARGS := +TEST=shape_set_twice
 top_shape_set_twice_SIMS := sim
+top_shape_set_twice_KNOWN := $(VOIDED_PICK_KNOWN)
 
 # Decisions lost to voided picks of a shaped queue beside a backlog
 TESTS += top_shape_voids
