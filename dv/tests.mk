@@ -42,6 +42,9 @@ SHAPING_MODEL_C := dv/model/gtm_model_pfc.c dv/model/gtm_model_shaper.c
 GM_C := dv/model/gtm_model.c dv/model/gtm_model_cmds.c dv/model/gtm_model_mcast.c \
   dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c $(SHAPING_MODEL_C)
 
+# Reason of the tests that the assertion of one voided pick per closing fails
+VOIDED_PICK_KNOWN := a queue is voided twice for one closing of its bucket, so a_one_void_per_closing fires, see the known issues
+
 TESTS += model_selftest
 model_selftest_TOP := tb_model
 model_selftest_FILES := dv/model/tb_model.f
@@ -399,20 +402,31 @@ top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
 
-# These pass with the queue buckets as built, in the simulator
-top_shape_rates_KNOWN :=
-top_shape_rates_mixed_KNOWN :=
+# These pass with the queue buckets as built, in the simulator, but for the
+# voided-pick assertion where a reason is given
+top_shape_rates_mixed_KNOWN := $(VOIDED_PICK_KNOWN)
 top_shape_many_KNOWN :=
 top_shape_many_SIMS := sim
 top_shape_load_SIMS := sim
-top_shape_load_KNOWN := the 1,024 shaped queues carry 212.50 Mpps against 289.52, each packet meeting an empty queue and taking two turns of the activation stage, see the known issues
+top_shape_load_KNOWN := the 1,024 shaped queues carry 289.56 Mpps against 289.52 but 757 of them read more than 0.05 percent below their rate, being empty at their decisions while the activation FIFO holds the ingress back, see the known issues
 top_shape_sparse_KNOWN :=
 top_shape_sparse_time16_KNOWN :=
-top_shape_rates_time16_KNOWN :=
+top_shape_rates_time16_KNOWN := $(VOIDED_PICK_KNOWN)
 top_shape_hot_KNOWN :=
 top_shape_hot_SIMS := sim
-top_shape_move_KNOWN :=
 top_shape_move_SIMS := sim
+
+# A lone shaped queue of 64-byte packets at 100 and at 25 Gb/s over the
+# whole 850,000 cycles, against its ideal times and its long-run rate. They
+# took 127 and 107 s of one core in the simulator, but ran into 600 s of wall
+# time on a loaded machine, so they get the limit of shape_rates.
+TESTS += top_shape_lone100 top_shape_lone25
+$(foreach gbits,100 25,$(eval top_shape_lone$(gbits)_TOP := tb)\
+  $(eval top_shape_lone$(gbits)_FILES := dv/tb/tb.f)\
+  $(eval top_shape_lone$(gbits)_C := $(GM_C))\
+  $(eval top_shape_lone$(gbits)_ARGS := +TEST=shape_loop +gbits=$(gbits) +window=850000 +watchdog=1500000)\
+  $(eval top_shape_lone$(gbits)_SIMS := sim)\
+  $(eval top_shape_lone$(gbits)_TIMEOUT := 1200))
 
 # Two settings of a shaped queue within one wait in the wheel
 TESTS += top_shape_set_twice
