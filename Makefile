@@ -91,7 +91,10 @@ ifneq ($(CCACHE),)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 20G
 endif
-objcache_flags = $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE)")
+# A mutant's files compiled through the cache against a precompiled header
+# failed with "PCH allocation failure" while the plain compile passed, so
+# the models are compiled without precompiled headers when the cache is used.
+objcache_flags = $(if $(CCACHE),-MAKEFLAGS "OBJCACHE=$(CCACHE) VK_PCH_I_FAST= VK_PCH_I_SLOW=")
 DPI_CFLAGS := -std=gnu11 -O2 -Idv/model \
   -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
