@@ -98,10 +98,12 @@ module gtm_queue_sched_away
   localparam int INSERT_LIMIT = 1;
   // A queue is filed in the wheel this many cycles ahead of its open cycle:
   // the wheel returns an entry at least 3 cycles after its time, and the
-  // first update that can serve a returned queue comes 6 cycles after its
-  // expiry. Its bucket is marked open two cycles before that update.
+  // first update that can serve a returned queue comes 5 cycles after its
+  // expiry (rejoin FIFO, flag read, append, pick, update). Its bucket is
+  // marked open two cycles before that update. A longer lead lets that
+  // update come before the open cycle, where it is voided a second time.
   localparam int WHEEL_RETURN = 3;
-  localparam int REJOIN_LEAD = WHEEL_RETURN + 6;
+  localparam int REJOIN_LEAD = WHEEL_RETURN + 5;
   localparam int OPEN_MARK_DELAY = REJOIN_LEAD - WHEEL_RETURN - 2;
   localparam int PARK_DEPTH = 4;
   localparam int PARK_LIMIT = 1;
