@@ -993,12 +993,12 @@ bucket depends on how soon it opens again.
   the class is this queue's, in that cycle. When other queues are behind
   it, it waits in the wheel as below, so that the class serves them
   meanwhile, and it comes back to the front. A wait shorter than the rejoin
-  lead then ends up to 9 cycles late.
+  lead then ends up to 8 cycles late.
 * It opens later. The queue leaves its list and waits in the timing wheel.
-  It is filed at its open cycle minus the rejoin lead of 9 cycles, which is
+  It is filed at its open cycle minus the rejoin lead of 8 cycles, which is
   the time from the wheel's expiry to the first decision the queue can get
   when its class has nothing else to do (the wheel returns an entry at
-  least 3 cycles after its time, and the expiry takes 6 more cycles to
+  least 3 cycles after its time, and the expiry takes 5 more cycles to
   reach a decision). Its bucket is marked open in the cycle before that
   decision, never earlier.
 

@@ -43,17 +43,17 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
        time and never before it. The window itself is not seen at the
        ports. A design with a smaller window passes as long as the wheel
        path meets the same bound.
-   * - Rejoin lead: a queue that waits in the wheel is filed 9 cycles ahead
+   * - Rejoin lead: a queue that waits in the wheel is filed 8 cycles ahead
        of its open cycle, and its bucket is never marked open early
      - ``shape_loop`` (a wait of 16 cycles), ``shape_rates_time16``,
        ``shape_sparse``, ``shape_loop_together``
      - The same bound, for waits past the soon window. The case of
-       ``shape_loop`` at a wait of 10 cycles (``+rejoin_lead``) falls within
+       ``shape_loop`` at a wait of 9 cycles (``+rejoin_lead``) falls within
        the soon window, so a lone queue there stays in its class and never
        meets the wheel.
    * - A queue with other queues behind it waits in the wheel even for a
        short wait, comes back to the front, and a wait shorter than the
-       rejoin lead ends up to 9 cycles late
+       rejoin lead ends up to 8 cycles late
      - ``shape_beside`` (25 Gb/s, a wait of 11.4 cycles), ``shape_fair``,
        unit test ``sched_shape``
      - Rate within 0.05 % and the fairness bound. No top-level test bounds
@@ -140,7 +140,7 @@ Cases waiting for a test
      - R21
    * - A shaped queue beside backlogged queues in its class at 50 and
        100 Gb/s, whose waits are shorter than the rejoin lead
-     - Each wait ends at most 9 cycles after its open cycle
+     - Each wait ends at most 8 cycles after its open cycle
      - R23
    * - A queue bucket of 1 Mb/s with the largest burst, across many wraps
        of a 16-bit counter

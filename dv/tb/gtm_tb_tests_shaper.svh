@@ -321,7 +321,7 @@ endfunction
 // one lone queue at N Gb/s instead.
 task automatic test_shape_loop();
   int soon_window = 15;
-  int rejoin_lead = 9;
+  int rejoin_lead = 8;
   int window = 850000;
   int gbits = 0;
   real rates[$];
