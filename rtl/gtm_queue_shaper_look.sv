@@ -61,6 +61,7 @@ module gtm_queue_shaper_look
   // Span of the open cycle foreseen for the next charge
   localparam int NEXT_SPAN = 2 * SOON;
   localparam int SPAN_W = $clog2(OPEN_SPAN + 1);
+  localparam int SOON_IDX_W = $clog2(OPEN_SPAN + SOON + 1);
   // A hot operation's closed reply comes this many cycles after its issue
   localparam int HOT_REPLY_AGE = 10;
 
@@ -104,6 +105,7 @@ module gtm_queue_shaper_look
   gate_t                   gate_hist;
   gate_t                   gate_vec;
   logic       [SPAN_W-1:0] gate_idx;
+  logic   [SOON_IDX_W-1:0] soon_idx;
   next_open_t              gate_next;
   next_open_t              next_seen;
 
@@ -228,13 +230,28 @@ module gtm_queue_shaper_look
   end
 
   assign o_open = !look_shaped_r || (gate_exact ? gate_vec[gate_idx] : look_late_open_r);
-  assign o_soon = gate_exact && gate_vec[SOON];
 
-  // Cycles from the update to the open cycle of a bucket that opens soon.
-  // The open flags rise once and stay, so the first one set is the open
-  // cycle.
+  // The soon window counts from the update, not from the result. A bucket
+  // that a charge left closed beyond it can open within it by the time a
+  // later pick comes, and that pick must then hold the class rather than
+  // send the queue out for a refresh, whose open reply would bring it back
+  // before the open cycle. The open flags rise once and stay, so the flag
+  // at the end of the window tells whether the bucket opens within it.
+  assign soon_idx = gate_idx + SOON_IDX_W'(SOON) > SOON_IDX_W'(OPEN_SPAN) ? SOON_IDX_W'(OPEN_SPAN)
+      : gate_idx + SOON_IDX_W'(SOON);
+  assign o_soon = gate_exact && gate_vec[soon_idx];
+
+  // Cycles from the update to the open cycle of a bucket that opens soon,
+  // the first flag set. The flags past the soon window of the result are
+  // read only for an older result.
   always_comb begin
     o_open_wait = '0;
+    for (int cycles = OPEN_SPAN; cycles > SOON; cycles--) begin
+      if (gate_vec[cycles] && SPAN_W'(cycles) > gate_idx
+          && SOON_IDX_W'(cycles) <= gate_idx + SOON_IDX_W'(SOON)) begin
+        o_open_wait = SOON_WAIT_W'(cycles - int'(gate_idx));
+      end
+    end
     for (int cycles = SOON; cycles >= 1; cycles--) begin
       if (gate_vec[cycles] && SPAN_W'(cycles) > gate_idx) begin
         o_open_wait = SOON_WAIT_W'(cycles - int'(gate_idx));
