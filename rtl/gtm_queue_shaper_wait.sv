@@ -42,6 +42,12 @@ module gtm_queue_shaper_wait
   // in the bucket pipeline
   localparam int SET_LOG = 4;
   localparam int SET_REACH = 32;
+  // A logged setting is compared for this many cycles after it was made.
+  // The times are only TIME_W bits wide, so without this limit an old
+  // setting would match the operations of one window in every wrap of the
+  // counter, and their queues would come back before their open cycles.
+  localparam int SET_KEEP = 2 * SET_REACH;
+  localparam int SET_AGE_W = $clog2(SET_KEEP + 1);
   localparam int STAGES = SHAPER_MUL_LATENCY;
 
   typedef logic [TIME_W-1:0] time_t;
@@ -60,6 +66,7 @@ module gtm_queue_shaper_wait
   logic                set_valid_r   [SET_LOG];
   qid_t                set_qid_r     [SET_LOG];
   time_t               set_when_r    [SET_LOG];
+  logic [SET_AGE_W-1:0] set_age_r    [SET_LOG];
 
   // Operations beside the multiply
   always_ff @(posedge i_clk) begin
@@ -115,10 +122,31 @@ module gtm_queue_shaper_wait
     end
   end
 
+  // Ages of the logged settings, held at the limit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int entry = 0; entry < SET_LOG; entry++) begin
+        set_age_r[entry] <= SET_AGE_W'(SET_KEEP);
+      end
+    end else if (i_set_valid) begin
+      set_age_r[0] <= '0;
+      for (int entry = 1; entry < SET_LOG; entry++) begin
+        set_age_r[entry] <= set_age_r[entry-1];
+      end
+    end else begin
+      for (int entry = 0; entry < SET_LOG; entry++) begin
+        if (set_age_r[entry] != SET_AGE_W'(SET_KEEP)) begin
+          set_age_r[entry] <= set_age_r[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     refile = 1'b0;
     for (int entry = 0; entry < SET_LOG; entry++) begin
-      if (set_valid_r[entry] && set_qid_r[entry] == op_r[STAGES].qid
+      if (set_valid_r[entry] && set_age_r[entry] != SET_AGE_W'(SET_KEEP)
+          && set_qid_r[entry] == op_r[STAGES].qid
           && set_when_r[entry] - op_r[STAGES].when <= time_t'(SET_REACH)) begin
         refile = 1'b1;
       end
