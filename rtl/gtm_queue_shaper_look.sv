@@ -105,7 +105,7 @@ module gtm_queue_shaper_look
   gate_t                   gate_hist;
   gate_t                   gate_vec;
   logic       [SPAN_W-1:0] gate_idx;
-  logic   [SOON_IDX_W-1:0] soon_idx;
+  logic       [SPAN_W-1:0] soon_idx;
   next_open_t              gate_next;
   next_open_t              next_seen;
 
@@ -237,8 +237,7 @@ module gtm_queue_shaper_look
   // send the queue out for a refresh, whose open reply would bring it back
   // before the open cycle. The open flags rise once and stay, so the flag
   // at the end of the window tells whether the bucket opens within it.
-  assign soon_idx = gate_idx + SOON_IDX_W'(SOON) > SOON_IDX_W'(OPEN_SPAN) ? SOON_IDX_W'(OPEN_SPAN)
-      : gate_idx + SOON_IDX_W'(SOON);
+  assign soon_idx = gate_idx > SPAN_W'(OPEN_SPAN - SOON) ? SPAN_W'(OPEN_SPAN) : gate_idx + SPAN_W'(SOON);
   assign o_soon = gate_exact && gate_vec[soon_idx];
 
   // Cycles from the update to the open cycle of a bucket that opens soon,
