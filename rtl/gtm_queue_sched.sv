@@ -326,6 +326,7 @@ module gtm_queue_sched
       .o_op_len        (o_op_len),
       .o_op_port       (o_op_port),
       .i_set_done      (i_set_done),
+      .i_set_qid       (i_set_qid),
       .i_act_append    (act_append),
       .i_act_front     (act_front),
       .i_act_node      (act_node),

@@ -101,6 +101,7 @@ module gtm_queue_sched_loop
     output len_t                    o_op_len,
     output port_t                   o_op_port,
     input  logic                    i_set_done,
+    input  qid_t                    i_set_qid,
 
     // Append from the activation stage
     input  logic  i_act_append,
@@ -495,10 +496,12 @@ module gtm_queue_sched_loop
   assign upd_parks = upd_park || upd_serve_park;
 
   always_comb begin
-    // A setting fills its bucket, so every hold ends at once rather than
-    // look up the class of the queue
+    // A setting fills its bucket, so the hold of the class whose head is
+    // the set queue ends at once. The holds of other classes must run on,
+    // because their heads' buckets are still closed.
     for (int node = 0; node < NUM_NODES; node++) begin
-      hold_left_nxt[node] = hold_left_r[node] != '0 && !i_set_done ? hold_left_r[node] - 1'b1 : '0;
+      hold_left_nxt[node] = hold_left_r[node] != '0 && !(i_set_done && head_r[node] == i_set_qid)
+          ? hold_left_r[node] - 1'b1 : '0;
     end
     if (upd_void_stay && i_soon && i_open_wait > SOON_WAIT_W'(1)) begin
       hold_left_nxt[upd_node_r] = NEXT_W'(i_open_wait) - NEXT_W'(2);
