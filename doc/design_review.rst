@@ -268,8 +268,7 @@ part it needs is named.
        and 100 Gb/s with 64-byte packets one at a time, and waits just past
        the soon window and the rejoin lead) and ``shape_loop_together``.
        Every test that runs the queue buckets also checks the assertions
-       ``a_charge_from_open_bucket`` and ``a_one_void_per_closing`` (the
-       second fails, see the known issues of the README).
+       ``a_charge_from_open_bucket`` and ``a_one_void_per_closing``.
    * - R22
      - A 1 Mb/s queue with a 1 MiB burst stores a full cycle 3.57e9 cycles
        ahead, which a 32-bit counter reads as past, so 1 MiB leaves at line

@@ -1022,7 +1022,8 @@ a queue at any rate is picked in its open cycle without a voided decision in
 between. When the foreseen open cycle is early (a longer packet, or a
 bucket that filled up), the first pick
 finds the bucket closed and is voided: it sends and charges nothing, and the
-queue waits as above. A closing costs at most one voided decision.
+queue waits as above, with the soon window counted from that pick. A closing
+costs at most one voided decision.
 
 A charge is hot when the queue's bucket was charged, refreshed or set in
 the last 31 cycles, or when the last operation found it full. A hot charge

@@ -66,11 +66,10 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
      - The bucket pipeline checks that every charge finds its bucket open,
        the queue shaper that a bucket reads closed only after a result
        below zero, and the queue scheduler that a queue voided at a closed
-       bucket was charged since its last such void. The last one fails in
-       ``sched_shape`` and twelve top-level shaping tests, where a queue
-       voided on its way to the wheel is voided again at its first pick
-       after the wheel returns it (see the known issues of the top-level
-       README). ``shape_voids`` loses no decision at the ports.
+       bucket was charged since its last such void. ``sched_shape`` and the
+       top-level shaping tests named in the known issues of the top-level
+       README pass with them. ``shape_voids`` loses no decision at the
+       ports.
    * - A class or port sends at most one packet past the decision that
        takes its bucket below zero, and opens at most 24 cycles after its
        level is back to zero

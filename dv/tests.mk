@@ -42,9 +42,6 @@ SHAPING_MODEL_C := dv/model/gtm_model_pfc.c dv/model/gtm_model_shaper.c
 GM_C := dv/model/gtm_model.c dv/model/gtm_model_cmds.c dv/model/gtm_model_mcast.c \
   dv/model/gtm_model_wred.c dv/model/gtm_model_stats.c $(SHAPING_MODEL_C)
 
-# Reason of the tests that the assertion of one voided pick per closing fails
-VOIDED_PICK_KNOWN := a queue voided at a closed bucket is voided again at its first pick after the wheel returns it, so a_one_void_per_closing fires, see the known issues
-
 TESTS += model_selftest
 model_selftest_TOP := tb_model
 model_selftest_FILES := dv/model/tb_model.f
@@ -71,7 +68,6 @@ sched_shape_TOP := tb_sched
 sched_shape_FILES := dv/unit/sched/tb_sched.f
 sched_shape_SEED := 1
 sched_shape_ARGS := +shape
-sched_shape_KNOWN := $(VOIDED_PICK_KNOWN)
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -355,7 +351,6 @@ top_shape_flush_FILES := dv/tb/tb.f
 top_shape_flush_C := $(GM_C)
 top_shape_flush_ARGS := +TEST=shape_flush +flushes=6
 top_shape_flush_SIMS := verilator sim
-top_shape_flush_KNOWN := $(VOIDED_PICK_KNOWN)
 
 # Queue shapers and the timing wheel at the top level. shape_rates runs the
 # seven rates at once over the full 850,000 cycles, with 64-byte and with
@@ -397,30 +392,27 @@ $(foreach test,$(QWAIT_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test))\
   $(eval top_$(test)_SIMS := sim))
-top_shape_loop_ARGS += +window=40000 +soon_window=15 +rejoin_lead=9
-top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_window=15 +rejoin_lead=9 \
+top_shape_loop_ARGS += +window=40000 +soon_window=15 +rejoin_lead=8
+top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_window=15 +rejoin_lead=8 \
   +round_robin=16
 top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
-top_shape_set_KNOWN := $(VOIDED_PICK_KNOWN)
-top_shape_wait_cmds_KNOWN := $(VOIDED_PICK_KNOWN)
-top_shape_reset_KNOWN := $(VOIDED_PICK_KNOWN)
 
-# These pass with the queue buckets as built, in the simulator, but for the
-# voided-pick assertion where a reason is given
-top_shape_rates_KNOWN := $(VOIDED_PICK_KNOWN)
-top_shape_rates_mixed_KNOWN := $(VOIDED_PICK_KNOWN)
+# These pass with the queue buckets as built, in the simulator, but for
+# shape_load
+top_shape_rates_KNOWN :=
+top_shape_rates_mixed_KNOWN :=
 top_shape_many_KNOWN :=
 top_shape_many_SIMS := sim
 top_shape_load_SIMS := sim
 top_shape_load_KNOWN := the 1,024 shaped queues carry 212.50 Mpps against 289.52, each packet meeting an empty queue and taking two turns of the activation stage, see the known issues
-top_shape_sparse_KNOWN := $(VOIDED_PICK_KNOWN)
-top_shape_sparse_time16_KNOWN := $(VOIDED_PICK_KNOWN)
-top_shape_rates_time16_KNOWN := $(VOIDED_PICK_KNOWN)
-top_shape_hot_KNOWN := $(VOIDED_PICK_KNOWN)
+top_shape_sparse_KNOWN :=
+top_shape_sparse_time16_KNOWN :=
+top_shape_rates_time16_KNOWN :=
+top_shape_hot_KNOWN :=
 top_shape_hot_SIMS := sim
-top_shape_move_KNOWN := $(VOIDED_PICK_KNOWN)
+top_shape_move_KNOWN :=
 top_shape_move_SIMS := sim
 
 # A lone shaped queue of 64-byte packets at 100 and at 25 Gb/s over the
@@ -442,7 +434,6 @@ top_shape_set_twice_FILES := dv/tb/tb.f
 top_shape_set_twice_C := $(GM_C)
 top_shape_set_twice_ARGS := +TEST=shape_set_twice
 top_shape_set_twice_SIMS := sim
-top_shape_set_twice_KNOWN := $(VOIDED_PICK_KNOWN)
 
 # Decisions lost to voided picks of a shaped queue beside a backlog
 TESTS += top_shape_voids
