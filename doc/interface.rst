@@ -1003,12 +1003,12 @@ bucket depends on how soon it opens again.
   the class is this queue's, in that cycle. When other queues are behind
   it, it waits in the wheel as below, so that the class serves them
   meanwhile, and it comes back to the front. A wait shorter than the rejoin
-  lead then ends up to 9 cycles late.
+  lead then ends up to 8 cycles late.
 * It opens later. The queue leaves its list and waits in the timing wheel.
-  It is filed at its open cycle minus the rejoin lead of 9 cycles, which is
+  It is filed at its open cycle minus the rejoin lead of 8 cycles, which is
   the time from the wheel's expiry to the first decision the queue can get
   when its class has nothing else to do (the wheel returns an entry at
-  least 3 cycles after its time, and the expiry takes 6 more cycles to
+  least 3 cycles after its time, and the expiry takes 5 more cycles to
   reach a decision). Its bucket is marked open in the cycle before that
   decision, never earlier.
 
@@ -1032,12 +1032,13 @@ a queue at any rate is picked in its open cycle without a voided decision in
 between. When the foreseen open cycle is early (a longer packet, or a
 bucket that filled up), the first pick
 finds the bucket closed and is voided: it sends and charges nothing, and the
-queue waits as above. A closing costs at most one voided decision. When the
-charge before came at most 15 cycles earlier and foresees no open cycle
-within 30 cycles of itself, a charge of 64 bytes or longer closes the bucket
-beyond the soon window. The queue then leaves its list with that charge, as
-after a cold charge (below), and its bucket's reply brings it back, so no
-pick of it is voided.
+queue waits as above, with the soon window counted from that pick. A
+closing costs at most one voided decision. When the charge before came at
+most 15 cycles earlier and foresees no open cycle within 30 cycles of
+itself, a charge of 64 bytes or longer closes the bucket beyond the soon
+window. The queue then leaves its list with that charge, as after a cold
+charge (below), and its bucket's reply brings it back, so no pick of it is
+voided.
 
 A charge is hot when the queue's bucket was charged, refreshed or set in
 the last 31 cycles, or when the last operation found it full. A hot charge

@@ -43,17 +43,17 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
        time and never before it. The window itself is not seen at the
        ports. A design with a smaller window passes as long as the wheel
        path meets the same bound.
-   * - Rejoin lead: a queue that waits in the wheel is filed 9 cycles ahead
+   * - Rejoin lead: a queue that waits in the wheel is filed 8 cycles ahead
        of its open cycle, and its bucket is never marked open early
      - ``shape_loop`` (a wait of 16 cycles), ``shape_rates_time16``,
        ``shape_sparse``, ``shape_loop_together``
      - The same bound, for waits past the soon window. The case of
-       ``shape_loop`` at a wait of 10 cycles (``+rejoin_lead``) falls within
+       ``shape_loop`` at a wait of 9 cycles (``+rejoin_lead``) falls within
        the soon window, so a lone queue there stays in its class and never
        meets the wheel.
    * - A queue with other queues behind it waits in the wheel even for a
        short wait, comes back to the front, and a wait shorter than the
-       rejoin lead ends up to 9 cycles late
+       rejoin lead ends up to 8 cycles late
      - ``shape_beside`` (25 Gb/s, a wait of 11.4 cycles), ``shape_fair``,
        unit test ``sched_shape``
      - Rate within 0.05 % and the fairness bound. No top-level test bounds
@@ -66,10 +66,10 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
      - The bucket pipeline checks that every charge finds its bucket open,
        the queue shaper that a bucket reads closed only after a result
        below zero, and the queue scheduler that a queue voided at a closed
-       bucket was charged since its last such void. The last one still
-       fails in ``shape_rates_mixed`` and ``shape_rates_time16`` (see the
-       known issues of the top-level README). ``shape_voids`` loses no
-       decision at the ports.
+       bucket was charged since its last such void. ``sched_shape`` and the
+       top-level shaping tests named in the known issues of the top-level
+       README pass with them. ``shape_voids`` loses no decision at the
+       ports.
    * - A class or port sends at most one packet past the decision that
        takes its bucket below zero, and opens at most 24 cycles after its
        level is back to zero
@@ -139,7 +139,7 @@ Cases waiting for a test
      - R21
    * - A shaped queue beside backlogged queues in its class at 50 and
        100 Gb/s, whose waits are shorter than the rejoin lead
-     - Each wait ends at most 9 cycles after its open cycle
+     - Each wait ends at most 8 cycles after its open cycle
      - R23
    * - A queue bucket of 1 Mb/s with the largest burst, across many wraps
        of a 16-bit counter
