@@ -363,8 +363,7 @@ TESTS += $(QSHAPE_TOP_TESTS:%=top_%)
 $(foreach test,$(QSHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_$(test)_C := $(GM_C))\
-  $(eval top_$(test)_ARGS := +TEST=$(test))\
-  $(eval top_$(test)_KNOWN := shaped queues leave later than the bound and below their rates, see the known issues))
+  $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_shape_rates_ARGS += +watchdog=1500000
 top_shape_rates_mixed_ARGS := +TEST=shape_rates +mixed +watchdog=1500000
 top_shape_rates_SIMS := sim
@@ -399,20 +398,11 @@ top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
 
-# These pass with the queue buckets as built, in the simulator, but for
-# shape_load
-top_shape_rates_KNOWN :=
-top_shape_rates_mixed_KNOWN :=
-top_shape_many_KNOWN :=
+# In the simulator only
 top_shape_many_SIMS := sim
 top_shape_load_SIMS := sim
 top_shape_load_KNOWN := the 1,024 shaped queues carry 289.56 Mpps against 289.52 but 757 of them read more than 0.05 percent below their rate, being empty at their decisions while the activation FIFO holds the ingress back, see the known issues
-top_shape_sparse_KNOWN :=
-top_shape_sparse_time16_KNOWN :=
-top_shape_rates_time16_KNOWN :=
-top_shape_hot_KNOWN :=
 top_shape_hot_SIMS := sim
-top_shape_move_KNOWN :=
 top_shape_move_SIMS := sim
 
 # A lone shaped queue of 64-byte packets at 100 and at 25 Gb/s over the
