@@ -441,7 +441,7 @@ top_mcast_cmds_any_FILES := dv/tb/tb.f
 top_mcast_cmds_any_C := $(GM_C)
 top_mcast_cmds_any_ARGS := +TEST=mcast_cmds_random +any_node +packets=3000
 top_mcast_cmds_any_SIMS := sim
-top_mcast_cmds_any_KNOWN := the reference model takes the departure and the discard of two copies of one packet in queues 2090 and 2106 the wrong way round, so the counters of both queues differ from it by one packet at idle, see the known issues
+top_mcast_cmds_any_KNOWN := the reference model finds no copy of packet 671 left for its departure by port 2 and then waits for a copy it no longer matches until the cycle watchdog, untraced, see the known issues
 TESTS += top_mcast_cmds_any_seed2
 top_mcast_cmds_any_seed2_TOP := tb
 top_mcast_cmds_any_seed2_FILES := dv/tb/tb.f
