@@ -15,17 +15,13 @@
     end \
   end
 
+// Flow control and shaping tests end with the model's pause report
 `define GTM_TB_FLOW_TEST(NAME, SHAPED, SEQUENCE) \
-  initial begin \
-    wait (sequence_go); \
-    if (test_name == NAME) begin \
-      sequence_taken = 1'b1; \
-      if (SHAPED) gm_shape_built(1); \
-      SEQUENCE; \
-      gm_pfc_report(); \
-      finish_test(); \
-    end \
-  end
+  `GTM_TB_TEST(NAME, begin \
+    if (SHAPED) gm_shape_built(1); \
+    SEQUENCE; \
+    gm_pfc_report(); \
+  end)
 
 // Main path
 `GTM_TB_TEST("smoke", test_smoke())
