@@ -33,6 +33,15 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
      - The level read back, and the departures after the idle time, against
        the exact bucket. The largest burst at 1 Mb/s across many wraps (R22)
        has no test.
+   * - A lone backlogged queue is decided at most 8 cycles after its ideal
+       time and never before it, and keeps its rate
+     - ``shape_lone1m``, ``shape_lone10m``, ``shape_lone100m``,
+       ``shape_lone1g``, ``shape_lone10g``, ``shape_lone25``,
+       ``shape_lone100``, each alone over 850,000 cycles
+     - Every departure within 8 cycles (plus 4 of the egress either way) of
+       its ideal time, and the long-run rate within 0.05 %. At 1 Mb/s only
+       two departures are held back by the bucket, and the departure bound
+       is what bounds the rate there.
    * - Soon window: a lone queue whose bucket opens within 15 cycles stays
        at its class head, and the class's next decision is this queue's, in
        the open cycle

@@ -417,6 +417,21 @@ $(foreach gbits,100 25,$(eval top_shape_lone$(gbits)_TOP := tb)\
   $(eval top_shape_lone$(gbits)_SIMS := sim)\
   $(eval top_shape_lone$(gbits)_TIMEOUT := 1200))
 
+# The same lone queue at 1, 10 and 100 Mb/s and at 1 and 10 Gb/s, each name
+# with its rate in Mb/s. At 1 Mb/s a charge of 84 bytes takes 285,600 cycles
+# to refill, so the window holds two departures that the bucket held back and
+# the departure bound is what bounds the rate.
+SHAPE_LONE_RATES := 1m:1 10m:10 100m:100 1g:1000 10g:10000
+lone_test = top_shape_lone$(firstword $(subst :, ,$(1)))
+TESTS += $(foreach rate,$(SHAPE_LONE_RATES),$(call lone_test,$(rate)))
+$(foreach rate,$(SHAPE_LONE_RATES),$(eval $(call lone_test,$(rate))_TOP := tb)\
+  $(eval $(call lone_test,$(rate))_FILES := dv/tb/tb.f)\
+  $(eval $(call lone_test,$(rate))_C := $(GM_C))\
+  $(eval $(call lone_test,$(rate))_ARGS := +TEST=shape_loop +mbits=$(lastword $(subst :, ,$(rate))) \
+    +window=850000 +watchdog=1500000)\
+  $(eval $(call lone_test,$(rate))_SIMS := sim)\
+  $(eval $(call lone_test,$(rate))_TIMEOUT := 1200))
+
 # Two settings of a shaped queue within one wait in the wheel
 TESTS += top_shape_set_twice
 top_shape_set_twice_TOP := tb

@@ -265,6 +265,18 @@ task automatic run_lone_queues(real rates[$], int longest[$], int depth[$], int 
                        rivals ? $sformatf(", %0d queues sending", rates.size() - first) : "", measured_bps / 1.0e6,
                        gm_shape_bound_departures(qid), 100.0 * error, gm_shape_worst(qid, 0), gm_shape_worst(qid, 1),
                        rivals ? $sformatf(" plus %0d of round robin", allowed_late) : "", variation));
+    // With few held-back departures the rate window holds few charges, and
+    // it is the departure bound that holds the measure to the rate: the two
+    // ends can move by the spread of the bound and one cycle of refill, on
+    // top of the rounding of the rate code.
+    if (gm_shape_bound_departures(qid) >= 2 && gm_shape_bound_departures(qid) < 10) begin
+      real coded = gm_shape_rate_bps(codes[index]) / rates[index] - 1.0;
+      real spread = real'(9 + allowed_late + 2 * variation) / gm_shape_span(qid);
+      measured($sformatf("queue shaped to %.3f Mb/s: only %0d held-back departures over %0d cycles, so the departure bound is what bounds the rate. It holds the measure within %.4f %% of the rate of code %0d, which lies %.4f %% from %.3f Mb/s, so within %.4f %% in all (target 0.05 %%). Both are checked.",
+                         rates[index] / 1.0e6, gm_shape_bound_departures(qid), gm_shape_span(qid), 100.0 * spread,
+                         codes[index], 100.0 * coded, rates[index] / 1.0e6,
+                         100.0 * (spread + (coded < 0.0 ? -coded : coded))));
+    end
     if (gm_shape_bound_departures(qid) < 2)
       tb_error($sformatf("queue %0d had %0d held-back departures, too few to measure", qid,
                          gm_shape_bound_departures(qid)));
@@ -317,13 +329,14 @@ endfunction
 // window (a queue that opens within it stays in its class list) and one
 // cycle past the rejoin lead. Each runs alone for the window, one after the
 // other, or all at once on their own ports with +together, where each has
-// a burst of one charge plus +round_robin cycles of its rate. +gbits=N runs
-// one lone queue at N Gb/s instead.
+// a burst of one charge plus +round_robin cycles of its rate. +gbits=N or
+// +mbits=N runs one lone queue at N Gb/s or N Mb/s instead.
 task automatic test_shape_loop();
   int soon_window = 15;
   int rejoin_lead = 8;
   int window = 850000;
   int gbits = 0;
+  int mbits = 0;
   real rates[$];
   int longest[$] = '{64, 64, 64, 64, 64};
   int depth[$] = '{32, 32, 32, 32, 32};
@@ -332,12 +345,14 @@ task automatic test_shape_loop();
   void'($value$plusargs("rejoin_lead=%d", rejoin_lead));
   void'($value$plusargs("window=%d", window));
   void'($value$plusargs("gbits=%d", gbits));
+  void'($value$plusargs("mbits=%d", mbits));
+  if (gbits > 0) mbits = gbits * 1000;
   rates = '{25.0e9, 50.0e9, 100.0e9, rate_for_wait(soon_window + 1), rate_for_wait(rejoin_lead + 1)};
-  if (gbits > 0) begin
-    if ($test$plusargs("together")) tb_error("+gbits runs one lone queue and takes no +together");
-    rates = '{gbits * 1.0e9};
+  if (mbits > 0) begin
+    if ($test$plusargs("together")) tb_error("+gbits and +mbits run one lone queue and take no +together");
+    rates = '{mbits * 1.0e6};
   end
-  if (gbits == 0)
+  if (mbits == 0)
     measured($sformatf("soon window %0d cycles and rejoin lead %0d cycles, waits of %0d and %0d cycles%0s",
                        soon_window, rejoin_lead, soon_window + 1, rejoin_lead + 1,
                        $test$plusargs("together") ? ", all queues at once" : ", one queue at a time"));
