@@ -875,13 +875,21 @@ grant serves one class, and while our class waits for its turn or its
 quantum, every other class sends at most ``ceil(Q / L)`` packets and takes at
 most one refill pick. Each pick of our class sends one packet of the queue
 at its head, and a queue ahead of ours sends at most ``ceil(q / L)`` packets
-in one visit. The pop follows its pick by one cycle. The first pop after an
-activation comes later by the activation's way through the queue stage to
-the class list and the port's backlog.
+in one visit. The pop follows its pick by one cycle.
+
+The first pop after an activation (an enqueue that finds the queue empty)
+comes later by the activation's way through the queue stage to the class
+list and the port's backlog. That is the way of a queue back from the
+timing wheel, which reaches a decision 5 cycles after the wheel returns it
+when its class has nothing else to do (see Queue buckets). So a queue whose
+activation reaches the scheduler in cycle ``a`` is popped first by cycle
+``a + 6 + W``, with ``W`` taken for that queue as above.
 
 For example, two queues of one class on one port, with quanta of 1,500 and
 packets of 1,000 bytes, give ``P = 1``, ``R = 1`` and ``S = 2``, so ``W = 6``
-and each queue is popped again at most 7 cycles after its previous pop.
+and each queue is popped again at most 7 cycles after its previous pop. When
+one of them runs empty and a packet comes in again, that packet is popped at
+most 12 cycles after its activation.
 
 Shaping
 -------
