@@ -17,6 +17,9 @@ module tb_sched;
   localparam int LEN_SHORT = 1;
   localparam int LEN_MEDIUM = 2;
   localparam int LEN_JUMBO = 3;
+  localparam int LEN_SMALL = 4;
+  localparam int LEN_FULL = 5;
+  localparam int LEN_SPAN = 6;
 
   typedef struct packed {
     int unsigned seq;
@@ -284,6 +287,23 @@ module tb_sched;
   int                          fair_rounds;
   real                         fair_worst;
 
+  // Service bound: each wait from a pop, or from an activation to the first
+  // pop, against the bound of its queue. An activation reaches its first
+  // decision within the 5 cycles of a queue back from the wheel.
+  localparam int SERVICE_SHORTEST = 256;
+  localparam int SERVICE_LONGEST = 1500;
+  localparam int ACTIVATION_WAY = 5;
+  bit                          service_on;
+  int                          service_queues        [         $];
+  int                          service_bound         [NUM_QUEUES];
+  longint                      service_due           [NUM_QUEUES];
+  longint                      service_from          [NUM_QUEUES];
+  bit                          service_first         [NUM_QUEUES];
+  int                          service_worst         [NUM_QUEUES];
+  int                          service_worst_first   [NUM_QUEUES];
+  int                          service_waits         [NUM_QUEUES];
+  int                          service_firsts        [NUM_QUEUES];
+
   // Coverage of the directed cases
   int                          act_blocked_by_rotate;
   int                          act_joins_update;
@@ -320,6 +340,9 @@ module tb_sched;
       LEN_SHORT:  return 64;
       LEN_MEDIUM: return $urandom_range(1500, 64);
       LEN_JUMBO:  return MTU_BYTES;
+      LEN_SMALL:  return SERVICE_SHORTEST;
+      LEN_FULL:   return SERVICE_LONGEST;
+      LEN_SPAN:   return $urandom_range(SERVICE_LONGEST, SERVICE_SHORTEST);
       default: begin
         roll = $urandom_range(99);
         if (roll < 50) return $urandom_range(200, 64);
@@ -409,6 +432,75 @@ module tb_sched;
     end
   endtask
 
+  // W of Queues and scheduling (Service bound) for a queue among the given
+  // ones, all of them holding packets: P ports, R from the other weighted
+  // classes of its port, S from the other queues of its class
+  function automatic int service_wait(int qid, int queues[$]);
+    bit port_seen[NUM_PORTS];
+    bit class_seen[NUM_CLASSES];
+    int ports = 0;
+    int classes = 1;
+    int others = 0;
+    foreach (queues[i]) begin
+      int other = queues[i];
+      node_t node = qnode(other);
+      if (!port_seen[q_port[other]]) ports++;
+      port_seen[q_port[other]] = 1'b1;
+      if (q_port[other] != q_port[qid]) continue;
+      if (q_cls[other] == q_cls[qid]) begin
+        if (other != qid) others += (q_quantum[other] + SERVICE_SHORTEST - 1) / SERVICE_SHORTEST;
+      end else if (!class_seen[q_cls[other]]) begin
+        class_seen[q_cls[other]] = 1'b1;
+        classes += (int'(cfg.node[node].quantum) + SERVICE_SHORTEST - 1) / SERVICE_SHORTEST + 1;
+      end
+    end
+    return (ports + 1) * classes * (1 + others);
+  endfunction
+
+  // A pop closes the queue's wait, and one that leaves a packet enqueued
+  // before its cycle opens the next
+  task automatic service_pop(int qid);
+    if (service_bound[qid] == 0) return;
+    if (service_due[qid] >= 0) begin
+      int waited = int'(cyc - service_from[qid]);
+      if (service_first[qid]) begin
+        service_firsts[qid]++;
+        if (waited > service_worst_first[qid]) service_worst_first[qid] = waited;
+      end else begin
+        service_waits[qid]++;
+        if (waited > service_worst[qid]) service_worst[qid] = waited;
+      end
+    end
+    service_due[qid] = -1;
+    if (qm_q[qid].size() > 1 || qm_q[qid].size() == 1 && enq_cycle[qid] < cyc) begin
+      service_due[qid] = cyc + 1 + service_bound[qid];
+      service_from[qid] = cyc;
+      service_first[qid] = 1'b0;
+    end
+  endtask
+
+  task automatic service_activation(int qid);
+    if (service_bound[qid] == 0) return;
+    service_due[qid] = cyc + ACTIVATION_WAY + 1 + service_bound[qid];
+    service_from[qid] = cyc;
+    service_first[qid] = 1'b1;
+  endtask
+
+  task automatic service_overdue();
+    foreach (service_queues[i]) begin
+      int qid = service_queues[i];
+      if (service_due[qid] >= 0 && cyc > service_due[qid]) begin
+        if (service_first[qid])
+          fail($sformatf("queue %0d not popped within %0d cycles of its activation in cycle %0d", qid,
+                         service_due[qid] - service_from[qid], service_from[qid]));
+        else
+          fail($sformatf("queue %0d not popped within %0d cycles of its pop in cycle %0d", qid,
+                         service_due[qid] - service_from[qid], service_from[qid]));
+        service_due[qid] = -1;
+      end
+    end
+  endtask
+
   // Cycle model of the queue manager and the egress
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -482,8 +574,10 @@ module tb_sched;
         end
         queue_bytes[qid] += pkt.len;
         if (order_on && int'(q_port[qid]) == order_port) check_order(qid);
+        if (service_on) service_pop(qid);
       end
     end
+    if (service_on) service_overdue();
     desc_next = pop_valid;
 
     // Reservations and releases, as the DUT counts them
@@ -544,6 +638,7 @@ module tb_sched;
       act_t taken = act_pend.pop_front();
       act_waiting[taken.qid] = 1'b0;
       act_taken[taken.qid]   = cyc;
+      if (service_on && taken.op == ACT_QUEUE) service_activation(int'(taken.qid));
       if (taken.op == ACT_MOVE) begin
         q_port[taken.qid] = taken.port;
         q_cls[taken.qid]  = taken.cls;
@@ -1460,6 +1555,76 @@ module tb_sched;
     check_shares("congested port, equal quanta", 2, '{1, 2, 4});
     drain("congested port");
     slow_port = -1;
+
+    // Service bound on three ports: one class of three queues, two classes
+    // of two queues and one, and three classes of one queue, with quanta of
+    // 1,500 to 4,500 bytes and packets of 256, of 1,500 or of 256 to 1,500
+    // bytes. The ports are held off while the others fill up, and the waits
+    // are followed from their first pops on. Two of the queues get a packet
+    // only when they are empty, so that their activations meet the backlog.
+    gen_queues.delete();
+    @(negedge clk);
+    set_default_cfg();
+    cfg.node[12*NUM_CLASSES+2].quantum = 16'd1500;
+    cfg.node[12*NUM_CLASSES+5].quantum = 16'd3000;
+    cfg.node[13*NUM_CLASSES+0].quantum = 16'd1500;
+    cfg.node[13*NUM_CLASSES+3].quantum = 16'd2000;
+    cfg.node[13*NUM_CLASSES+7].quantum = 16'd4500;
+    free_min = 1;
+    free_max = 3;
+    create(2500, 11, 1, 1500, LEN_FULL);
+    create(2501, 11, 1, 2000, LEN_SPAN);
+    create(2502, 11, 1, 3000, LEN_SMALL);
+    create(2503, 11, 1, 1500, LEN_SPAN);
+    create(2510, 12, 2, 1500, LEN_SPAN);
+    create(2511, 12, 2, 2500, LEN_SMALL);
+    create(2512, 12, 5, 1600, LEN_FULL);
+    create(2520, 13, 0, 1500, LEN_SMALL);
+    create(2521, 13, 3, 1800, LEN_SPAN);
+    create(2522, 13, 7, 4500, LEN_FULL);
+    create(2523, 13, 3, 1500, LEN_SMALL);
+    service_queues = '{2500, 2501, 2502, 2503, 2510, 2511, 2512, 2520, 2521, 2522, 2523};
+    foreach (service_queues[i]) begin
+      int qid;
+      qid = service_queues[i];
+      service_bound[qid] = service_wait(qid, service_queues);
+      service_due[qid] = -1;
+      service_worst[qid] = 0;
+      service_worst_first[qid] = 0;
+      service_waits[qid] = 0;
+      service_firsts[qid] = 0;
+      if (qid != 2503 && qid != 2523) gen_queues.push_back(qid);
+    end
+    for (int port = 11; port <= 13; port++) cfg.port[port].enable = 1'b0;
+    gen_mode = GEN_DEEP;
+    gen_depth = 32;
+    wait_cycles(400);
+    service_on = 1'b1;
+    @(negedge clk);
+    for (int port = 11; port <= 13; port++) cfg.port[port].enable = 1'b1;
+    for (int step = 0; step < 40000; step++) begin
+      @(negedge clk);
+      for (int qid = 2503; qid <= 2523; qid += 20) begin
+        if (qm_q[qid].size() == 0 && !act_waiting[qid] && $urandom_range(19) == 0)
+          sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: pick_len(q_len_profile[qid])});
+      end
+    end
+    service_on = 1'b0;
+    foreach (service_queues[i]) begin
+      int qid;
+      qid = service_queues[i];
+      $display("MEASURED service bound of queue %0d (port %0d, class %0d, quantum %0d): W = %0d, %0d waits after a pop of at most %0d cycles (bound %0d), %0d first pops at most %0d cycles after their activation (bound %0d)",
+               qid, q_port[qid], q_cls[qid], q_quantum[qid], service_bound[qid], service_waits[qid],
+               service_worst[qid], 1 + service_bound[qid], service_firsts[qid], service_worst_first[qid],
+               ACTIVATION_WAY + 1 + service_bound[qid]);
+      if (qid == 2503 || qid == 2523) begin
+        if (service_firsts[qid] < 100)
+          fail($sformatf("queue %0d was popped after only %0d activations", qid, service_firsts[qid]));
+      end else if (service_waits[qid] < 100) begin
+        fail($sformatf("queue %0d was popped again after only %0d pops", qid, service_waits[qid]));
+      end
+    end
+    drain("service bound");
 
     // Queue buckets, run with +shape. A lone shaped queue on each of six
     // ports at 100, 25, 17.3, 13 and 1 Gb/s and 10 Mb/s with 64-byte packets
