@@ -4,8 +4,9 @@ Test plan
 The tests that run are listed with their checks in the testbench's own
 description (``dv/README.rst``) and in ``dv/tests.mk``, and every finding of
 the design review names the registered tests that cover it (see
-``doc/design_review.rst``). This page maps the rules of queue shaping to the
-tests that check them, and lists the cases that still wait for a test.
+``doc/design_review.rst``). This page maps the rules of queue shaping and
+the service bound to the tests that check them, and lists the cases that
+still wait for a test.
 
 Shaping rules and their tests
 -----------------------------
@@ -113,6 +114,37 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
      - Every departure within the bucket, at most 9 plus 4 cycles behind
        it, in order and once. A queue returned twice shows only where it
        breaks one of these, because a pick of a closed bucket is voided.
+
+Service bound and its tests
+---------------------------
+
+Gunma-TM interface, Queues and scheduling (Service bound) bounds the wait
+of a backlogged queue between two pops and from its activation to its first
+pop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 30 38
+
+   * - Rule
+     - Tests
+     - What is checked, and what is not
+   * - A queue popped in cycle ``u`` that still holds packets is popped
+       again by cycle ``u + 1 + W``
+     - Unit test ``sched`` (also ``sched_seed2`` and ``sched_shape``),
+       ``service``, formal task ``service`` at two queues
+     - Every pop of 9 backlogged queues on three ports in the unit test, and
+       every first beat of 10 backlogged queues on four ports at the top
+       level, where the bound is widened by the 39 cycles by which two
+       first beats can differ in delay. Strict classes, pauses, shapers and
+       ports that are not ready are outside the bound and not tested with it.
+   * - A queue whose activation reaches the scheduler in cycle ``a`` is
+       popped first by cycle ``a + 6 + W``
+     - Unit test ``sched``, ``service``
+     - Every activation of two queues that get a packet only when empty,
+       beside the backlog. At the top level the activation is not seen, and
+       the first beat is compared with that of a lone packet on the idle
+       block, taking the way in to be the same.
 
 Cases waiting for a test
 ------------------------

@@ -238,6 +238,15 @@ top_exhaust_ARGS += +packets=1500
 top_reset_ARGS += +packets=1000
 top_reset_SIMS := verilator sim
 
+# Service bound of the scheduler at the top level, with the queue factor and
+# the first beat after an activation, in the simulator like the shaping tests
+TESTS += top_service
+top_service_TOP := tb
+top_service_FILES := dv/tb/tb.f
+top_service_C := $(GM_C)
+top_service_ARGS := +TEST=service
+top_service_SIMS := sim
+
 # Top level on the build without flow control, WRED and multicast, and on the
 # reduced build
 TOP_BUILD_TESTS := smoke_lite random_lite smoke_reduced random_reduced

@@ -34,6 +34,7 @@
 `GTM_TB_TEST("strict", test_strict())
 `GTM_TB_TEST("fair_queues", test_fair(1'b0))
 `GTM_TB_TEST("fair_classes", test_fair(1'b1))
+`GTM_TB_TEST("service", test_service())
 
 // Flow control and shaping
 `GTM_TB_FLOW_TEST("pfc_stop", 0, test_pfc_stop())

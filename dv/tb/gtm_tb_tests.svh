@@ -611,6 +611,241 @@ function automatic longint served_bytes(bit classes_mode, int port, int cls, int
   return classes_mode ? class_bytes[port][cls] : queue_bytes[qid];
 endfunction
 
+// Service bound of Queues and scheduling, seen at the ports. Ports 4 to 7
+// hold one class of three queues, two classes of two queues and one, three
+// classes of one queue, and one class of two, with quanta of 128 to 512 bytes
+// and one-beat packets of 64 to 128 bytes, so that the egress carries one
+// decision per cycle. Two queues get one packet only when they are empty,
+// so that their activations meet the backlog of the others.
+localparam int SERVICE_FIRST_PORT = 4;
+localparam int SERVICE_PORTS = 4;
+localparam int SERVICE_SHORTEST = 64;
+localparam int SERVICE_DEPTH = 48;
+localparam int SERVICE_QUEUES = 12;
+localparam int SERVICE_ACTIVATION_WAY = 5;
+
+typedef struct {
+  int qid;
+  int port;
+  int cls;
+  int quantum;
+  int length_min;
+  int length_max;
+  bit sparse;
+} service_queue_t;
+
+service_queue_t service_set[SERVICE_QUEUES] = '{
+  '{80, 4, 1, 256, 64, 128, 1'b0}, '{81, 4, 1, 384, 64, 64, 1'b0}, '{82, 4, 1, 128, 128, 128, 1'b0},
+  '{83, 5, 2, 256, 64, 128, 1'b0}, '{84, 5, 2, 128, 64, 64, 1'b0}, '{85, 5, 5, 384, 128, 128, 1'b0},
+  '{86, 6, 0, 256, 64, 128, 1'b0}, '{87, 6, 3, 128, 100, 100, 1'b0}, '{88, 6, 6, 512, 64, 128, 1'b0},
+  '{89, 7, 4, 200, 64, 128, 1'b0}, '{90, 7, 4, 128, 64, 64, 1'b1}, '{91, 5, 2, 128, 64, 64, 1'b1}};
+
+// Class quanta of the ports with more than one class
+function automatic int service_class_quantum(int port, int cls);
+  if (port == 5) return cls == 2 ? 256 : 512;
+  if (port == 6) return cls == 0 ? 128 : cls == 3 ? 256 : 384;
+  return 128;
+endfunction
+
+// W for one queue of the set, every queue holding packets
+function automatic int service_wait(int index);
+  int classes = 1;
+  int others = 0;
+  bit counted[NUM_CLASSES];
+  foreach (service_set[other]) begin
+    if (other == index || service_set[other].port != service_set[index].port) continue;
+    if (service_set[other].cls == service_set[index].cls) begin
+      others += (service_set[other].quantum + SERVICE_SHORTEST - 1) / SERVICE_SHORTEST;
+    end else if (!counted[service_set[other].cls]) begin
+      counted[service_set[other].cls] = 1'b1;
+      classes += (service_class_quantum(service_set[other].port, service_set[other].cls) + SERVICE_SHORTEST - 1)
+                 / SERVICE_SHORTEST + 1;
+    end
+  end
+  return (SERVICE_PORTS + 1) * classes * (1 + others);
+endfunction
+
+// Departures of the set's queues: the last ingress beat and the first egress
+// beat of each packet, and the waits between first beats of a backlogged
+// queue against its bound
+int service_index[MAX_QUEUES];
+int service_bound[SERVICE_QUEUES];
+longint service_came_at[int];
+longint service_left_at[int];
+longint service_last_beat[SERVICE_QUEUES];
+bit service_armed[SERVICE_QUEUES];
+int service_waits[SERVICE_QUEUES];
+int service_worst[SERVICE_QUEUES];
+int service_unarmed[SERVICE_QUEUES];
+bit service_measuring;
+bit service_done;
+
+task automatic service_monitor(int spread);
+  bit in_packet[NUM_PORTS];
+  while (!service_done) begin
+    @(posedge clk);
+    if (s_tvalid === 1'b1 && s_tready === 1'b1 && s_tlast === 1'b1) service_came_at[int'(s_tdata[31:0])] = cycle;
+    if (m_tvalid !== 1'b1 || $isunknown(m_tdest)) continue;
+    if (!in_packet[m_tdest] && m_tdata[47:32] < MAX_QUEUES && service_index[m_tdata[47:32]] >= 0) begin
+      int qid = int'(m_tdata[47:32]);
+      int index = service_index[qid];
+      int waited = int'(cycle - service_last_beat[index]);
+      service_left_at[int'(m_tdata[31:0])] = cycle;
+      if (service_measuring && service_armed[index]) begin
+        service_waits[index]++;
+        if (waited > service_worst[index]) service_worst[index] = waited;
+        if (waited > 1 + service_bound[index] + spread)
+          tb_error($sformatf("queue %0d: first beats %0d cycles apart, bound %0d", qid, waited,
+                             1 + service_bound[index] + spread));
+      end
+      // The queue still holds packets while the model counts more cells than
+      // can be pending at the egress or on their way in
+      service_armed[index] = !service_set[index].sparse && gm_queue_cells(qid) > SERVICE_DEPTH / 2;
+      if (service_measuring && !service_set[index].sparse && !service_armed[index]) service_unarmed[index]++;
+      service_last_beat[index] = cycle;
+    end
+    in_packet[m_tdest] = m_tlast !== 1'b1;
+  end
+endtask
+
+// Keeps each backlogged queue of the set at its depth, one queue after the
+// other. It leaves room in the classifier model, so that a packet to an
+// empty queue is taken without waiting for the feed.
+task automatic service_feed();
+  int next = 0;
+  while (!stop_traffic) begin
+    bit offered = 1'b0;
+    for (int tries = 0; tries < SERVICE_QUEUES && !offered && send_queue.size() < 2; tries++) begin
+      service_queue_t member = service_set[next];
+      next = (next + 1) % SERVICE_QUEUES;
+      if (member.sparse || gm_queue_cells(member.qid) >= SERVICE_DEPTH) continue;
+      offer(make_packet(member.qid, 1, 0, random_range(RNG_TEST, member.length_min, member.length_max), FAULT_NONE));
+      offered = 1'b1;
+    end
+    if (!offered) @(posedge clk);
+  end
+endtask
+
+// One packet to an empty queue, and the cycles from its last ingress beat to
+// its first egress beat
+task automatic service_lone_packet(int index, output int latency);
+  packet_t packet = make_packet(service_set[index].qid, 1, 0, service_set[index].length_min, FAULT_NONE);
+  int waited = 0;
+  latency = -1;
+  if (stop_traffic) return;
+  offer(packet);
+  while (!service_left_at.exists(packet.seq) && waited++ < 5000) @(posedge clk);
+  if (!service_left_at.exists(packet.seq) || !service_came_at.exists(packet.seq)) begin
+    tb_error($sformatf("queue %0d: packet %0d not seen in and out", service_set[index].qid, packet.seq));
+    return;
+  end
+  latency = int'(service_left_at[packet.seq] - service_came_at[packet.seq]);
+endtask
+
+task automatic test_service();
+  int window = 20000;
+  // Two first beats differ in delay by up to 4 cycles either way, and by the
+  // one-beat packets that other ports hold pending ahead on the shared stream
+  int spread = 2 * 4 + SERVICE_PORTS * 8 - 1;
+  int idle_latency[SERVICE_QUEUES];
+  int activations[SERVICE_QUEUES];
+  int worst_first[SERVICE_QUEUES];
+  logic [NUM_PORTS-1:0] ports = ((1 << SERVICE_PORTS) - 1) << SERVICE_FIRST_PORT;
+
+  void'($value$plusargs("window=%d", window));
+  foreach (service_index[qid]) service_index[qid] = -1;
+  enable_ports(ports);
+  for (int port = 5; port <= 6; port++)
+    for (int cls = 0; cls < NUM_CLASSES; cls++) reg_write(reg_node_cfg(port, cls), service_class_quantum(port, cls));
+  foreach (service_set[index]) begin
+    create_queue(service_set[index].qid, service_set[index].port, service_set[index].cls, service_set[index].quantum);
+    service_index[service_set[index].qid] = index;
+    service_bound[index] = service_wait(index);
+  end
+  cmd_collect(0);
+  service_measuring = 1'b0;
+  service_done = 1'b0;
+
+  fork
+    service_monitor(spread);
+    begin
+      // The way of a lone packet through the idle block, which the first
+      // beat after an activation under load may exceed by 5 cycles, W and
+      // the spread of the egress. Its way in is taken to be the same, since
+      // the ingress is never stalled here.
+      phase = "lone packets on the idle block";
+      foreach (service_set[index]) begin
+        if (!service_set[index].sparse) continue;
+        idle_latency[index] = 0;
+        repeat (4) begin
+          int latency;
+          service_lone_packet(index, latency);
+          if (latency > idle_latency[index]) idle_latency[index] = latency;
+          wait_cycles(20);
+        end
+      end
+
+      // The backlog fills while the scheduler serves none of the ports
+      phase = "filling the queues";
+      for (int port = 0; port < NUM_PORTS; port++) if (ports[port]) reg_write(reg_port_cfg(port), PORT_CFG_RESET);
+      stop_traffic = 1'b0;
+      fork
+        service_feed();
+      join_none
+      wait_cycles(SERVICE_QUEUES * SERVICE_DEPTH + 200);
+      for (int port = 0; port < NUM_PORTS; port++) if (ports[port]) reg_write(reg_port_cfg(port), PORT_CFG_RESET | 1);
+      wait_cycles(200);
+
+      phase = "service bound";
+      service_measuring = 1'b1;
+      foreach (service_set[index])
+        if (service_set[index].sparse)
+          fork
+            automatic int member = index;
+            while (service_measuring) begin
+              int latency;
+              int late;
+              wait_cycles(random_range(RNG_TEST, 1, 40));
+              if (!service_measuring) break;
+              service_lone_packet(member, latency);
+              if (latency < 0) continue;
+              late = latency - idle_latency[member];
+              activations[member]++;
+              if (late > worst_first[member]) worst_first[member] = late;
+              if (late > SERVICE_ACTIVATION_WAY + service_bound[member] + spread)
+                tb_error($sformatf("queue %0d: first beat after an activation %0d cycles later than on the idle block, bound %0d",
+                                   service_set[member].qid, late,
+                                   SERVICE_ACTIVATION_WAY + service_bound[member] + spread));
+            end
+          join_none
+      wait_cycles(window);
+      service_measuring = 1'b0;
+      stop_traffic = 1'b1;
+      wait fork;
+      service_done = 1'b1;
+    end
+  join
+
+  foreach (service_set[index]) begin
+    int qid = service_set[index].qid;
+    if (service_set[index].sparse) begin
+      measured($sformatf("queue %0d (port %0d, class %0d, quantum %0d, W %0d): %0d first beats after an activation at most %0d cycles later than the %0d of the idle block (bound %0d = 5 + W + %0d of egress spread)",
+                         qid, service_set[index].port, service_set[index].cls, service_set[index].quantum,
+                         service_bound[index], activations[index], worst_first[index], idle_latency[index],
+                         SERVICE_ACTIVATION_WAY + service_bound[index] + spread, spread));
+      if (activations[index] < 50) tb_error($sformatf("queue %0d had only %0d activations", qid, activations[index]));
+    end else begin
+      measured($sformatf("queue %0d (port %0d, class %0d, quantum %0d, packets of %0d to %0d bytes, W %0d): %0d waits between first beats of at most %0d cycles (bound %0d = 1 + W + %0d of egress spread), %0d first beats with too few cells behind them to check the next",
+                         qid, service_set[index].port, service_set[index].cls, service_set[index].quantum,
+                         service_set[index].length_min, service_set[index].length_max, service_bound[index],
+                         service_waits[index], service_worst[index], 1 + service_bound[index] + spread, spread,
+                         service_unarmed[index]));
+      if (service_waits[index] < 200)
+        tb_error($sformatf("queue %0d had only %0d waits checked", qid, service_waits[index]));
+    end
+  end
+endtask
+
 // Selection
 initial begin
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
