@@ -612,11 +612,11 @@ function automatic longint served_bytes(bit classes_mode, int port, int cls, int
 endfunction
 
 // Service bound of Queues and scheduling, seen at the ports. Ports 4 to 7
-// hold one class of three queues, two classes of two queues and one, three
+// hold one class of three queues, two classes of three queues and one, three
 // classes of one queue, and one class of two, with quanta of 128 to 512 bytes
-// and one-beat packets of 64 to 128 bytes, so that the egress carries one
-// decision per cycle. Two queues get one packet only when they are empty,
-// so that their activations meet the backlog of the others.
+// and one-beat packets of 64 to 128 bytes, so that the egress can carry a
+// decision in every cycle. Two queues get one packet only when they are
+// empty, so that their activations meet the backlog of the others.
 localparam int SERVICE_FIRST_PORT = 4;
 localparam int SERVICE_PORTS = 4;
 localparam int SERVICE_SHORTEST = 64;
