@@ -131,7 +131,6 @@ module gtm_queue_sched
   qaddr_t                  qcfg_addr;
   qaddr_t                  act_addr;
   qaddr_t                  act_read_addr;
-  qaddr_t                  upd_addr;
 
   // Initialization
   logic                    init_busy_r;
@@ -152,7 +151,6 @@ module gtm_queue_sched
 
   // Update stage
   logic                    deficit_busy;
-  logic                    upd_valid;
   qid_t                    upd_qid;
   node_t                   upd_node;
   logic                    upd_leave;
@@ -187,8 +185,6 @@ module gtm_queue_sched
   logic                    act_absorb;
   logic                    front_hold_nxt;
   node_t                   front_node_nxt;
-  logic                    front_hold;
-  node_t                   front_node;
   logic                    move_pop;
   node_t                   move_node;
   logic                    rejoin_empty;
@@ -207,7 +203,6 @@ module gtm_queue_sched
 
   assign qcfg_in_addr = qaddr_t'(i_qcfg.qid);
   assign act_addr = qaddr_t'(act_qid);
-  assign upd_addr = qaddr_t'(upd_qid);
 
   // Initialization walk
   always_ff @(posedge i_clk) begin
@@ -251,9 +246,7 @@ module gtm_queue_sched
       .i_read_addr    (read_addr),
       .o_quantum      (quantum),
       .i_act_read_addr(act_read_addr),
-      .o_act_read_live(act_read_live),
-      .i_upd_valid    (upd_valid),
-      .i_upd_addr     (upd_addr)
+      .o_act_read_live(act_read_live)
   );
 
   gtm_queue_sched_loop #(
@@ -279,7 +272,6 @@ module gtm_queue_sched
       .i_quantum       (quantum),
       .i_visit_hold    (visit_hold),
       .i_visit_node    (visit_node),
-      .o_upd_valid     (upd_valid),
       .o_upd_qid       (upd_qid),
       .o_upd_node      (upd_node),
       .o_upd_served    (o_upd_served),
@@ -338,10 +330,7 @@ module gtm_queue_sched
       .i_act_qid       (act_qid),
       .o_act_blocked   (act_blocked),
       .i_front_hold_nxt(front_hold_nxt),
-      .i_front_node_nxt(front_node_nxt),
-      .i_front_hold    (front_hold),
-      .i_front_node    (front_node),
-      .i_listed        (listed)
+      .i_front_node_nxt(front_node_nxt)
   );
 
   gtm_queue_sched_act #(
@@ -381,8 +370,11 @@ module gtm_queue_sched
       .o_act_absorb    (act_absorb),
       .o_front_hold_nxt(front_hold_nxt),
       .o_front_node_nxt(front_node_nxt),
-      .o_front_hold    (front_hold),
-      .o_front_node    (front_node),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The registered front hold has no reader since its check moved out
+      .o_front_hold    (),
+      .o_front_node    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_move_pop      (move_pop),
       .o_move_node     (move_node),
       .o_move_done     (o_move_done),

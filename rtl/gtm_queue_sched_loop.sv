@@ -42,7 +42,6 @@ module gtm_queue_sched_loop
     input node_t i_visit_node,
 
     // Update of that pick, cycle t+1
-    output logic  o_upd_valid,
     output qid_t  o_upd_qid,
     output node_t o_upd_node,
     output logic  o_upd_served,
@@ -112,13 +111,8 @@ module gtm_queue_sched_loop
     output logic  o_act_blocked,
 
     // Node kept out of the picks while a queue waits to go to its front
-    input logic i_front_hold_nxt,
-    input node_t i_front_node_nxt,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic i_front_hold,
-    input node_t i_front_node,
-    input logic [NUM_QUEUES-1:0] i_listed
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic  i_front_hold_nxt,
+    input node_t i_front_node_nxt
 );
 
   localparam int COUNT_W = $clog2(NUM_QUEUES + 1);
@@ -594,7 +588,6 @@ module gtm_queue_sched_loop
   assign o_deficit_busy = deficit_wr_r.valid;
   assign o_read_valid = read_valid;
   assign o_read_addr = read_addr;
-  assign o_upd_valid = upd_valid_r;
   assign o_upd_qid = upd_qid_r;
   assign o_upd_node = upd_node_r;
   assign o_upd_leave = upd_leave;
@@ -608,38 +601,12 @@ module gtm_queue_sched_loop
 
 `ifndef SYNTHESIS
   // Checks
-  int member_total;
-  logic [NUM_NODES-1:0] member_nodes;
-  logic [NUM_NODES-1:0] held_nodes;
-
-  always_comb begin
-    for (int node = 0; node < NUM_NODES; node++) begin
-      held_nodes[node] = hold_left_r[node] != '0;
-    end
-  end
-
-  always_comb begin
-    member_total = 0;
-    for (int node = 0; node < NUM_NODES; node++) begin
-      member_total += int'(count_r[node]);
-      member_nodes[node] = count_r[node] != '0;
-    end
-  end
-
-  a_backlog_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_backlog == (member_nodes & ~(NUM_NODES'(upd_visit_r) << upd_node_r)
-      & ~(NUM_NODES'(i_front_hold) << i_front_node) & ~held_nodes));
-
   a_visit_only_in_held_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_pick |-> !i_pick_valid);
 
   a_migration_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       upd_valid_r && i_upd_moved && !upd_gone && !upd_frozen |-> upd_migrate || !upd_leave);
-
-  a_members_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_total == $countones(i_listed));
 
   for (genvar node = 0; node < NUM_NODES; node++) begin : g_list_checks
     a_single_head_is_tail :
@@ -649,11 +616,6 @@ module gtm_queue_sched_loop
     a_long_head_not_tail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         count_r[node] > count_t'(1) |-> head_r[node] != tail_r[node]);
-
-    a_ends_are_members :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        count_r[node] != '0 |-> i_listed[qaddr_t'(head_r[node])]
-        && i_listed[qaddr_t'(tail_r[node])]);
   end
 
   // A closing of a queue's bucket costs at most one voided pick. The bucket

@@ -41,11 +41,9 @@ module gtm_queue_sched_setting
     input  logic [  QADDR_W-1:0] i_read_addr,
     output logic [QUANTUM_W-1:0] o_quantum,
 
-    // Live bits of the queue in the activation stage and of the updated one
+    // Live bit of the queue in the activation stage
     input  logic [QADDR_W-1:0] i_act_read_addr,
-    output logic               o_act_read_live,
-    input  logic               i_upd_valid,
-    input  logic [QADDR_W-1:0] i_upd_addr
+    output logic               o_act_read_live
 );
 
   typedef logic [QADDR_W-1:0] qaddr_t;
@@ -163,10 +161,6 @@ module gtm_queue_sched_setting
   a_qcfg_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_qcfg_valid |-> int'(i_qcfg.qid) < NUM_QUEUES);
-
-  a_served_queue_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_upd_valid |-> live_r[i_upd_addr] && o_quantum != '0);
 `endif
 
 endmodule

@@ -1,2 +1,3 @@
 -f rtl/gtm_reduced.f
+dv/bind/gtm_queue_sched_checks.sv
 dv/tb/tb_mcast.sv

@@ -20,3 +20,4 @@ rtl/gtm_queue_sched.sv
 rtl/gtm_sched.sv
 dv/unit/sched/tb_sched.sv
 dv/bind/gtm_queue_sched_lists.sv
+dv/bind/gtm_queue_sched_checks.sv
