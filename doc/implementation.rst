@@ -1,0 +1,378 @@
+Implementation
+==============
+
+The full build is synthesized for the ASAP7 slow corner at 425 MHz
+(``make synth``), and the reduced build (512 queues, 256 KiB buffer) is
+synthesized and laid out from the same RTL and constraints (``make pnr``).
+The figures that these runs gave, and the targets they miss, are in the
+results table of the README and in the known issues.
+
+Memories
+--------
+
+Every RAM sits behind one of two wrappers (``gtm_ram_sp`` and
+``gtm_ram_1r1w``), which map an array of more than 4,096 bits to the PDK's
+macros and leave smaller arrays to synthesis. The single-port macros are
+``fakeram7`` and the one-read one-write macros are ``fakeregfile``, and
+neither has a write mask of its own.
+
+For each RAM the wrapper picks the macro shape that takes the least placed
+area with its halo. A one-read one-write RAM whose entry fills at most half
+a macro word shares each word among several entries under the write mask.
+Each RAM takes whole macros in depth and in width, so an entry a little
+wider than a macro word (the egress pending dequeues take 65 bits, two
+64-bit columns) or entries of which only one fits a word (the queue
+shaper's 82 and 86 bits, the descriptors' 46) leave much of each macro
+unused.
+
+The table gives the result for the full build, counted by the wrappers'
+rule from each RAM's size. The rule matched the synthesized macros RAM by
+RAM on the reduced build (``make pnr``), and its total of 1,209 macros for
+the full build is the count that ``make synth`` reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Entries x bits
+     - Macro
+     - Entries per word
+     - Macros
+     - Bits used
+   * - Cell data, four banks (``u_data``)
+     - 4 x 4,096 x 1,024
+     - ``fakeram7_256x256``
+     - 1
+     - 256 (4 x 16 x 4)
+     - 100 %
+   * - Descriptors (``u_desc``)
+     - 16,384 x 46
+     - ``fakeregfile_128x64``
+     - 1
+     - 128 (128 x 1)
+     - 72 %
+   * - Descriptor links (``u_link``)
+     - 16,384 x 28
+     - ``fakeregfile_128x64``
+     - 2
+     - 64 (64 x 1)
+     - 88 %
+   * - Queue shaper settings (``u_params_ram``)
+     - 4,096 x 86
+     - ``fakeregfile_128x64``
+     - 1
+     - 64 (32 x 2)
+     - 67 %
+   * - Queue shaper buckets (``u_bucket_ram``)
+     - 4,096 x 82
+     - ``fakeregfile_128x64``
+     - 1
+     - 64 (32 x 2)
+     - 64 %
+   * - Wheel level-one links (``u_link1``)
+     - 8,192 x 46
+     - ``fakeregfile_128x64``
+     - 1
+     - 64 (64 x 1)
+     - 72 %
+   * - Transmit counters (``u_tx``)
+     - 4,096 x 128
+     - ``fakeregfile_128x64``
+     - 1
+     - 64 (32 x 2)
+     - 100 %
+   * - Drop and mark counters (``u_drop_mark``)
+     - 4,096 x 128
+     - ``fakeregfile_128x64``
+     - 1
+     - 64 (32 x 2)
+     - 100 %
+   * - Cell links (``u_link``)
+     - 16,384 x 14
+     - ``fakeregfile_128x64``
+     - 4
+     - 32 (32 x 1)
+     - 88 %
+   * - Free cell lists, four banks (``u_free``)
+     - 4 x 4,096 x 12
+     - ``fakeregfile_128x64``
+     - 4
+     - 32 (4 x 8 x 1)
+     - 75 %
+   * - Engine free cell lists, four banks (``u_engine_free``)
+     - 4 x 4,096 x 12
+     - ``fakeregfile_128x64``
+     - 4
+     - 32 (4 x 8 x 1)
+     - 75 %
+   * - Free descriptor list (``u_desc_free``)
+     - 16,384 x 14
+     - ``fakeregfile_128x64``
+     - 4
+     - 32 (32 x 1)
+     - 88 %
+   * - Enqueue state (``u_enq_state``)
+     - 4,096 x 43
+     - ``fakeregfile_128x64``
+     - 1
+     - 32 (32 x 1)
+     - 67 %
+   * - First descriptors, two halves (``u_first``)
+     - 2 x 4,096 x 28
+     - ``fakeregfile_128x64``
+     - 2
+     - 32 (2 x 16 x 1)
+     - 88 %
+   * - Queue heads, two halves (``u_head``)
+     - 2 x 4,096 x 29
+     - ``fakeregfile_128x64``
+     - 2
+     - 32 (2 x 16 x 1)
+     - 91 %
+   * - Wheel expired lists (``u_expired``)
+     - 8,192 x 28
+     - ``fakeregfile_128x64``
+     - 2
+     - 32 (32 x 1)
+     - 88 %
+   * - Egress beats (``u_beat_ram``)
+     - 128 x 1,088
+     - ``fakeregfile_128x64``
+     - 1
+     - 17 (1 x 17)
+     - 100 %
+   * - Cell reference counts (``u_left_ram``)
+     - 16,384 x 5
+     - ``fakeregfile_128x64``
+     - 8
+     - 16 (16 x 1)
+     - 62 %
+   * - Queue settings (``u_setting_ram``)
+     - 4,096 x 23
+     - ``fakeregfile_128x64``
+     - 2
+     - 16 (16 x 1)
+     - 72 %
+   * - Queue deficits (``u_deficit_ram``)
+     - 4,096 x 17
+     - ``fakeregfile_128x64``
+     - 2
+     - 16 (16 x 1)
+     - 53 %
+   * - Wheel level-zero links (insert) (``u_link0_insert``)
+     - 8,192 x 14
+     - ``fakeregfile_128x64``
+     - 4
+     - 16 (16 x 1)
+     - 88 %
+   * - Wheel level-zero links (migrate) (``u_link0_migrate``)
+     - 8,192 x 14
+     - ``fakeregfile_128x64``
+     - 4
+     - 16 (16 x 1)
+     - 88 %
+   * - Egress pending dequeues (``u_pend_ram``)
+     - 1,024 x 65
+     - ``fakeregfile_128x64``
+     - 1
+     - 16 (8 x 2)
+     - 51 %
+   * - Admission release counts (``u_rel_own_ram``)
+     - 4,096 x 15
+     - ``fakeregfile_128x64``
+     - 4
+     - 8 (8 x 1)
+     - 94 %
+   * - Admission release decrements (``u_rel_dec_ram``)
+     - 4,096 x 15
+     - ``fakeregfile_128x64``
+     - 4
+     - 8 (8 x 1)
+     - 94 %
+   * - Admission counts (``u_adm_ram``)
+     - 4,096 x 15
+     - ``fakeregfile_128x64``
+     - 4
+     - 8 (8 x 1)
+     - 94 %
+   * - Dequeue counts (enqueue side) (``u_deq_count_enq``)
+     - 4,096 x 15
+     - ``fakeregfile_128x64``
+     - 4
+     - 8 (8 x 1)
+     - 94 %
+   * - Enqueue counts (peek side) (``u_enq_count_peek``)
+     - 4,096 x 15
+     - ``fakeregfile_128x64``
+     - 4
+     - 8 (8 x 1)
+     - 94 %
+   * - Dequeue counts (peek side) (``u_deq_count_peek``)
+     - 4,096 x 15
+     - ``fakeregfile_128x64``
+     - 4
+     - 8 (8 x 1)
+     - 94 %
+   * - Queue list links (``u_link_ram``)
+     - 4,096 x 12
+     - ``fakeregfile_128x64``
+     - 4
+     - 8 (8 x 1)
+     - 75 %
+   * - Queue nodes (``u_node_ram``)
+     - 4,096 x 7
+     - ``fakeregfile_128x64``
+     - 8
+     - 4 (4 x 1)
+     - 88 %
+   * - Command node map (single port) (``u_node_ram``)
+     - 4,096 x 7
+     - ``fakeram7_2048x39``
+     - 1
+     - 2 (2 x 1)
+     - 18 %
+   * - Class CIR settings (``u_setting_ram``)
+     - 128 x 118
+     - ``fakeregfile_128x64``
+     - 1
+     - 2 (1 x 2)
+     - 92 %
+   * - Class EIR settings (``u_setting_ram``)
+     - 128 x 118
+     - ``fakeregfile_128x64``
+     - 1
+     - 2 (1 x 2)
+     - 92 %
+   * - Multicast groups (``u_group_ram``)
+     - 1,024 x 16
+     - ``fakeregfile_128x64``
+     - 4
+     - 2 (2 x 1)
+     - 100 %
+   * - Admission queue states (``u_qstate_ram``)
+     - 4,096 x 4
+     - ``fakeregfile_128x64``
+     - 16
+     - 2 (2 x 1)
+     - 100 %
+   * - Class CIR levels (``u_level_ram``)
+     - 128 x 51
+     - ``fakeregfile_128x64``
+     - 1
+     - 1 (1 x 1)
+     - 80 %
+   * - Class EIR levels (``u_level_ram``)
+     - 128 x 51
+     - ``fakeregfile_128x64``
+     - 1
+     - 1 (1 x 1)
+     - 80 %
+   * - All
+     -
+     -
+     -
+     - 1,209
+     -
+
+Timing of the queue stage
+-------------------------
+
+The queue shaper is split into six modules of at most about 440 lines of
+logic: the holds and per-queue flags (``gtm_queue_shaper``), the look-up of
+recent operations (``_look``), the bucket pipeline (``_bucket``), its cold
+refill (``_refill``), the open flags of the level stage (``_open``) and the
+open cycle of a closed bucket (``_wait``). The queue scheduler is split into
+five blocks under ``gtm_queue_sched``, of which the class lists and head
+loop (``gtm_queue_sched_loop``) are the largest.
+
+The scheduler keeps seven 4,096-bit flag vectors in flip-flops beside the
+membership state (away, in the wheel, pending, cut, front, generation tag
+and stale entry). Each is read in the cycle in which its queue number
+arrives, where a RAM answers a cycle later, and most of them have more
+readers or writers in one cycle than a RAM has ports.
+
+The synthesis figures in this section are those of the last ``make synth``
+run, whose RTL came before the later changes to the queue scheduler that
+the known issues list.
+
+The look-up of recent operations in the pick cycle, the level stage and the
+hot refill product have no pipeline stage of their own, because a stage
+there lengthens the queue loop that the soon window and the rejoin lead are
+set for. In the full build they meet 425 MHz (``make synth``, worst +176.9 ps
+from the round-robin pointers of the class stage into the look-up, with the
+refill product not among the 1,000 worst endpoints, which end at +420.7 ps).
+The hot refill takes its rate straight from the settings RAM and its elapsed
+time from the look-up.
+
+The cold refill multiply keeps its own partial products. The shared
+pipelined multiplier (``gtm_mul_pipe``) takes three cycles more, and with it
+the second packet after a long idle time left 14 cycles late in
+``top_shape_sparse`` against 12. Only the open-cycle multiply uses the
+shared one. The shared multiplier sums 24 partial products of 8 by 8 bits in
+its second stage, in six cycles, and synthesized alone with registered
+operands (not a make target) it reaches 701 ps.
+
+The migration visit finds its next node in two registered steps: the first
+node holding moved queues in each group of 16 nodes, then the group. The
+groups are a cycle old, so a visit is granted only to a node that still
+holds moved queues by the current flags, and a node that gains its first
+moved queue in the cycle of a grant waits for its next turn. No path into or
+out of the visit search is among the 1,000 worst endpoints of the full build
+(``make synth``). A search in one cycle missed by 358 ps there.
+
+A class or port charge reaches its margin through an add of the margin's
+width and a sign test, and the margin meets 425 MHz in the full build
+(``make synth``, worst +347.5 ps into a margin).
+
+Layout
+------
+
+``make pnr`` synthesizes the reduced build at the ASAP7 slow corner under
+the same constraints as ``make synth`` and lays the netlist out with the
+stock ASAP7 flow of OpenROAD-flow-scripts, driven by the router. The flow's
+settings are in ``pnr/config.mk`` and its constraints in ``pnr/gtm_top.sdc``.
+``pnr/report.py`` reads the flow's reports and prints the figures of the
+results table. It fails if a report, a section or a figure is missing or a
+line cannot be parsed, and a hook of the final step (``pnr/figures.tcl``)
+writes the per-corner slacks and the counts that it reads.
+
+================= ==========================================================
+Setting           Value
+================= ==========================================================
+Clock             ``core_clk`` on ``i_clk``, 2,353 ps (425 MHz)
+Corners           WC (setup), BC (hold), both after routing
+Input delays      588 ps maximum (a quarter of the cycle), 20 ps minimum, on
+                  every input but the clock, against ``port_clk``
+Output delays     588 ps maximum, 20 ps minimum, on every output, against
+                  ``port_clk``
+Memory macros     ``fakeram7`` (single port) and ``fakeregfile`` (one read,
+                  one write), one Liberty view for both corners, 2 um halo
+Floorplan         45 % core utilization, placement density 0.55
+================= ==========================================================
+
+The layout constraints differ from those of synthesis in two points. The
+port delays refer to a virtual clock of the same period, which follows the
+arrival of the clock tree at the registers from clock tree synthesis on, so
+the ports are timed against neighbours clocked by a tree like ours. Against
+the ideal clock every input missed hold by the insertion delay of the tree
+(680 to 990 ps at the slow corner). The reset also gets the input delays of
+the data inputs, while synthesis leaves it untimed, because before placement
+it has no buffer tree and its fanout of tens of thousands of registers would
+be timed as one unbuffered net.
+
+Equivalence and gate-level runs
+-------------------------------
+
+``make eqcheck`` proves the synthesized reduced netlist equal to the RTL of
+the reduced build, with the macros compared at their pins and the inner
+stages of synthesis as hints. Only a proof counts as a pass, and an
+undecided result fails the target.
+
+``make gates`` runs ``top_smoke`` and ``top_random_reduced`` on the same
+netlist with the cell models of the PDK, without timing, from unknown
+values in every register. The first test also dumps every net in the last
+cycles of its first reset, and ``dv/gates/unreset.py`` checks that each
+register still unknown there is listed in ``dv/gates/unreset.txt``, the
+registers that hold data only (RAM and FIFO storage, and payloads whose
+valid bit is reset). A control register without a reset therefore fails
+the target, and so does a line of the list that no longer matches.
