@@ -1,0 +1,280 @@
+Known issues
+============
+
+Each item is a target that is missed or not measured, a test that fails, a
+weakness of the design or a check that was not run. The figures are those of
+the make target named, on seed 1.
+
+Failing tests
+-------------
+
+These tests stay registered in ``dv/tests.mk`` as known failures, so ``make
+test`` reports them with their reason and ``make ci`` counts them apart.
+
+* ``top_shape_load`` (``make test TESTS=top_shape_load``, simulator) fails,
+  so review row R8 is not shown to be met. Its 1,024 queues at 0.19 Gb/s on
+  16 ports carry 289.56 Mpps over 300,000 cycles against the 289.52 that
+  their rates add up to, and every port carries 12.157 to 12.165 Gb/s of its
+  12.5, but the queues read 189.55 to 189.92 Mb/s and 757 of them are more
+  than 0.05 % below their rate.
+* The queues of ``top_shape_load`` are empty at nearly every decision. A
+  packet that reaches its queue more than one refill of the burst (1,503
+  cycles) after the last charge finds the bucket full, and the refill above
+  the burst is lost. In a run with counters on a copy of the design, 214,314
+  of 215,338 charges emptied their queue, the activation FIFO was full in
+  20 % of the cycles and the ingress was held in 32 %, so the load does not
+  build the backlog that the test means to keep.
+* ``top_mcast_cmds_any`` (simulator) fails. The reference model finds no
+  copy of packet 671 left for its departure by port 2 at cycle 97,323, and
+  the run then ends in the cycle watchdog while draining, because the model
+  waits for a copy that it no longer matches. The case has not been traced to
+  the cycle, so a fault of the block is not ruled out.
+* ``top_mcast_cmds_any_seed2`` (simulator) fails in the same way for three
+  packets, in queues 2109 and 2133, 2151 and 2167, and 2100 and 2148. In the
+  last, the model gives a departure by port 8 to the copy of queue 2100
+  rather than to the copy of queue 2148 that it took as flushed, and then
+  finds no copy for the departure by port 2. Every copy left once or was
+  counted dropped, and the cells were conserved at idle.
+* The reference model cannot always tell two multicast copies apart when
+  they are alike in ingress port, priority, cells and headroom bit, because a
+  release names no packet and the egress names only the packet and the port.
+  It corrects its guesses from later events (``dv/README.rst``, Limits of the
+  model), and both ``top_mcast_cmds_any`` failures lie in such guesses.
+  ``top_mcast_cmds_random`` keeps its copies unlike and passes.
+
+Shaping
+-------
+
+* The lone-queue target (a rate within 0.05 % over 850,000 cycles) is
+  measured at the top level only at 100 and 25 Gb/s (``top_shape_lone100``,
+  ``top_shape_lone25``). At 17.6, 30.9 and 50 Gb/s ``top_shape_loop`` runs
+  40,000 cycles per queue (0 to 1 cycles late), and below 17.6 Gb/s only the
+  unit test ``sched_shape`` follows lone queues, so no test measures a lone
+  queue from 1 Mb/s to 10 Gb/s over 850,000 cycles.
+* ``top_shape_rates`` and ``top_shape_rates_mixed`` run their seven rates at
+  once, so they check the bound for queues beside other sending ports (a
+  burst of the largest charge plus 16 cycles of the rate, 16 cycles more of
+  lateness), not the lone-queue bound. Every queue from 1 Mb/s to 100 Gb/s
+  held its rate within 0.01 % and left at most 13 (64-byte) and 26 (mixed)
+  cycles late, against 8 plus 16 plus 4.
+* Lone shaped queues on several ports that start together with full buckets
+  are spaced by the class and port limits rather than by their buckets. In
+  ``sched_shape`` with all six queues started at once, the 100 Gb/s queue was
+  up to 30 cycles late, so the test starts them 300 cycles apart, where they
+  leave at most 10 cycles late (2 to 7 below 100 Gb/s).
+* A closed queue with other queues behind it in its class waits in the wheel
+  even for a short wait, so that the class serves the others. A wait shorter
+  than the rejoin lead then ends up to 8 cycles after the open cycle, and no
+  top-level test bounds that lateness.
+* The foreseen open cycle assumes a next packet of at least 64 bytes, and a
+  shorter one costs a voided decision.
+* The generation tag of the wheel has one bit, so a queue can have only one
+  stale entry in the wheel. A setting that meets a queue in the wheel while
+  the entry of an earlier setting is still there leaves the queue waiting
+  until its own entry returns (up to one charge at the old rate), as Gunma-TM
+  interface, Shaping, Queue buckets states. ``top_shape_set`` meets this twice
+  and passes, with the first departure at most 20 cycles after a setting's
+  completion.
+* A level-one slot of the wheel holding ``N`` > 254 shaped-out queues cannot
+  migrate within its window, so its queues can rejoin up to ``N`` - 254
+  cycles late, never early (``make test TESTS=wheel``, slots of 255 and 256
+  nodes late by exactly 1 and 2 cycles). An earlier migration would need a
+  level zero of more than two windows.
+* A class or port bucket can open up to 24 cycles after its level is back to
+  zero, so its long-run rate holds only with a burst of at least the largest
+  charge plus 24 cycles of the rate, as the specification states. With such
+  a burst the top-level closing tests never take a level below zero, and
+  only the unit test ``shaper`` makes charges past a closing one.
+* The case of ``top_shape_loop`` with a wait of 9 cycles (``+rejoin_lead``)
+  lies within the soon window, so its lone queue never meets the wheel. Only
+  its wait of 16 cycles is filed by the rejoin lead.
+* The hold of all decisions for 6 cycles after a setting is not seen at the
+  ports and has no test.
+* ``top_shape_loop_together`` and ``top_shape_beside`` passed before the
+  rejoin lead was set to 8 cycles and have not been run since.
+  ``top_shape_lanes_port`` and ``top_shape_lanes_class`` passed before the
+  assertion of one voided pick per closing was added and have not been run
+  since.
+* The shaper unit testbench once failed on seed 4 with 48 rounds, outside
+  the registered runs, with a level read of one excess-rate bucket 84 bytes
+  (one charge) below the model. The suspected cause is a charge still in the
+  pipeline when a ``SET_SHAPER`` of its bucket completed, which the
+  specification does not settle, so the testbench holds the node quiet around
+  a setting. The failing run could not be repeated, because the testbench now
+  draws its random numbers differently.
+* ``PORT_PFC.SPEED`` is exact only at 425 MHz. At another clock the scaled
+  and rounded value lets long pauses drift.
+
+Scheduling and the egress
+-------------------------
+
+* A class is never picked in two consecutive cycles, so the scheduler idles
+  for a cycle when the only class with work was picked in the cycle before.
+  In ``top_b2b64`` this costs about one decision in 40,000 while the backlog
+  is small.
+* An activation takes one cycle more than a rotation to reach its class
+  list, because its class is read from the scheduler's own copy of the queue
+  settings. A closed loop that keeps at most two activations waiting then
+  sees fewer than one decision per cycle.
+* A pause cancel rewinds every packet of its class on the port that has not
+  started, not only the first, so up to about eight cell reads are repeated.
+* The migration bound of moved queues is measured only for one class that
+  holds moved queues (``make test TESTS=sched``).
+* A WRED-marked copy leaves without CE when its IPv4 header starts at byte
+  117 (the checksum would straddle two beats) or its IP header does not fit
+  in the packet. It still counts as marked, as the specification states.
+* A statistics read can wait beyond the window limit of 1,000 cycles when a
+  pair of counters gets an event in every cycle for that long, which only
+  traffic above 200 Gb/s produces.
+
+Multicast, admission and commands
+---------------------------------
+
+* Copies of 64-byte multicast to all 16 ports enter the queues at one per
+  cycle but leave at most 16 in 17 cycles (204.7 Gb/s in
+  ``top_mcast_rate``), because each packet takes one more slot of the release
+  port of admission for its shared share. A sustained stream of such packets
+  therefore fills the queues until admission drops copies.
+* A multicast packet among unicast packets holds the packets behind it for
+  about ``n + 10`` cycles, because its copies are decided only after the
+  packets ahead of it (0.5723 packets per cycle with one 16-port packet in 32,
+  ``top_mcast_rate``).
+* The descriptor reserve counts headroom at one descriptor per cell, so
+  lossless multicast fan-out relies on XOFF from the lossless descriptor
+  count to stay lossless.
+* The releases of a flush take one egress cycle in 12 when the egress ends a
+  packet in every cycle. No top-level test flushes a backlog of 64-byte
+  packets, where the release share rather than the free engine sets the pace
+  (``queue_manager`` measures that alone).
+* While every decision is a drop or a mark, a flush discards one packet every
+  7 cycles, the time it takes to count it (``top_flush_drops``).
+
+Formal proofs and coverage
+--------------------------
+
+* The proofs of the descriptor lists, of cell conservation and of the class
+  lists are bounded (14, 13, 16 and 20 steps, ``make formal``), not
+  unbounded, because no inductive invariant has been written for the
+  pipelines of the queue manager, the cell buffer or the decision pipeline.
+  k-induction fails for the first two and did not end in 25 minutes for the
+  class lists at four queues, and PDR did not close within about ten minutes
+  on the first two.
+* At four queues the depth of the class lists' proof reaches no append
+  behind a list of two queues, and a planted fault in that link write went
+  uncaught. At two queues the proof reaches one rotation of such a list and
+  no more.
+* The service bound (Gunma-TM interface, Queues and scheduling, Service
+  bound) is proved at one port, one class and two queues only, to 26 steps,
+  which checks the waits after the first two pops of a queue at most. Later
+  visits, in which a queue starts with a debt, are not reached, and
+  k-induction at 8 steps and PDR over 14 minutes did not close.
+* In simulation only the round robins of ports and of weighted classes are
+  asserted (``a_port_granted_in_turn``, ``a_class_picked_in_turn``), not the
+  queue factor or the whole service bound. The specification gives no figure
+  for the first pop after an activation.
+* The scheduler's proofs leave out moves, flushes, shaping, strict-priority
+  classes and packets of different lengths.
+* The proofs run at small sizes (eight free-list entries, four or eight
+  cells, two or four queues, four descriptors, two-entry FIFOs), and their
+  harnesses read internal signals of the units. The pending order of the
+  egress gate has no proof.
+* Verilator puts no coverage point on continuous assignments, so the line
+  and branch figures of ``make coverage`` leave them out.
+* Most top-level tests run under Verilator only, which starts every register
+  from a random value. In the simulator ``top_smoke`` starts from random
+  register values and ``top_reset`` from unknown values.
+
+Mutants
+-------
+
+* The mutant target (every row killed or proved equivalent, at most two
+  waived) is not met, because m439 survives without a proof. It runs the
+  reset loop of the multicast queue entries one entry past the last, which
+  changes nothing in the language.
+* m200, m202, m300 and m301 survive their tests and are proved equivalent by
+  ``dv/mutants/equiv/run.sh`` outside CI, which CI does not run. m200 and m202
+  are proved with fewer buckets than the design has. The proof of m300 takes
+  the way the scheduler reads the open wait from its RTL rather than proving
+  it.
+* m72 and m76 survive and take the two waivers (``dv/mutants/waivers.txt``).
+* m443 (the request towards admission held valid) was run only by hand in the
+  simulator, where it failed ``top_mcast_mapping``, and not with ``make
+  mutants``.
+* m50 reads past the last shaper lane, and the simulator resolves that
+  unknown select once per run from the seed. ``shaper_quick`` kills it on its
+  seed, and it would survive a seed where the select reads zero.
+* The package functions (``gtm_pkg``) and the shared multiplier
+  ``gtm_mul_pipe`` have no mutant rows. The draw takes lines of always blocks
+  and continuous assignments only, and none has been drawn in the multiplier.
+
+Synthesis, layout and equivalence
+---------------------------------
+
+* The full build met 425 MHz after synthesis (``make synth``, worst
+  +176.9 ps, no failing endpoint) on an earlier RTL. The flight shortcut of
+  emptied queues, the foreseen open cycle, the soon window counted from the
+  pick, the hold ended per class at a setting and the multicast queue enable
+  came later. They add compares and a few flip-flops on the activation and
+  flight paths of the queue scheduler and the look stage of the queue
+  buckets, and the present RTL has not been synthesized, so its closure is
+  not shown. Its timing after layout is not known either, because only the
+  reduced build is laid out. A later
+  ``make synth`` ended after 34 minutes when the machine ran out of memory.
+* The reduced build misses 425 MHz after synthesis by 291.5 ps on 466
+  endpoints (total -40.8 ns, 779,440 cells, 237,437 um2, 184 macros), on an
+  earlier RTL that searched for the next migration visit in one cycle and
+  had the queue shaper in one module. Its worst paths run from the
+  moved-queue flags of the scheduler into its migration visit (-291.5 ps),
+  from the queue shaper's parameters into its open-cycle sums (-265.6 ps),
+  from the class and port pause state into the look stage (-259.4 ps), from
+  the hold stage into the refill product (-255.6 ps) and from the insert
+  register of the wheel into its level-one link memory (-238.7 ps), and 158
+  of the failing endpoints are in the egress gate. Once a path misses,
+  synthesis picks a period of its own (2,592 ps here), so other paths can
+  miss by almost as much.
+* In that reduced build the class and port margins and in-flight counts miss
+  by up to 20 ps from the descriptor count peek of the queue manager, and the
+  port lane's write of an open cycle misses by 43 ps.
+* The layout of the reduced build misses its target after two attempts and
+  was never routed, so neither routed timing nor a DRC count is known. The
+  best figures (``make pnr``, earlier netlist of 631,871 cells and 218
+  macros) are setup +5.6 ps and hold +11.0 ps after clock tree synthesis with
+  48,190 hold buffers, and setup +284.6 ps and hold -105.8 ps before repair
+  after global routing, with 1,337 overflowing edges around the macros, on
+  807,823 instances and a core of 507,545 um2 at 47.3 % utilization. The
+  machine ran out of memory in the hold repair after global routing, and the
+  second attempt was resumed at clock tree synthesis from the placement of
+  the first.
+* The reduced netlist holds about 630,000 cells, mostly the bucket arrays of
+  the class and port shapers in flip-flops, and needs over 7 GB in the router,
+  so the layout does not fit a shared run of CI size. A clean ``make pnr`` of
+  the present RTL has not been run.
+* ``make eqcheck`` has not proved the present RTL. It proved the reduced
+  netlist of an earlier RTL equal, with 218 macros compared at their pins, in
+  10.7 minutes, under two allowances: an unknown of the reference may take
+  any value, and registers are matched over the whole design rather than one
+  to one, so the proof says nothing of clock crossings. On a later RTL the
+  check ended after 47 minutes without a verdict.
+* ``make gates`` passed on an earlier RTL (12 of 12 and 1,953 of 2,000
+  packets as predicted, 91,984 of 154,156 register bits unknown in reset, all
+  listed data registers). That RTL came before the queue shaper was split,
+  and the list does not name the new instances, so ``make gates`` is not
+  shown to pass on the present RTL.
+* The list of registers that reset leaves unknown (``dv/gates/unreset.txt``)
+  was checked against the RTL only for the units named at its head. The rest
+  of its entries are taken as data registers from their names and the runs.
+* The full build takes 1,209 memory macros (``make synth``), of which many
+  are partly used, because no RAM is packed or reshaped. The worst are the
+  egress pending dequeues (16 macros at 51 %), the queue deficits (53 %) and
+  the queue shaper's settings and buckets (64 macros each at 64 to 67 %,
+  where a 64-bit column and a packed rest column would take 48 each).
+
+CI
+--
+
+* ``bash .ci/run`` misses its time targets (30 minutes on 8 cores, 90 with
+  ``CI_JOBS=2`` on two cores). A run on a clean clone with an empty ``HOME``
+  on 8 cores, beside one synthesis run, took 64.5 minutes (469 minutes of one
+  core). The two-core run was not measured, and the processor time of one
+  top-level build (2,233 to 2,361 s) puts it well over three hours, beyond
+  the 120-minute limit of CI. The breakdown is in ``dv/README.rst``.
