@@ -103,7 +103,7 @@ module gtm_csr_regs
   localparam logic [ADDR_W-1:0] BASE_PROFILE = 16'h0580;
   localparam int SIZE_PROFILE_LOG2 = 5;
 
-  // Ranges kept for later register groups
+  // Unit windows and their sizes as powers of two
   localparam logic [ADDR_W-1:0] BASE_PORT_SPEED = 16'h0140;
   localparam int SIZE_PORT_SPEED_LOG2 = 6;
   localparam logic [ADDR_W-1:0] BASE_WRED = 16'h0600;

@@ -11,7 +11,6 @@ module gtm_egress
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input cfg_t i_cfg,
 
     // Dequeued copies, pending entries freed at the first beat
     input  logic  i_deq_valid,
@@ -181,11 +180,6 @@ module gtm_egress
   assign o_pend_free_valid = started_valid;
   assign o_pend_free_node = started_node;
   assign o_init_done = init_done_r;
-
-  // Settings are not used by the egress yet
-  logic unused_cfg;
-
-  assign unused_cfg = ^i_cfg;
 
 `ifndef SYNTHESIS
   a_rel_at_last :

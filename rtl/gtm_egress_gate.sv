@@ -397,7 +397,7 @@ module gtm_egress_gate
     };
   end
 
-  // Fields of the descriptor that the egress does not use yet
+  // The port of a pending entry follows from its node
   logic unused_deq;
 
   assign unused_deq = ^pend_rdata.port;

@@ -54,7 +54,7 @@ module gtm_top
     output occ_rel_t o_occ_rel
 );
 
-  // Feature gates for units that land later
+  // Pause state and shaper eligibility
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause;
   logic [NUM_NODES-1:0] cir_ok;
   logic [NUM_NODES-1:0] eir_ok;
@@ -137,8 +137,6 @@ module gtm_top
       .i_win_rsp(win_rsp)
   );
 
-  // Windows of units not built answer at once: reads return zero and writes
-  // are ignored
   // Class and port shapers
   logic  charge_valid;
   node_t charge_node;
@@ -601,7 +599,6 @@ module gtm_top
   ) u_egress (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_cfg(cfg),
       .i_deq_valid(deq_valid),
       .i_deq(deq),
       .o_pend_free_valid(pend_free_valid),

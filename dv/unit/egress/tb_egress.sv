@@ -23,7 +23,6 @@ module tb_egress;
   logic rst_n = 0;
   always #1 clk = ~clk;
 
-  cfg_t cfg;
   logic deq_valid;
   deq_t deq;
   logic pend_free_valid;
@@ -53,7 +52,6 @@ module tb_egress;
   gtm_egress dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_cfg(cfg),
       .i_deq_valid(deq_valid),
       .i_deq(deq),
       .o_pend_free_valid(pend_free_valid),
@@ -449,7 +447,6 @@ module tb_egress;
     if (!$value$plusargs("ports=%d", num_ports_used)) num_ports_used = NUM_PORTS;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("len=%d", fixed_len)) fixed_len = 0;
-    cfg = '0;
     deq_valid = 0;
     deq = '0;
     pause = '0;
