@@ -15,7 +15,6 @@ module gtm_queue_flush
     input logic [DESC_CNT_W-1:0] i_barrier_until,
 
     // Held slot: the dequeue count of the peek, and the discard it commits
-    input  logic                  i_peek_valid,
     input  logic [DESC_CNT_W-1:0] i_deq_count,
     output logic                  o_hold,
     output logic                  o_peek,
@@ -254,9 +253,6 @@ module gtm_queue_flush
   assign unused_signals = ^{flush_full};
 
 `ifndef SYNTHESIS
-  a_hold_keeps_scheduler_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_hold_r |-> !i_peek_valid);
-
   a_sent_only_with_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flush_empty |-> !flush_chain_sent_r && !flush_rel_sent_r && !flush_copy_sent_r

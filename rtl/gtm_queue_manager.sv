@@ -549,7 +549,6 @@ module gtm_queue_manager
       .i_barrier_valid    (upd_flush_r),
       .i_barrier_qid      (upd_qid_r),
       .i_barrier_until    (upd_state.count),
-      .i_peek_valid       (i_peek_valid),
       .i_deq_count        (deq_count_peek_rdata),
       .o_hold             (flush_hold),
       .o_peek             (flush_peek),
@@ -616,6 +615,9 @@ module gtm_queue_manager
 
 `ifndef SYNTHESIS
   // Stream and scheduler rules
+  a_pick_hold_keeps_scheduler_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick_hold |-> !i_peek_valid);
+
   a_one_flush_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_flush |-> !o_frozen_valid);
 
