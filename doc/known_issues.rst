@@ -38,7 +38,7 @@ test`` reports them with their reason and ``make ci`` counts them apart.
 * The reference model cannot always tell two multicast copies apart when
   they are alike in ingress port, priority, cells and headroom bit, because a
   release names no packet and the egress names only the packet and the port.
-  It corrects its guesses from later events (``dv/README.rst``, Limits of the
+  It corrects its guesses from later events (Verification, Limits of the
   model), and both ``top_mcast_cmds_any`` failures lie in such guesses.
   ``top_mcast_cmds_random`` keeps its copies unlike and passes.
 
@@ -149,8 +149,8 @@ Multicast, admission and commands
 * While every decision is a drop or a mark, a flush discards one packet every
   7 cycles, the time it takes to count it (``top_flush_drops``).
 
-Formal proofs and coverage
---------------------------
+Verification
+------------
 
 * The proofs of the descriptor lists, of cell conservation and of the class
   lists are bounded (14, 13, 16 and 20 steps, ``make formal``), not
@@ -172,6 +172,8 @@ Formal proofs and coverage
   asserted (``a_port_granted_in_turn``, ``a_class_picked_in_turn``), not the
   queue factor or the whole service bound. The specification gives no figure
   for the first pop after an activation.
+* Review row R1 names an assertion that a queue with packets is always
+  scheduled, which has not been written.
 * The scheduler's proofs leave out moves, flushes, shaping, strict-priority
   classes and packets of different lengths.
 * The proofs run at small sizes (eight free-list entries, four or eight
@@ -180,6 +182,10 @@ Formal proofs and coverage
   egress gate has no proof.
 * Verilator puts no coverage point on continuous assignments, so the line
   and branch figures of ``make coverage`` leave them out.
+* The multicast unit testbench (``dv/tb/tb_mcast.sv``) checks against a
+  scoreboard of its own, written beside the RTL rather than from the
+  specification alone. Its tests overlap the top-level multicast tests,
+  which check against the reference model.
 * Most top-level tests run under Verilator only, which starts every register
   from a random value. In the simulator ``top_smoke`` starts from random
   register values and ``top_reset`` from unknown values.
@@ -277,4 +283,5 @@ CI
   on 8 cores, beside one synthesis run, took 64.5 minutes (469 minutes of one
   core). The two-core run was not measured, and the processor time of one
   top-level build (2,233 to 2,361 s) puts it well over three hours, beyond
-  the 120-minute limit of CI. The breakdown is in ``dv/README.rst``.
+  the 120-minute limit of CI. The breakdown is given in Verification, CI
+  time.
