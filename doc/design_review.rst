@@ -68,8 +68,7 @@ part it needs is named.
        never seen open). Top-level test ``shape_hot`` (rounds of 40
        back-to-back packets from a full bucket at 10, 50 and 100 Gb/s, every
        departure checked against the bucket, and the last of a round against
-       its ideal time), a known failure on the lateness bound. The head
-       loop's timing is for ``make synth``.
+       its ideal time). The head loop's timing is for ``make synth``.
    * - R6
      - A shaped queue that empties with a negative bucket is activated and
        served at once by its next packet, so sparse traffic beats its rate.
@@ -108,7 +107,8 @@ part it needs is named.
        bursts of one insert per cycle). Queues at full load: top-level test
        ``shape_load`` (1,024 queues shaped to 0.19 Gb/s over every port,
        under shaped classes and ports, about 290 M packets per second, every
-       queue's rate within 0.05 %).
+       queue's rate within 0.05 %), which is a known failure, so this case
+       is not shown to be met.
    * - R9
      - A packet committed just before a pause waits behind a slow port's
        beat buffer and starts long after the 12-cycle bound.
@@ -266,7 +266,8 @@ part it needs is named.
        exact level, deferred charges and voids counted) and top-level test
        ``shape_hot``. Top-level tests ``shape_loop`` (lone queues at 25, 50
        and 100 Gb/s with 64-byte packets one at a time, and waits just past
-       the soon window and the rejoin lead) and ``shape_loop_together``.
+       the soon window and the rejoin lead) and ``shape_loop_together``,
+       which has not been run on the present RTL.
        Every test that runs the queue buckets also checks the assertions
        ``a_charge_from_open_bucket`` and ``a_one_void_per_closing``.
    * - R22
@@ -293,7 +294,8 @@ part it needs is named.
      - Unit test ``sched_shape`` (a class of two shaped and two unshaped
        queues) and top-level test ``shape_beside`` (a 25 Gb/s queue beside
        a quantum of 9,216, rate within 0.05 % with the burst that the
-       specification states, and the fairness bound for both).
+       specification states, and the fairness bound for both), which has not
+       been run on the present RTL.
    * - R24
      - A ``SET_SHAPER`` of a 1 Mb/s queue waiting after a jumbo packet has
        no effect for 74 ms, and a closed 100 Gb/s queue set to 1 Mb/s later
@@ -305,7 +307,6 @@ part it needs is named.
      - Top-level test ``shape_move`` (moves of a queue that waits in the
        wheel), ``shape_wait_cmds`` (moves, flushes and deletes of waiting
        queues), ``shape_reset`` and ``shape_set`` (settings up and down
-       while held, in flight and in the wheel), which fails on the wheel's
-       assertions and is listed in the README's known issues. Top-level test
+       while held, in flight and in the wheel). Top-level test
        ``shape_set_twice`` sets a queue twice within one wait, the second
        time while the older wheel entry of the first still waits.

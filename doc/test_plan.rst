@@ -1,11 +1,10 @@
 Test plan
 =========
 
-The tests that run are listed with their checks in the testbench's own
-description (``dv/README.rst``) and in ``dv/tests.mk``, and every finding of
-the design review names the registered tests that cover it (see
-``doc/design_review.rst``). This page maps the rules of queue shaping to the
-tests that check them, and lists the cases that still wait for a test.
+The tests that run are listed with their checks in Verification and in
+``dv/tests.mk``, and every finding of the Design review names the registered
+tests that cover it. This page maps the rules of queue shaping to the tests
+that check them, and lists the cases that still wait for a test.
 
 Shaping rules and their tests
 -----------------------------
@@ -17,6 +16,9 @@ ports, so it checks a rule through the departures at the egress, the
 command completions and the shaper window. Where a rule changes nothing at
 the ports, the table says so and names the unit test that comes closest.
 The status is that of the simulator runs that ``dv/tests.mk`` registers.
+``shape_loop_together``, ``shape_beside``, ``shape_lanes_port`` and
+``shape_lanes_class`` have not been run on the present RTL (see the known
+issues).
 
 .. list-table::
    :header-rows: 1
@@ -67,8 +69,7 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
        the queue shaper that a bucket reads closed only after a result
        below zero, and the queue scheduler that a queue voided at a closed
        bucket was charged since its last such void. ``sched_shape`` and the
-       top-level shaping tests named in the known issues of the top-level
-       README pass with them. ``shape_voids`` loses no decision at the
+       top-level shaping tests of the simulator pass with them. ``shape_voids`` loses no decision at the
        ports.
    * - A class or port sends at most one packet past the decision that
        takes its bucket below zero, and opens at most 24 cycles after its
@@ -100,7 +101,7 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
    * - Flush, delete and move of a waiting queue, and a reset, never return
        the queue twice
      - ``shape_wait_cmds``, ``shape_move``, ``shape_flush``,
-       ``shape_reset`` (a known failure on its lateness bound)
+       ``shape_reset``
      - Every departure within the bucket, at most 9 plus 4 cycles behind
        it, in order and once. A queue returned twice shows only where it
        breaks one of these, because a pick of a closed bucket is voided.
@@ -126,9 +127,9 @@ Cases waiting for a test
        one packet on one port
      - Every copy leaves once or is counted dropped, the counters of every
        queue agree at idle, and cells are conserved at idle.
-       ``mcast_cmds_any`` runs this. It passes on seed 2 and fails on
-       seed 1, where the reference model takes two alike copies the wrong
-       way round (see the known issues), so the case stays open.
+       ``mcast_cmds_any`` runs this. It fails on both seeds, where the
+       reference model loses track of alike copies (see the known issues),
+       so the case stays open.
        ``mcast_cmds_random`` keeps the copies apart.
      - R18
    * - A pick of a lone queue that finds its bucket still closed, at 25, 50
