@@ -126,7 +126,6 @@ module gtm_queue_shaper
   logic                     read_en;
   qaddr_t                   read_addr;
   logic                     look_valid;
-  logic                     look_hit;
   logic   [      AGE_W-1:0] look_age;
   logic                     record_full;
   logic                     issue_valid;
@@ -304,7 +303,6 @@ module gtm_queue_shaper
       .i_shaped      (shaped_r[qaddr_t'(i_look_qid)]),
       .i_late_open   (late_open_r[qaddr_t'(i_look_qid)]),
       .o_look_valid  (look_valid),
-      .o_look_hit    (look_hit),
       .o_look_age    (look_age),
       .o_shaped      (o_shaped),
       .o_open        (o_open),
@@ -323,7 +321,6 @@ module gtm_queue_shaper
       .i_y_valid     (y_valid),
       .i_y_hot       (y_hot),
       .i_y_deferred  (y_deferred),
-      .i_y_qaddr     (y_qaddr),
       .i_y_soon      (y_soon),
       .i_y_next_valid(y_next_valid),
       .i_y_next_far  (y_next_far),
@@ -359,7 +356,6 @@ module gtm_queue_shaper
       .i_op_front       (i_op_front),
       .i_op_len         (i_op_len),
       .i_op_port        (i_op_port),
-      .i_look_hit       (look_hit),
       .i_look_age       (look_age),
       .i_hot            (o_hot),
       .o_record_full    (record_full),

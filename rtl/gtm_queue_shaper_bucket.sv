@@ -51,7 +51,6 @@ module gtm_queue_shaper_bucket
     input port_t i_op_port,
 
     // Look-up of the update
-    input  logic             i_look_hit,
     input  logic [AGE_W-1:0] i_look_age,
     input  logic             i_hot,
     output logic             o_record_full,
@@ -529,13 +528,6 @@ module gtm_queue_shaper_bucket
 
 `ifndef SYNTHESIS
   // Checks
-
-  // A hot charge refers to the latest operation, whose result is in reach,
-  // or to a full record
-  a_hot_elapsed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue.valid && issue.hot |-> issue_elapsed == time_t'(i_look_age)
-      || !i_look_hit && record_rdata.full && base.level == level_t'({issue_params.burst, FRAC_W'(0)}));
 
   // A hot charge takes its rate straight from the RAM
   a_hot_not_own :

@@ -28,7 +28,6 @@ module gtm_queue_shaper_look
 
     // Update cycle: state of the looked-up queue
     output logic                   o_look_valid,
-    output logic                   o_look_hit,
     output logic [      AGE_W-1:0] o_look_age,
     output logic                   o_shaped,
     output logic                   o_open,
@@ -51,7 +50,6 @@ module gtm_queue_shaper_look
     input logic               i_y_valid,
     input logic               i_y_hot,
     input logic               i_y_deferred,
-    input logic [QADDR_W-1:0] i_y_qaddr,
     input logic [OPEN_SPAN:0] i_y_soon,
     input logic               i_y_next_valid,
     input logic               i_y_next_far,
@@ -150,7 +148,6 @@ module gtm_queue_shaper_look
 
   assign o_look_valid = look_valid_r;
   assign o_shaped = look_shaped_r;
-  assign o_look_hit = look_hit_r;
   assign o_look_age = look_age_r;
 
   // Operations by age
@@ -296,13 +293,5 @@ module gtm_queue_shaper_look
       : look_age_r >= age_t'(COLD_Y_AGE)) : i_record_full;
   assign o_reply_due = look_hit_r && look_hist_hot_r
       && look_age_r < age_t'(HOT_REPLY_AGE + int'(look_deferred_r));
-
-`ifndef SYNTHESIS
-  // Checks
-  a_hot_bypass_is_own :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      look_valid_r && look_hit_r && look_hist_hot_r && look_age_r == look_y_age
-      |-> i_y_valid && i_y_hot && i_y_qaddr == i_issue_qaddr);
-`endif
 
 endmodule

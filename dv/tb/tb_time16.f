@@ -2,4 +2,5 @@
 -GTIME_W=16
 +incdir+dv/tb
 dv/bind/gtm_queue_sched_checks.sv
+dv/bind/gtm_queue_shaper_checks.sv
 dv/tb/tb.sv

@@ -28,7 +28,6 @@ module gtm_look_miter
     input logic               i_y_valid,
     input logic               i_y_hot,
     input logic               i_y_deferred,
-    input logic [QADDR_W-1:0] i_y_qaddr,
     input logic [OPEN_SPAN:0] i_y_soon,
     input logic               i_y_next_valid,
     input logic               i_y_next_far,
@@ -38,7 +37,6 @@ module gtm_look_miter
   // Outputs of one copy, in the order of the ports
   typedef struct packed {
     logic                   look_valid;
-    logic                   look_hit;
     logic [AGE_W-1:0]       look_age;
     logic                   shaped;
     logic                   open;
@@ -77,7 +75,6 @@ module gtm_look_miter
       .i_shaped      (i_shaped),
       .i_late_open   (i_late_open),
       .o_look_valid  (gold.look_valid),
-      .o_look_hit    (gold.look_hit),
       .o_look_age    (gold.look_age),
       .o_shaped      (gold.shaped),
       .o_open        (gold.open),
@@ -96,7 +93,6 @@ module gtm_look_miter
       .i_y_valid     (i_y_valid),
       .i_y_hot       (i_y_hot),
       .i_y_deferred  (i_y_deferred),
-      .i_y_qaddr     (i_y_qaddr),
       .i_y_soon      (i_y_soon),
       .i_y_next_valid(i_y_next_valid),
       .i_y_next_far  (i_y_next_far),
@@ -114,7 +110,6 @@ module gtm_look_miter
       .i_shaped      (i_shaped),
       .i_late_open   (i_late_open),
       .o_look_valid  (mutant.look_valid),
-      .o_look_hit    (mutant.look_hit),
       .o_look_age    (mutant.look_age),
       .o_shaped      (mutant.shaped),
       .o_open        (mutant.open),
@@ -133,7 +128,6 @@ module gtm_look_miter
       .i_y_valid     (i_y_valid),
       .i_y_hot       (i_y_hot),
       .i_y_deferred  (i_y_deferred),
-      .i_y_qaddr     (i_y_qaddr),
       .i_y_soon      (i_y_soon),
       .i_y_next_valid(i_y_next_valid),
       .i_y_next_far  (i_y_next_far),
@@ -175,7 +169,6 @@ module gtm_look_miter
   // Every other output
   always_comb begin
     assert (mutant.look_valid == gold.look_valid);
-    assert (mutant.look_hit == gold.look_hit);
     assert (mutant.look_age == gold.look_age);
     assert (mutant.shaped == gold.shaped);
     assert (mutant.open == gold.open);

@@ -8,3 +8,4 @@ rtl/gtm_queue_shaper_look.sv
 rtl/gtm_queue_shaper_bucket.sv
 rtl/gtm_queue_shaper.sv
 dv/unit/queue_shaper/tb_queue_shaper.sv
+dv/bind/gtm_queue_shaper_checks.sv
