@@ -194,14 +194,21 @@ Mutants
 -------
 
 * The mutant target (every row killed or proved equivalent, at most two
-  waived) is not met, because m439 survives without a proof. It runs the
-  reset loop of the multicast queue entries one entry past the last, which
-  changes nothing in the language.
-* m200, m202, m300 and m301 survive their tests and are proved equivalent by
-  ``dv/mutants/equiv/run.sh`` outside CI, which CI does not run. m200 and m202
-  are proved with fewer buckets than the design has. The proof of m300 takes
-  the way the scheduler reads the open wait from its RTL rather than proving
-  it.
+  waived) is not met, because m439 and m300 survive without a proof. m439
+  runs the reset loop of the multicast queue entries one entry past the last,
+  which changes nothing in the language, and has no proof.
+* The proof of m300 (``dv/mutants/equiv/run.sh m300 look_sched.sby 4096``)
+  fails on the present RTL. Its miter task finds a counterexample at step 16
+  on the two properties that the argument rests on (the search flags of the
+  look-up rise once and stay, and an open bucket's wait is at most 1). The
+  proof fails in the same way on the RTL before the look-up lost its unused
+  ports, so it broke with an earlier change to the look-up, and whether m300
+  is still equivalent is not known.
+* m200, m202 and m301 survive their tests and are proved equivalent by
+  ``dv/mutants/equiv/run.sh`` outside CI, which CI does not run. m301 was
+  proved again on the present RTL, while the proofs of m200 and m202 were
+  not run again. m200 and m202 are proved with fewer buckets than the design
+  has.
 * m72 and m76 survive and take the two waivers (``dv/mutants/waivers.txt``).
 * m443 (the request towards admission held valid) was run only by hand in the
   simulator, where it failed ``top_mcast_mapping``, and not with ``make
