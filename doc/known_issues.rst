@@ -45,12 +45,12 @@ test`` reports them with their reason and ``make ci`` counts them apart.
 Shaping
 -------
 
-* The lone-queue target (a rate within 0.05 % over 850,000 cycles) is
-  measured at the top level only at 100 and 25 Gb/s (``top_shape_lone100``,
-  ``top_shape_lone25``). At 17.6, 30.9 and 50 Gb/s ``top_shape_loop`` runs
-  40,000 cycles per queue (0 to 1 cycles late), and below 17.6 Gb/s only the
-  unit test ``sched_shape`` follows lone queues, so no test measures a lone
-  queue from 1 Mb/s to 10 Gb/s over 850,000 cycles.
+* At 17.6, 30.9 and 50 Gb/s ``top_shape_loop`` follows a lone queue for
+  40,000 cycles per rate only (0 to 1 cycles late). The whole 850,000 cycles
+  are run at 1, 10 and 100 Mb/s, 1, 10, 25 and 100 Gb/s. At 1 Mb/s only two
+  departures are held back by the bucket in that window, so there the
+  departure bound is what bounds the rate (``top_shape_lone1m``, within
+  0.006 % of the rate code's rate, whose rounding is -0.0096 % from 1 Mb/s).
 * ``top_shape_rates`` and ``top_shape_rates_mixed`` run their seven rates at
   once, so they check the bound for queues beside other sending ports (a
   burst of the largest charge plus 16 cycles of the rate, 16 cycles more of
@@ -168,10 +168,18 @@ Verification
   which checks the waits after the first two pops of a queue at most. Later
   visits, in which a queue starts with a debt, are not reached, and
   k-induction at 8 steps and PDR over 14 minutes did not close.
-* In simulation only the round robins of ports and of weighted classes are
-  asserted (``a_port_granted_in_turn``, ``a_class_picked_in_turn``), not the
-  queue factor or the whole service bound. The specification gives no figure
-  for the first pop after an activation.
+* The whole service bound, queue factor included, and the first pop after
+  an activation (``a + 6 + W``) are checked by ``sched`` at every pop and by
+  ``top_service`` at the first beats, widened there by 39 cycles of egress
+  spread. Both compute ``W`` as if every queue of the test held packets,
+  which is an upper bound. The activation figure takes an activation's way
+  to be that of a queue back from the timing wheel. The top-level check
+  compares with a lone packet on the idle block, so it assumes the way from
+  the last ingress beat to the activation is the same under load.
+* The service bound assumes every port is ready, which does not cover
+  packets longer than one beat: the shared egress stream and the eight
+  pending packets per port then slow the decisions. ``top_service`` uses
+  one-beat packets only.
 * Review row R1 names an assertion that a queue with packets is always
   scheduled, which has not been written.
 * The scheduler's proofs leave out moves, flushes, shaping, strict-priority
