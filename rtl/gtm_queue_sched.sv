@@ -112,6 +112,9 @@ module gtm_queue_sched
     input  qid_t                   i_expire_qid,
     input  logic [WHEEL_TAG_W-1:0] i_expire_tag,
     output logic                   o_expire_ready,
+    input  qid_t                   i_check_qid,
+    input  logic [WHEEL_TAG_W-1:0] i_check_tag,
+    output logic                   o_check_stale,
 
     // Bucket of a queue back from the wheel, open from the next cycle on
     output logic o_opened_valid,
@@ -482,6 +485,9 @@ module gtm_queue_sched
       .i_expire_qid       (i_expire_qid),
       .i_expire_tag       (i_expire_tag),
       .o_expire_ready     (o_expire_ready),
+      .i_check_qid        (i_check_qid),
+      .i_check_tag        (i_check_tag),
+      .o_check_stale      (o_check_stale),
       .o_opened_valid     (o_opened_valid),
       .o_opened_qid       (o_opened_qid)
   );

@@ -87,6 +87,11 @@ module gtm_queue_sched_away
     input  qid_t                   i_expire_qid,
     input  logic [WHEEL_TAG_W-1:0] i_expire_tag,
     output logic                   o_expire_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qid_t                   i_check_qid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [WHEEL_TAG_W-1:0] i_check_tag,
+    output logic                   o_check_stale,
 
     // Bucket of a queue back from the wheel, open from the next cycle on
     output logic o_opened_valid,
@@ -155,13 +160,26 @@ module gtm_queue_sched_away
   // Tag of the current wheel entry, read for the expiry, a closed reply and a
   // park
   logic [NUM_QUEUES-1:0][WHEEL_TAG_W-1:0] tag_r;
-  // Stale entry out, which a setting's return needs in its own cycle
+  // Stale entry out, which a setting's return needs in its own cycle. With
+  // one tag bit this is the count of stale entries, which can be 0 or 1.
   logic [NUM_QUEUES-1:0] stale_r;
+  // Setting held until the stale entry is dropped, read for the expiry
+  logic [NUM_QUEUES-1:0] set_held_r;
   logic expire_current;
   logic stale_drop;
+  logic stale_take;
+  logic set_in_wheel;
+  logic set_free;
+  logic set_now;
+  logic set_hold;
+  logic release_ok;
+  logic set_release;
   logic set_refile;
+  qid_t refile_qid;
   logic set_rejoin_valid_r;
   qid_t set_rejoin_qid_r;
+  logic set_later_valid_r;
+  qid_t set_later_qid_r;
   logic set_push;
   logic open_take;
   logic open_seen;
@@ -222,9 +240,11 @@ module gtm_queue_sched_away
   assign expire_current = i_expire_tag == tag_r[qaddr_t'(i_expire_qid)];
   assign stale_drop = i_expire_valid && !expire_current;
   assign expire_rejoin = !cut_r[qaddr_t'(i_expire_qid)];
-  assign o_expire_ready = !expire_current
-      || !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready);
+  assign o_expire_ready = expire_current
+      ? !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready)
+      : !set_held_r[qaddr_t'(i_expire_qid)] || release_ok;
   assign expire_take = i_expire_valid && o_expire_ready && expire_current;
+  assign stale_take = stale_drop && o_expire_ready;
   assign o_refresh_valid = i_expire_valid && expire_current && !expire_rejoin && !set_rejoin_valid_r;
   assign o_refresh_qid = i_expire_qid;
   assign set_push = set_rejoin_valid_r && !open_take;
@@ -263,25 +283,62 @@ module gtm_queue_sched_away
 
   // A setting of a queue that waits in the wheel brings it back at once: the
   // bucket is full again. Its tag changes, so that its entry in the wheel
-  // is dropped when it returns. A queue in flight meets the setting through
-  // its closed reply, which then names a past cycle. While that stale entry
-  // is still out, a further setting leaves the queue in the wheel until its
-  // own entry returns. With one tag bit, flipping the tag again would file
-  // the queue under the node of the stale entry, which would then return as
-  // a current one.
-  assign set_refile = i_set_done && wheel_r[qaddr_t'(i_set_qid)]
-      && !(expire_take && i_expire_qid == i_set_qid)
-      && (!stale_r[qaddr_t'(i_set_qid)] || stale_drop && i_expire_qid == i_set_qid);
+  // is dropped when it returns or migrates. A queue in flight meets the
+  // setting through its closed reply, which then names a past cycle. While a
+  // stale entry is still out, flipping the one tag bit again would file the
+  // queue under that entry's node, which would then return as a current one.
+  // Such a setting is held, and the drop of the stale entry brings the queue
+  // back instead. The wheel drops a stale entry at its next migration, so
+  // the hold ends within one level-one span.
+  assign o_check_stale = i_check_tag != tag_r[qaddr_t'(i_check_qid)];
 
+  assign set_in_wheel = i_set_done && wheel_r[qaddr_t'(i_set_qid)]
+      && !(expire_take && i_expire_qid == i_set_qid);
+  assign set_free = !stale_r[qaddr_t'(i_set_qid)] || stale_take && i_expire_qid == i_set_qid;
+  assign set_now = set_in_wheel && set_free;
+  assign set_hold = set_in_wheel && !set_free;
+
+  // A drop that ends a hold waits for an empty return queue and a cycle
+  // without a setting of another queue, so that one return is queued at a
+  // time
+  assign release_ok = !set_rejoin_valid_r
+      && !(i_set_done && wheel_r[qaddr_t'(i_set_qid)] && i_set_qid != i_expire_qid);
+  assign set_release = stale_take && set_held_r[qaddr_t'(i_expire_qid)];
+  assign set_refile = set_now || set_release;
+  assign refile_qid = set_now ? i_set_qid : i_expire_qid;
+
+  // Returns of settings, two deep, because a setting can complete while
+  // the return of a released hold still waits for the return FIFO
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       set_rejoin_valid_r <= 1'b0;
       set_rejoin_qid_r   <= '0;
+      set_later_valid_r  <= 1'b0;
+      set_later_qid_r    <= '0;
+    end else if (!set_rejoin_valid_r || set_push) begin
+      set_rejoin_valid_r <= set_later_valid_r || set_refile;
+      set_rejoin_qid_r   <= set_later_valid_r ? set_later_qid_r : refile_qid;
+      set_later_valid_r  <= set_later_valid_r && set_refile;
+      set_later_qid_r    <= refile_qid;
     end else if (set_refile) begin
-      set_rejoin_valid_r <= 1'b1;
-      set_rejoin_qid_r   <= i_set_qid;
-    end else if (set_push) begin
-      set_rejoin_valid_r <= 1'b0;
+      set_later_valid_r <= 1'b1;
+      set_later_qid_r   <= refile_qid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_held_r <= '0;
+    end else begin
+      if (set_hold) begin
+        set_held_r[qaddr_t'(i_set_qid)] <= 1'b1;
+      end
+      if (set_refile) begin
+        set_held_r[qaddr_t'(refile_qid)] <= 1'b0;
+      end
+      if (expire_take) begin
+        set_held_r[qaddr_t'(i_expire_qid)] <= 1'b0;
+      end
     end
   end
 
@@ -293,7 +350,7 @@ module gtm_queue_sched_away
       tag_r <= '0;
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (set_refile && qaddr_t'(i_set_qid) == qaddr_t'(queue)) begin
+        if (set_refile && qaddr_t'(refile_qid) == qaddr_t'(queue)) begin
           tag_r[queue] <= tag_r[queue] + 1'b1;
         end
       end
@@ -305,11 +362,11 @@ module gtm_queue_sched_away
     if (!i_rst_n) begin
       stale_r <= '0;
     end else begin
-      if (stale_drop) begin
+      if (stale_take) begin
         stale_r[qaddr_t'(i_expire_qid)] <= 1'b0;
       end
       if (set_refile) begin
-        stale_r[qaddr_t'(i_set_qid)] <= 1'b1;
+        stale_r[qaddr_t'(refile_qid)] <= 1'b1;
       end
     end
   end
@@ -375,8 +432,8 @@ module gtm_queue_sched_away
         wheel_r[qaddr_t'(i_expire_qid)] <= 1'b0;
       end
       if (set_refile) begin
-        wheel_r[qaddr_t'(i_set_qid)] <= 1'b0;
-        cut_r[qaddr_t'(i_set_qid)]   <= 1'b0;
+        wheel_r[qaddr_t'(refile_qid)] <= 1'b0;
+        cut_r[qaddr_t'(refile_qid)]   <= 1'b0;
       end
       if (i_act_rejoin_pop) begin
         away_r[i_act_addr]    <= 1'b0;
@@ -485,8 +542,48 @@ module gtm_queue_sched_away
       (i_set_done |-> int'(i_set_qid) < NUM_QUEUES)
       and (i_expire_valid |-> int'(i_expire_qid) < NUM_QUEUES));
 
-  a_one_set_rejoin :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_refile |-> !set_rejoin_valid_r);
+  a_set_rejoin_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      set_refile |-> !set_later_valid_r || set_push);
+
+  a_release_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      set_release && i_set_qid != i_expire_qid |-> !set_rejoin_valid_r && !set_now);
+
+  a_held_in_wheel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (set_held_r & ~wheel_r) == '0);
+
+  a_held_with_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (set_held_r & ~stale_r) == '0);
+
+  // No queue comes back twice from one time out of its list
+  logic [NUM_QUEUES-1:0] returned_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      returned_r <= '0;
+    end else begin
+      if (rejoin_push) begin
+        returned_r[qaddr_t'(rejoin_push_data.qid)] <= 1'b1;
+      end
+      if (open_done) begin
+        returned_r[qaddr_t'(i_open_qid)] <= 1'b1;
+      end
+      if (expire_done) begin
+        returned_r[qaddr_t'(i_expire_qid)] <= 1'b1;
+      end
+      if (i_upd_away) begin
+        returned_r[upd_addr] <= 1'b0;
+      end
+    end
+  end
+
+  a_returned_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rejoin_push |-> !returned_r[qaddr_t'(rejoin_push_data.qid)])
+      and (open_done |-> !returned_r[qaddr_t'(i_open_qid)])
+      and (expire_done |-> !returned_r[qaddr_t'(i_expire_qid)])
+      and (set_refile |-> !returned_r[qaddr_t'(refile_qid)]));
 
   a_rejoin_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin_push |-> !rejoin_full);

@@ -117,6 +117,9 @@ module gtm_sched
   logic  [WHEEL_TAG_W-1:0]            insert_tag;
   logic  [WHEEL_TAG_W-1:0]            expire_tag;
   logic                               expire_ready;
+  qid_t                               check_qid;
+  logic  [WHEEL_TAG_W-1:0]            check_tag;
+  logic                               check_stale;
   logic                               opened_valid;
   logic  [SOON_WAIT_W-1:0]            open_wait;
   logic                               next_valid;
@@ -231,6 +234,9 @@ module gtm_sched
       .i_expire_qid    (expire_qid),
       .i_expire_tag    (expire_tag),
       .o_expire_ready  (expire_ready),
+      .i_check_qid     (check_qid),
+      .i_check_tag     (check_tag),
+      .o_check_stale   (check_stale),
       .o_opened_valid  (opened_valid),
       .o_opened_qid    (opened_qid),
       .o_pick_enable   (pick_enable),
@@ -301,6 +307,9 @@ module gtm_sched
       .o_expire_qid  (expire_qid),
       .o_expire_tag  (expire_tag),
       .i_expire_ready(expire_ready),
+      .o_check_qid   (check_qid),
+      .o_check_tag   (check_tag),
+      .i_check_stale (check_stale),
       .o_init_done   (wheel_init_done)
   );
 

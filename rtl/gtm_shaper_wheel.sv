@@ -8,7 +8,9 @@
 // before its own and migrated node by node, each node placed again by its
 // absolute time, so a node never leaves before its time and a late migration
 // only makes it late. A node is named by the queue and a generation tag, so a
-// queue can wait with both tags at once.
+// queue can wait with both tags at once. A migrated node whose tag is no
+// longer its queue's current one is stale, and it is placed due at once so
+// that the queue can drop it.
 module gtm_shaper_wheel
   import gtm_pkg::*;
 #(
@@ -27,6 +29,9 @@ module gtm_shaper_wheel
     output qid_t                   o_expire_qid,
     output logic [WHEEL_TAG_W-1:0] o_expire_tag,
     input  logic                   i_expire_ready,
+    output qid_t                   o_check_qid,
+    output logic [WHEEL_TAG_W-1:0] o_check_tag,
+    input  logic                   i_check_stale,
     output logic                   o_init_done
 );
 
@@ -571,8 +576,11 @@ module gtm_shaper_wheel
       .o_count(unused_migrate_count)
   );
 
-  // Migration walk, like the drain, into the placer's migration register
+  // Migration walk, like the drain, into the placer's migration register.
+  // The node read is checked against its queue's current tag.
   assign walk_accept = !migrate_r.valid || take_migrate;
+  assign o_check_qid = qid_t'(walk_index_r[QUEUE_W-1:0]);
+  assign o_check_tag = walk_index_r[INDEX_W-1:QUEUE_W];
 
   always_comb begin
     walk_read = 1'b0;
@@ -604,9 +612,10 @@ module gtm_shaper_wheel
 
   always_ff @(posedge i_clk) begin
     walk_index_r <= walk_addr;
+    // A stale node is given the next cycle, where the placer finds it due
     if (walk_read_r && walk_accept) begin
       migrate_r.index <= walk_index_r;
-      migrate_r.when  <= walk_link.when;
+      migrate_r.when  <= i_check_stale ? i_time + 1'b1 : walk_link.when;
     end
   end
 
@@ -624,6 +633,7 @@ module gtm_shaper_wheel
 `ifndef SYNTHESIS
   // Shadow of the nodes held, for the checks only
   logic   [NUM_INDICES-1:0] held_r;
+  logic   [NUM_INDICES-1:0] stale_seen_r;
   time_t                    held_when_r  [NUM_INDICES];
   index_t                   scan_r;
   index_t                   insert_index;
@@ -634,12 +644,17 @@ module gtm_shaper_wheel
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r <= '0;
-      scan_r <= '0;
+      held_r       <= '0;
+      stale_seen_r <= '0;
+      scan_r       <= '0;
     end else begin
       scan_r <= scan_r + 1'b1;
+      if (walk_read_r && walk_accept && i_check_stale) begin
+        stale_seen_r[walk_index_r] <= 1'b1;
+      end
       if (o_expire_valid && i_expire_ready) begin
-        held_r[out_index] <= 1'b0;
+        held_r[out_index]       <= 1'b0;
+        stale_seen_r[out_index] <= 1'b0;
       end
       if (i_insert_valid && o_insert_ready) begin
         held_r[insert_index] <= 1'b1;
@@ -688,7 +703,12 @@ module gtm_shaper_wheel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expire_valid |-> held_r[out_index]);
 
   a_expire_not_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expire_valid |-> !expire_age[TIME_W-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_expire_valid && !stale_seen_r[out_index] |-> !expire_age[TIME_W-1]);
+
+  a_check_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_read_r |-> !$isunknown(i_check_stale));
 
   a_expire_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,6 +30,9 @@ module tb_wheel
   logic [WHEEL_TAG_W-1:0] expire_tag;
   int                     expire_index;
   logic                   expire_ready;
+  qid_t                   check_qid;
+  logic [WHEEL_TAG_W-1:0] check_tag;
+  logic                   check_stale;
   logic                   init_done;
 
   gtm_shaper_wheel #(
@@ -48,6 +51,9 @@ module tb_wheel
       .o_expire_qid  (expire_qid),
       .o_expire_tag  (expire_tag),
       .i_expire_ready(expire_ready),
+      .o_check_qid   (check_qid),
+      .o_check_tag   (check_tag),
+      .i_check_stale (check_stale),
       .o_init_done   (init_done)
   );
 
@@ -59,6 +65,8 @@ module tb_wheel
   // Reference: every held node, named by tag and queue, with its time and the
   // first cycle it may be offered, all counted from the first cycle after reset
   bit     held          [NUM_INDICES];
+  bit     stale         [NUM_INDICES];
+  longint stale_at      [NUM_INDICES];
   longint when_abs      [NUM_INDICES];
   longint offer_at      [NUM_INDICES];
   int     due_by_cycle  [longint];
@@ -82,6 +90,15 @@ module tb_wheel
   longint paired_cycles;
   longint migrations;
 
+  // Stale nodes, each offered within one level-one span and two windows of
+  // being marked, and never later than its own time
+  localparam longint STALE_BOUND = 64'd65536 + 64'd512 + LATENCY;
+  int     stale_offered;
+  int     stale_early;
+  longint stale_worst;
+
+  always_comb check_stale = stale[int'(check_tag)*NUM_QUEUES+int'(check_qid)];
+
   // Options of the running phase
   bit     check_busy;
   int     slack;
@@ -104,11 +121,24 @@ module tb_wheel
           $display("ERROR cycle %0d: queue %0d tag %0d offered but not held", cycle, expire_qid,
                    expire_tag);
           errors++;
-        end else if (cycle < offer_at[expire_index]) begin
+        end else if (cycle < offer_at[expire_index] && !stale[expire_index]) begin
           $display("ERROR cycle %0d: queue %0d tag %0d offered early, time %0d, first allowed %0d",
                    cycle, expire_qid, expire_tag, when_abs[expire_index], offer_at[expire_index]);
           errors++;
+        end else if (stale[expire_index] && cycle > stale_at[expire_index] + STALE_BOUND
+                     && cycle > offer_at[expire_index] + slack) begin
+          $display("ERROR cycle %0d: stale queue %0d tag %0d offered %0d cycles after it was marked, time %0d",
+                   cycle, expire_qid, expire_tag, cycle - stale_at[expire_index], when_abs[expire_index]);
+          errors++;
         end else if (expire_ready) begin
+          if (stale[expire_index]) begin
+            stale[expire_index] = 1'b0;
+            stale_offered++;
+            if (cycle < offer_at[expire_index]) stale_early++;
+            if (cycle < offer_at[expire_index] && cycle - stale_at[expire_index] > stale_worst) begin
+              stale_worst = cycle - stale_at[expire_index];
+            end
+          end
           if (cycle - offer_at[expire_index] > worst_late) begin
             worst_late = int'(cycle - offer_at[expire_index]);
           end
@@ -315,8 +345,12 @@ module tb_wheel
     ready_percent = 100;
     // The counter starts near its wrap, so every width wraps in the run
     start_time = WRAP - 64'd5000 - longint'($urandom_range(1000));
+    stale_offered = 0;
+    stale_early = 0;
+    stale_worst = 0;
     for (int index = 0; index < NUM_INDICES; index++) begin
       held[index] = 1'b0;
+      stale[index] = 1'b0;
       free_nodes.push_back(index);
     end
     free_nodes.shuffle();
@@ -466,6 +500,44 @@ module tb_wheel
       repeat ($urandom_range(hold / 2)) @(negedge clk);
       offer_queue(qid + NUM_QUEUES, cycle + int'($urandom_range(300)));
       wait_empty(hold + 1000);
+    end
+
+    // Stale nodes: nodes filed up to a level-one span ahead, or beyond the
+    // horizon, and half of them marked stale at random points of their wait.
+    // A stale node in level one is placed due at its migration, so it comes
+    // out early, and no later than one span after it was marked.
+    begin
+      int   marked[$];
+      int   nodes[$];
+      for (int index = 0; index < 300; index++) begin
+        int node;
+        node = free_nodes.pop_front();
+        nodes.push_back(node);
+        if (index < 30 && TIME_W > 16) begin
+          offer_queue(node, cycle + far_delay());
+        end else begin
+          offer_queue(node, cycle + 600 + longint'($urandom_range(
+                      32'((HORIZON - 1 < 64'd60000 ? HORIZON - 1 : 64'd60000) - 64'd600))));
+        end
+      end
+      nodes.shuffle();
+      for (int index = 0; index < 150; index++) begin
+        marked.push_back(nodes[index]);
+      end
+      foreach (marked[index]) begin
+        repeat ($urandom_range(10)) @(negedge clk);
+        if (held[marked[index]]) begin
+          stale[marked[index]] = 1'b1;
+          stale_at[marked[index]] = cycle;
+        end
+      end
+      wait_empty(HORIZON + 66000);
+    end
+    $display("MEASURED wheel stale nodes: %0d offered, %0d of them early, the latest early one %0d cycles after it was marked (bound %0d)",
+             stale_offered, stale_early, stale_worst, STALE_BOUND);
+    if (stale_early < 100) begin
+      $display("ERROR only %0d of %0d stale nodes were offered early", stale_early, stale_offered);
+      errors++;
     end
 
     // Random inserts with a random ready
