@@ -205,7 +205,8 @@ module gtm_queue_sched
   logic                    migrate_valid;
   qid_t                    migrate_qid;
   logic                    migrate_load;
-  logic                    visit_hold;
+  logic                    visit_offer;
+  logic                    visit_force;
   node_t                   visit_node;
 
   assign qcfg_in_addr = qaddr_t'(i_qcfg.qid);
@@ -227,7 +228,7 @@ module gtm_queue_sched
 
   assign o_init_done = !init_busy_r;
   assign o_act_ready = !act_fifo_full && !init_busy_r;
-  assign o_pick_enable = !init_busy_r && !qcfg_waiting && !i_pick_hold && !visit_hold
+  assign o_pick_enable = !init_busy_r && !qcfg_waiting && !i_pick_hold && !visit_force
       && !i_shaper_hold && !replies_backed_up;
 
   gtm_queue_sched_setting #(
@@ -280,7 +281,7 @@ module gtm_queue_sched
       .o_read_valid    (read_valid),
       .o_read_addr     (read_addr),
       .i_quantum       (quantum),
-      .i_visit_hold    (visit_hold),
+      .i_visit_offer   (visit_offer),
       .i_visit_node    (visit_node),
       .o_upd_valid     (upd_valid),
       .o_upd_qid       (upd_qid),
@@ -417,7 +418,9 @@ module gtm_queue_sched
       .o_migrate_valid(migrate_valid),
       .o_migrate_qid  (migrate_qid),
       .i_migrate_load (migrate_load),
-      .o_visit_hold   (visit_hold),
+      .i_pick_valid   (i_pick_valid),
+      .o_visit_offer  (visit_offer),
+      .o_visit_force  (visit_force),
       .o_visit_node   (visit_node),
       .i_listed       (listed)
   );

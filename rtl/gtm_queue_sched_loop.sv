@@ -37,8 +37,8 @@ module gtm_queue_sched_loop
     output logic [  QADDR_W-1:0] o_read_addr,
     input  logic [QUANTUM_W-1:0] i_quantum,
 
-    // Visit slot
-    input logic  i_visit_hold,
+    // Visit offered for a cycle without a pick
+    input logic  i_visit_offer,
     input node_t i_visit_node,
 
     // Update of that pick, cycle t+1
@@ -256,14 +256,14 @@ module gtm_queue_sched_loop
   assign o_look_valid = i_pick_valid;
   assign o_look_qid = pick_qid;
 
-  // A visit takes a held slot, never the node picked in the cycle before,
-  // and reads the head's state as a pick does but asks the queue manager
-  // nothing.
-  assign visit_pick = i_visit_hold && count_r[i_visit_node] != '0
+  // A visit takes a slot without a pick, never the node picked in the cycle
+  // before, and reads the head's state as a pick does but asks the queue
+  // manager nothing.
+  assign visit_pick = i_visit_offer && !i_pick_valid && count_r[i_visit_node] != '0
       && !(upd_valid_r && upd_node_r == i_visit_node);
   assign visit_qid = head_r[i_visit_node];
   assign read_valid = i_pick_valid || visit_pick;
-  assign read_addr = i_visit_hold ? qaddr_t'(visit_qid) : pick_addr;
+  assign read_addr = i_pick_valid ? pick_addr : qaddr_t'(visit_qid);
 
   gtm_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -300,8 +300,8 @@ module gtm_queue_sched_loop
     end else begin
       upd_valid_r <= read_valid;
       upd_visit_r <= visit_pick;
-      upd_qid_r   <= i_visit_hold ? visit_qid : pick_qid;
-      upd_node_r  <= i_visit_hold ? i_visit_node : pick_node;
+      upd_qid_r   <= i_pick_valid ? pick_qid : visit_qid;
+      upd_node_r  <= i_pick_valid ? pick_node : i_visit_node;
     end
   end
 

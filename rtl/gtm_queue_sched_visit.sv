@@ -1,9 +1,10 @@
 // Moves and migration visits of the queue stage. A move takes its new node
 // at once, and a queue still in its old list is marked moved, as is a queue
 // whose delete waits for it to leave its list. A marked queue leaves its old
-// list when it reaches the head there. A node that holds marked queues gets
-// a visit of its own every 16 cycles, so it migrates even when the class
-// stage cannot pick that node.
+// list when it reaches the head there. The nodes that hold marked queues are
+// visited in turn, so that they migrate even when the class stage cannot
+// pick them. A visit takes a cycle without a pick, at most one in 16 cycles,
+// and takes the slot from the picks only after waiting 16 cycles more.
 module gtm_queue_sched_visit
   import gtm_pkg::*;
 #(
@@ -41,8 +42,11 @@ module gtm_queue_sched_visit
     output qid_t o_migrate_qid,
     input  logic i_migrate_load,
 
-    // Visit slot and its node
-    output logic  o_visit_hold,
+    // Visit offered for a cycle without a pick, and the slot taken from the
+    // picks after a long wait
+    input  logic  i_pick_valid,
+    output logic  o_visit_offer,
+    output logic  o_visit_force,
     output node_t o_visit_node,
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -52,7 +56,8 @@ module gtm_queue_sched_visit
 
   localparam int COUNT_W = $clog2(NUM_QUEUES + 1);
   localparam int VISIT_PERIOD = 16;
-  localparam int VISIT_GAP_W = $clog2(VISIT_PERIOD);
+  localparam int VISIT_WAIT = 16;
+  localparam int SINCE_W = $clog2(VISIT_PERIOD + VISIT_WAIT + 1);
   localparam int VISIT_GROUP_SIZE = 16;
   localparam int VISIT_GROUPS = NUM_NODES / VISIT_GROUP_SIZE;
   localparam int VISIT_GROUP_W = $clog2(VISIT_GROUPS);
@@ -86,15 +91,19 @@ module gtm_queue_sched_visit
   logic                              upd_moved;
   logic                              migrate_valid_r;
   qid_t                              migrate_qid_r;
-  logic         [   VISIT_GAP_W-1:0] visit_gap_r;
+  logic         [       SINCE_W-1:0] visit_since_r;
+  logic         [       SINCE_W-1:0] visit_since_nxt;
+  logic                              visit_taken;
   logic         [  VISIT_GROUPS-1:0] group_held_r;
   logic         [  VISIT_GROUPS-1:0] group_after_r;
   logic         [VISIT_MEMBER_W-1:0] group_first_r      [VISIT_GROUPS];
   logic         [VISIT_MEMBER_W-1:0] group_first_after_r[VISIT_GROUPS];
   logic                              visit_want;
   node_t                             visit_want_node;
-  logic                              visit_hold_r;
+  logic                              visit_offer_r;
+  logic                              visit_force_r;
   node_t                             visit_node_r;
+  node_t                             visit_last_r;
   logic                              upd_evict;
   logic                              evict_mark;
   logic                              evict_valid_r;
@@ -236,7 +245,7 @@ module gtm_queue_sched_visit
       first = '0;
       first_after = '0;
       for (int member = VISIT_GROUP_SIZE - 1; member >= 0; member--) begin
-        after[member] = held[member] && node_t'(group * VISIT_GROUP_SIZE + member) > visit_node_r;
+        after[member] = held[member] && node_t'(group * VISIT_GROUP_SIZE + member) > visit_last_r;
         if (held[member]) begin
           first = VISIT_MEMBER_W'(member);
         end
@@ -276,26 +285,35 @@ module gtm_queue_sched_visit
     visit_want = group_held_r != '0 && moved_held_r[visit_want_node];
   end
 
+  // Visit slot. The offer stands from 16 cycles after the last visit, and
+  // its node follows the search until a cycle without a pick takes it. From
+  // 32 cycles on the picks are held for it, so that a node is visited even
+  // when every slot has a pick.
+  assign visit_taken = visit_offer_r && !i_pick_valid;
+  assign visit_since_nxt = visit_taken ? SINCE_W'(1)
+      : visit_since_r + SINCE_W'(visit_since_r != SINCE_W'(VISIT_PERIOD + VISIT_WAIT));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      visit_gap_r  <= '0;
-      visit_hold_r <= 1'b0;
-      visit_node_r <= '0;
+      visit_since_r <= '0;
+      visit_offer_r <= 1'b0;
+      visit_force_r <= 1'b0;
+      visit_node_r  <= '0;
+      visit_last_r  <= '0;
     end else begin
-      visit_hold_r <= visit_want && visit_gap_r == '0 && !visit_hold_r;
-      if (visit_want && visit_gap_r == '0 && !visit_hold_r) begin
-        visit_node_r <= visit_want_node;
-      end
-      if (visit_want && visit_gap_r == '0 && !visit_hold_r) begin
-        visit_gap_r <= VISIT_GAP_W'(VISIT_PERIOD - 2);
-      end else if (visit_gap_r != '0) begin
-        visit_gap_r <= visit_gap_r - 1'b1;
+      visit_since_r <= visit_since_nxt;
+      visit_offer_r <= visit_want && visit_since_nxt >= SINCE_W'(VISIT_PERIOD);
+      visit_force_r <= visit_want && visit_since_nxt == SINCE_W'(VISIT_PERIOD + VISIT_WAIT);
+      visit_node_r  <= visit_want_node;
+      if (visit_taken) begin
+        visit_last_r <= visit_node_r;
       end
     end
   end
 
-  assign o_visit_hold = visit_hold_r;
-  assign o_visit_node = visit_node_r;
+  assign o_visit_offer = visit_offer_r;
+  assign o_visit_force = visit_force_r;
+  assign o_visit_node  = visit_node_r;
 
 `ifndef SYNTHESIS
   // A flag whose clear is pending belongs to a queue that has just left
@@ -334,6 +352,27 @@ module gtm_queue_sched_visit
   a_visit_finds_held_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       moved_held_r != '0 && moved_held_prev_r == moved_held_r |-> visit_want);
+
+  // Visits come at most one in VISIT_PERIOD cycles, and one at the latest
+  // VISIT_PERIOD + VISIT_WAIT cycles of a found node after the last
+  int visit_gap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || visit_taken || moved_held_r == '0) begin
+      visit_gap <= 0;
+    end else if (visit_want) begin
+      visit_gap <= visit_gap + 1;
+    end
+  end
+
+  a_visit_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_taken |=> !visit_taken [* VISIT_PERIOD - 1]);
+
+  a_visit_within_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_gap <= VISIT_PERIOD + VISIT_WAIT);
+
+  a_forced_visit_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_force_r |-> visit_offer_r && !i_pick_valid);
 
   a_cleared_flag_was_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
