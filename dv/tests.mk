@@ -425,6 +425,24 @@ top_shape_set_twice_C := $(GM_C)
 top_shape_set_twice_ARGS := +TEST=shape_set_twice
 top_shape_set_twice_SIMS := sim
 
+# Two, three and four settings of a 1 Mb/s queue within one wait after a
+# jumbo packet, the later ones held until the wheel drops a stale entry
+TESTS += top_shape_set_many
+top_shape_set_many_TOP := tb
+top_shape_set_many_FILES := dv/tb/tb.f
+top_shape_set_many_C := $(GM_C)
+top_shape_set_many_ARGS := +TEST=shape_set_many +watchdog=1500000
+top_shape_set_many_SIMS := sim
+
+# Migration visits of a disabled port's eight classes, every queue moved,
+# beside back-to-back traffic on the other ports
+TESTS += top_move_visits
+top_move_visits_TOP := tb
+top_move_visits_FILES := dv/tb/tb.f
+top_move_visits_C := $(GM_C)
+top_move_visits_ARGS := +TEST=move_visits
+top_move_visits_SIMS := sim
+
 # Decisions lost to voided picks of a shaped queue beside a backlog
 TESTS += top_shape_voids
 top_shape_voids_TOP := tb

@@ -63,6 +63,7 @@
 `GTM_TB_FLOW_TEST("shape_reset", 1, test_shape_reset())
 `GTM_TB_FLOW_TEST("shape_set_twice", 1, test_shape_set_twice())
 `GTM_TB_FLOW_TEST("shape_voids", 1, test_shape_voids())
+`GTM_TB_FLOW_TEST("shape_set_many", 1, test_shape_set_many())
 
 // Multicast, WRED, statistics and commands
 `GTM_TB_TEST("mcast", test_mcast())
@@ -82,6 +83,7 @@
 `GTM_TB_TEST("mcast_reserve", test_mcast_reserve())
 `GTM_TB_TEST("flush_full", test_flush_full())
 `GTM_TB_TEST("move_edges", test_move_edges())
+`GTM_TB_TEST("move_visits", test_move_visits())
 `GTM_TB_TEST("cmds_edges", test_cmds_edges())
 
 `undef GTM_TB_FLOW_TEST

@@ -626,6 +626,163 @@ task automatic test_flush_drops();
   stats_check_idle(queues);
 endtask
 
+// Migration visits seen in the queue stage. For each node that holds moved
+// queues we count the cycles since its last visit, and the most such nodes
+// at once over that time. A netlist has no such names, so the gate-level
+// run leaves it out.
+localparam int VISIT_SPACING = 32;
+bit visit_watch;
+longint visit_since[NUM_NODES];
+int visit_nodes_most[NUM_NODES];
+longint visit_worst;
+int visit_worst_nodes;
+int visits_seen;
+longint visit_held_cycles;
+int visit_nodes_now;
+int visit_nodes_peak;
+int visit_moved_now;
+
+`ifndef GTM_NETLIST
+always @(posedge clk) begin
+  if (visit_watch) begin
+    logic [NUM_NODES-1:0] held;
+    int nodes;
+    held = dut.u_sched.u_queue_sched.u_visit.moved_held_r;
+    nodes = $countones(held);
+    visit_nodes_now = nodes;
+    if (nodes > visit_nodes_peak) visit_nodes_peak = nodes;
+    visit_moved_now = $countones(dut.u_sched.u_queue_sched.u_visit.moved_r);
+    if (nodes > 0) visit_held_cycles++;
+    for (int node = 0; node < NUM_NODES; node++)
+      if (held[node]) begin
+        visit_since[node]++;
+        if (nodes > visit_nodes_most[node]) visit_nodes_most[node] = nodes;
+      end else begin
+        visit_since[node] = 0;
+        visit_nodes_most[node] = 0;
+      end
+    if (dut.u_sched.u_queue_sched.u_visit.visit_taken) begin
+      int node;
+      node = int'(dut.u_sched.u_queue_sched.u_visit.visit_node_r);
+      visits_seen++;
+      if (held[node]) begin
+        if (visit_since[node] > visit_worst) begin
+          visit_worst = visit_since[node];
+          visit_worst_nodes = visit_nodes_most[node];
+        end
+        if (visit_since[node] > VISIT_SPACING * visit_nodes_most[node] + 4)
+          tb_error($sformatf("node %0d visited %0d cycles after its last visit, with up to %0d nodes holding moved queues (bound %0d)",
+                             node, visit_since[node], visit_nodes_most[node],
+                             VISIT_SPACING * visit_nodes_most[node] + 4));
+        visit_since[node] = 0;
+        visit_nodes_most[node] = nodes;
+      end
+    end
+  end
+end
+`endif
+
+// Migration visits under many moved classes. Port 15 is disabled, and each
+// of its eight classes holds 32 queues with packets. All 256 are moved to the
+// other ports while those run back-to-back 64-byte traffic from a backlog,
+// so the eight nodes of port 15 hold moved queues that no pick can reach and
+// migrate only by visits. Every visit of such a node must come within the
+// bound for the number of nodes that hold moved queues, and the other ports
+// must carry nearly what they carry without the moves: the visits take free
+// decision slots and hold the picks for one slot at most every 32 cycles.
+task automatic test_move_visits();
+  localparam int DISABLED = 15;
+  localparam int PER_CLASS = 32;
+  localparam int FIRST_MOVED = 1000;
+  int window = 4000;
+  int stall = 1500;
+  int unshaped[$];
+  real alone[3];
+  real beside[3];
+  int moved_at_end;
+
+  require_cmds();
+  void'($value$plusargs("window=%d", window));
+  enable_ports(16'h7FFF);
+  for (int port = 0; port < DISABLED; port++)
+    for (int cls = 0; cls < 2; cls++) begin
+      create_queue(400 + 2 * port + cls, port, cls);
+      unshaped.push_back(400 + 2 * port + cls);
+    end
+  for (int cls = 0; cls < NUM_CLASSES; cls++)
+    for (int index = 0; index < PER_CLASS; index++) create_queue(FIRST_MOVED + PER_CLASS * cls + index, DISABLED, cls);
+  cmd_collect(0);
+  for (int index = 0; index < NUM_CLASSES * PER_CLASS; index++)
+    for (int count = 0; count < 2; count++)
+      offer(make_packet(FIRST_MOVED + index, 0, 0, 64, FAULT_NONE));
+  wait_ingress_idle();
+
+  for (int run = 0; run < 2; run++) begin
+    stop_traffic = 1'b0;
+    fork
+      begin
+        while (!stop_traffic)
+          offer(make_packet(unshaped[random_range(RNG_TEST, 0, unshaped.size() - 1)],
+                            random_range(RNG_TEST, 0, DISABLED - 1), 0, 64, FAULT_NONE));
+      end
+      begin
+        phase = run ? "other ports beside the visits" : "other ports alone";
+        set_ready_all(READY_NEVER);
+        wait_cycles(stall);
+        set_ready_all(READY_ALWAYS);
+        wait_cycles(200);
+        if (run) begin
+          visit_watch = 1'b1;
+          fork
+            for (int index = 0; index < PER_CLASS; index++)
+              for (int cls = 0; cls < NUM_CLASSES; cls++)
+                move_queue(FIRST_MOVED + PER_CLASS * cls + index, (PER_CLASS * cls + index) % DISABLED, cls);
+            begin
+              wait (visit_nodes_now != 0);
+              visit_held_cycles = 0;
+              measure_rates(window, beside);
+            end
+          join
+          if (visit_held_cycles < window) tb_error($sformatf("moved queues were held in only %0d of %0d cycles",
+                                                             visit_held_cycles, window));
+          cmd_collect(0);
+        end else begin
+          measure_rates(window, alone);
+        end
+        stop_traffic = 1'b1;
+      end
+    join
+    // The queues of the disabled port keep their packets until they move
+    if (run) begin
+      wait_drained();
+    end else begin
+      bit full;
+      do begin
+        wait_cycles(10);
+        full = 1'b0;
+        foreach (unshaped[index]) if (gm_queue_cells(unshaped[index]) > 0) full = 1'b1;
+      end while (full);
+    end
+  end
+
+  wait_cycles(2);
+  moved_at_end = visit_moved_now;
+  visit_watch = 1'b0;
+  if (moved_at_end != 0) tb_error($sformatf("%0d queues still marked moved after the drain", moved_at_end));
+  if (visits_seen < NUM_CLASSES * PER_CLASS)
+    tb_error($sformatf("%0d visits for %0d moved queues", visits_seen, NUM_CLASSES * PER_CLASS));
+  if (visit_nodes_peak < NUM_CLASSES)
+    tb_error($sformatf("at most %0d nodes held moved queues at once", visit_nodes_peak));
+  measured($sformatf("%0d queues of the eight classes of disabled port %0d moved, up to %0d nodes holding moved queues at once: %0d visits, the longest wait of a node for its visit %0d cycles with up to %0d such nodes (bound %0d)",
+                     NUM_CLASSES * PER_CLASS, DISABLED, visit_nodes_peak, visits_seen, visit_worst,
+                     visit_worst_nodes, VISIT_SPACING * visit_worst_nodes + 4));
+  measured($sformatf("other ports over %0d cycles of 64-byte traffic from a backlog: %.4f packets per cycle alone, %.4f beside the visits (bound %.4f)",
+                     window, alone[2], beside[2], alone[2] - 1.0 / VISIT_SPACING));
+  if (beside[2] < alone[2] - 1.0 / VISIT_SPACING)
+    tb_error($sformatf("the other ports carried %.4f packets per cycle beside the visits against %.4f alone",
+                       beside[2], alone[2]));
+endtask
+
 // Queue moves at the edges of the scheduler: a move meeting an enqueue at
 // each cycle offset, moves at the first and second packet of a visit, moves
 // off a paused and off a shaped-out class, and a move and back

@@ -1841,8 +1841,9 @@ endtask
 // 2,856 cycles per 64-byte charge). The first meets the queue in the wheel
 // and brings it back at once, so it sends one packet and is filed again
 // while its older entry still waits. The second comes before that older
-// entry returns. It does not bring the queue back, which then waits for its
-// own entry, at most one wait of the old rate after the completion. Every
+// entry returns and is held until the wheel drops it, at its migration or
+// at the latest when it returns, so the queue comes back within one wait of
+// the old rate after the completion. Every
 // setting starts a new bucket that the departures must keep to, and a queue
 // served from both entries would exceed it or fall behind.
 task automatic test_shape_set_twice();
@@ -1926,6 +1927,105 @@ task automatic test_shape_set_twice();
   set_shaper(SHAPER_QUEUE, QID, 0, 0, 0, 0, 1'b0);
   cmd_collect(0);
   expect_drained('{QID}, 20000);
+endtask
+
+// Two, three and four settings of a 1 Mb/s queue within the wait of 31 M
+// cycles that follows a jumbo packet, a few hundred cycles apart. The first
+// brings the queue back at once and leaves the jumbo packet's entry stale in
+// the wheel. The queue sends its burst and waits again, and each later
+// setting is held until the wheel drops the stale entry at its next
+// migration. The first departure after every setting must come within the
+// hold bound, and the departures must keep to the bucket of the setting in
+// force, which a queue returned twice would exceed. Each round ends with the
+// queue unshaped and drained, and a wait for its last stale entry to go.
+task automatic test_shape_set_many();
+  localparam int QID = 247;
+  localparam int PORT = 8;
+  localparam int CLASS = 3;
+  localparam int BURST = 64 + CHARGE_OVERHEAD;
+  // One level-one span of the wheel and two windows, then the rejoin and
+  // the way to the egress
+  localparam int HOLD_BOUND = 65536 + 512 + 100;
+  real rates[4] = '{1.0e6, 2.0e6, 1.0e6, 5.0e6};
+  int settle = 40;
+  int first_bound = 100;
+  int variation = 4;
+  int clear_wait = 70000;
+  longint slow = gm_shape_rate_code(1.0e6);
+  longint worst_at_once = 0;
+  longint worst_held = 0;
+  longint worst_first;
+  real worst_over;
+  real worst_behind;
+  real round_over;
+  real round_behind;
+  int departures = 0;
+  int held_settings = 0;
+
+  void'($value$plusargs("clear_wait=%d", clear_wait));
+  enable_ports(1 << PORT);
+  create_queue(QID, PORT, CLASS);
+  cmd_collect(0);
+  worst_over = -1.0e9;
+  worst_behind = -1.0e9;
+
+  for (int settings = 2; settings <= 4; settings++) begin
+    longint done_at[4];
+    int count;
+
+    phase = $sformatf("a jumbo packet at 1 Mb/s before %0d settings", settings);
+    shape_epochs[0].delete();
+    record_queue_stream(0, QID);
+    set_shaper(SHAPER_QUEUE, QID, 0, 0, slow, BURST);
+    cmd_collect(0);
+    add_epoch(0, "1 Mb/s setting", slow, BURST, settle, 0, 1'b1, 1'b0);
+    offer(make_packet(QID, 0, CLASS, MTU_BYTES, FAULT_NONE));
+    for (int index = 0; index < 12; index++) offer(make_packet(QID, 0, CLASS, 64, FAULT_NONE));
+    wait_departures(0, 1, 20000);
+    if (stream_count[0] != 1) tb_error("the jumbo packet did not leave");
+
+    phase = $sformatf("%0d settings within the wait", settings);
+    for (int index = 0; index < settings; index++) begin
+      longint code = gm_shape_rate_code(rates[index]);
+      wait_cycles(random_range(RNG_TEST, 200, 500));
+      set_shaper(SHAPER_QUEUE, QID, 0, 0, code, BURST);
+      cmd_collect(0);
+      done_at[index] = cycle;
+      add_epoch(0, index == 0 ? "setting in the wait" : "setting held behind the stale entry", code, BURST,
+                settle, index == 0 ? first_bound : HOLD_BOUND, 1'b0, 1'b1);
+    end
+
+    // Two departures from the full bucket of the last setting
+    count = stream_count[0];
+    wait_departures(0, 1, HOLD_BOUND + 1000);
+    wait_departures(0, 1, 1000);
+    if (stream_count[0] < count + 2) tb_error("the last setting sent no burst");
+    for (int index = 0; index < settings; index++)
+      for (int k = 1; k < stream_count[0]; k++)
+        if (stream_cycles[0][k] > done_at[index]) begin
+          if (index == 0 && stream_cycles[0][k] - done_at[index] > worst_at_once)
+            worst_at_once = stream_cycles[0][k] - done_at[index];
+          if (index > 0 && stream_cycles[0][k] - done_at[index] > worst_held)
+            worst_held = stream_cycles[0][k] - done_at[index];
+          break;
+        end
+    held_settings += settings - 1;
+    void'(check_epochs(0, variation, worst_first, round_over, round_behind));
+    if (round_over > worst_over) worst_over = round_over;
+    if (round_behind > worst_behind) worst_behind = round_behind;
+    departures += stream_count[0];
+    stop_stream(0);
+
+    phase = "unshaped and drained";
+    set_shaper(SHAPER_QUEUE, QID, 0, 0, 0, 0, 1'b0);
+    cmd_collect(0);
+    expect_drained('{QID}, HOLD_BOUND + 2000);
+    wait_cycles(clear_wait);
+  end
+
+  measured($sformatf("rounds of 2, 3 and 4 settings within one wait of a 1 Mb/s queue after a jumbo packet: %0d departures, first departure at most %0d cycles after a setting that brings the queue back (bound %0d) and %0d after each of %0d held settings (bound %0d), worst excess over the bucket %0s bytes (bound 0), worst lag %0s cycles beyond the bound (bound 0)",
+                     departures, worst_at_once, first_bound, worst_held, held_settings, HOLD_BOUND,
+                     worst_text(worst_over), worst_text(worst_behind)));
 endtask
 
 // Decisions lost to voided picks. Unshaped 64-byte traffic on ports 0 to 14
