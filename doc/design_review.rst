@@ -309,3 +309,43 @@ part it needs is named.
        assertions and is listed in the README's known issues. Top-level test
        ``shape_set_twice`` sets a queue twice within one wait, the second
        time while the older wheel entry of the first still waits.
+   * - DR-23
+     - A 1 Mb/s queue waits 31 M cycles after a jumbo packet and software
+       sets it four times within 2,000 cycles. With a tag of two bits and
+       no limit the fourth setting reuses the tag of the first wait, so
+       that entry matches again and returns the queue at a stale time or
+       twice.
+     - high
+     - The wheel asks for the queue's tag as it moves an entry between
+       levels or files it again, and makes a stale entry due at once, so
+       it lives at most 66,048 cycles. The stale flag of each queue counts
+       its stale entries, and a setting that would pass that count is
+       held until the stale entry is dropped, so every setting takes
+       effect within 66,048 cycles. The tag stays one bit wide: a second
+       bit would double the four node memories of the wheel (128 more
+       macros in the full build) and bring only the second and third
+       setting within one span back at once, with the same bound.
+     - Top-level test ``shape_set_many`` (rounds of two, three and four
+       settings of a 1 Mb/s queue within the wait after a jumbo packet,
+       each held setting in effect within the bound and every departure
+       within the bucket in force), ``shape_set_twice``, unit test
+       ``wheel`` (entries marked stale return within the bound) and the
+       assertions ``a_returned_once`` and ``a_insert_once``.
+   * - DR-24
+     - Ports 2 and 3 are disabled and their queues moved to port 0, so
+       sixteen or more classes hold moved queues and cannot be picked.
+       Visits of one per 16 cycles for each of them take every link-RAM
+       read and write, beside the other ports' 0.6 pops and appends per
+       cycle.
+     - medium
+     - Visits go round robin over the classes with a moved count, at most
+       one in 16 cycles, in cycles without a pick. A visit that finds no
+       such cycle for 16 more cycles holds the picks for one, so visits
+       take at most one decision slot in 32. The specification states the
+       bound of 32 cycles per class that holds moved queues.
+     - Top-level test ``move_visits`` (the 256 queues of a disabled port's
+       eight classes moved beside 64-byte traffic on the other ports, the
+       visit bound checked at every visit and the other ports' packets per
+       cycle measured with and without the visits) and the assertions
+       ``a_visit_spaced``, ``a_visit_within_wait`` and
+       ``a_forced_visit_taken``.

@@ -849,6 +849,8 @@ A change to a class quantum applies from that class's next charge.
 
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
+Migration visits of moved queues (see Flush, delete and move) take cycles
+without a decision, and take a decision slot only as stated there.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -1062,20 +1064,27 @@ Setting a queue bucket (``SET_SHAPER`` with ``TARGET`` 0) holds all
 decisions for 6 cycles, and every decision after its completion is charged
 to the new setting. A queue that waits in the wheel or for its bucket's
 result when its bucket is set comes back at once, since the setting fills
-the bucket. The queue's generation tag changes, so its older entry in the
-wheel is dropped when it returns, and the queue never comes back twice.
+the bucket. Its entry in the wheel is left behind as a stale entry. The
+setting changes the queue's generation tag, so the stale entry never brings
+the queue back, and the queue never comes back twice. A stale entry is
+dropped when it returns or when the wheel next moves it from the coarse
+level to the fine one (or files it again beyond the horizon), whichever
+comes first, so it stays in the wheel for at most 66,048 cycles (one coarse
+span of 65,536 cycles and two windows).
 
-The tag has one bit, so a queue can have only one older entry in the wheel.
-A setting that meets a queue in the wheel while the older entry left by an
-earlier setting is still there does not bring it back. The queue stays until
-its own entry returns, and it is then served with the new setting. That wait
-began under the setting before, so it ends at most ``ceil((L + OVERHEAD) / R)``
-cycles after the completion, with ``L`` the packet that closed the bucket and
-``R`` the rate it was charged at. For example, take a queue that a setting
-brings back from the wheel at 100 Mb/s with a burst of 84 bytes. Its next
-64-byte packet (``OVERHEAD`` 20) closes the bucket for 2,856 cycles. A
-second setting within that wait, while the first one's entry is still in
-the wheel, can leave the queue waiting up to 2,856 cycles.
+The tag has one bit, so a queue can have one stale entry. A setting that
+meets a queue in the wheel while its stale entry is still there is held: the
+queue stays in the wheel until the stale entry is dropped, and then comes
+back as above, with the bucket of the newest setting. So every setting
+brings a waiting queue back within 66,048 cycles (155 µs at 425 MHz) of its
+completion. The bound holds while no coarse window holds more than 254
+entries, and a fuller window makes it later by its excess (see the wheel
+below). For example, take a 1 Mb/s queue with a burst of 84 bytes that
+waits 31 M cycles after a jumbo packet and is set four times, 300 cycles
+apart. The first setting brings it back at once, and it sends two 64-byte
+packets and waits again. The other three settings are held until the entry
+of the jumbo packet's wait is dropped, at most 66,048 cycles after the
+first setting, and the queue then sends with the bucket of the fourth.
 
 The departure of a shaped packet is its dequeue decision. For a lone
 backlogged queue on its port (every other bucket unshaped or open, the
@@ -1110,15 +1119,18 @@ bytes.
 
 After a ``SET_SHAPER`` of a queue completes, the bound starts again: the
 completion takes the place of ``I(0)``, and a backlogged queue whose new
-bucket is full is decided at most 8 cycles after it. For a queue that the
-setting leaves in the wheel (see above), the open cycle of its wait takes
-the place of the completion.
+bucket is full is decided at most 8 cycles after it. For a held setting (see
+above), the cycle at which the queue comes back takes the place of the
+completion.
 
 A queue that waits out of its list waits in a timing wheel. The wheel has a
 fine level of 512 one-cycle lists and a coarse level of 256 windows of 256
 cycles, and it names an entry by its queue and a one-bit generation tag. So
-a queue can be filed again while its older entry still waits, and the
-scheduler drops the older entry when it returns. The wheel holds
+a queue can be filed again while its stale entry still waits, and the
+scheduler drops the stale entry when it returns. The wheel asks the
+scheduler for the queue's tag as it moves an entry between levels, and it
+makes a stale entry due at once, so that it returns within a few cycles.
+The wheel holds
 2 x ``NUM_QUEUES`` entries (8,192 in the full build and 1,024 in the reduced
 one), in these memories:
 
@@ -2092,14 +2104,22 @@ A moved queue that is still in its old class list leaves that list when it
 reaches its head, and joins the tail of its new class list a few cycles
 later. So that this happens even when the old class cannot be picked (its
 port disabled, its ready low, the class paused or shaped out), the scheduler
-visits the classes that hold moved queues, one class every 16 cycles, in
-turn. A visit sends nothing. It migrates the head if the head was moved, and
-otherwise puts the head at the tail without adding a quantum. With ``n``
-classes holding moved queues, a moved queue that has ``k`` queues ahead of
-it in its old list joins its new class within 16 × n × (k + 1) + 20 cycles
-of step 2. A queue that is shaped out when it is moved joins its new class
-when its shaper makes it eligible again. A ``MOVE`` to the node that the
-queue already has completes with ``OK`` and changes nothing.
+visits the classes that hold moved queues in turn. A visit sends nothing.
+It migrates the head if the head was moved, and otherwise puts the head at
+the tail without adding a quantum. Visits come at most once in 16 cycles.
+A visit takes a cycle in which the scheduler makes no decision, and only
+when no such cycle has come for 16 more cycles does it hold the decisions
+for one cycle. So visits take at most one decision slot in 32, and none
+while the scheduler has free slots. With ``n`` classes holding moved queues,
+each of them is visited within 32 × ``n`` + 4 cycles of its last visit, or
+of taking its first moved queue. A moved queue that has ``k`` queues ahead of
+it in its old list, in a class that cannot be picked, therefore joins its
+new class within 32 × ``n`` × (``k`` + 1) + 20 cycles of step 2. For
+example, a disabled port whose eight classes hold four moved queues each
+gives ``n`` = 8, and the last of them joins within 1,044 cycles. A queue
+that is shaped out when it is moved joins its new class when its shaper
+makes it eligible again. A ``MOVE`` to the node that the queue already has
+completes with ``OK`` and changes nothing.
 
 These commands never stall the enqueue or dequeue of other queues. A flush
 takes at most one decision slot in four from the scheduler while it
@@ -2109,8 +2129,7 @@ with the egress, which takes every cycle in which a packet ends. A flush
 release that has waited 10 cycles holds the egress for one cycle, so the
 flush takes at most one egress cycle in 12 and admission takes at least one
 of its releases every 12 cycles. A flushed multicast copy can also wait for
-the reference counts. The visits take one decision slot in 16 while moved
-queues wait.
+the reference counts.
 
 A flush discards at least one packet every 4 cycles (every 7 cycles while
 every decision is a drop or a mark, see below), releases at least one

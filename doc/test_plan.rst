@@ -89,14 +89,31 @@ The status is that of the simulator runs that ``dv/tests.mk`` registers.
        ``shape_set_twice``, and every later departure within the new
        bucket. The hold of all decisions for 6 cycles is not seen
        at the ports and has no test.
-   * - A setting that meets a queue in the wheel while the older entry of
-       an earlier setting still waits does not bring it back, and the wait
-       ends at most ``ceil((L + OVERHEAD) / R)`` cycles after the completion
-     - ``shape_set_twice``
-     - Two settings within one wait of 2,856 cycles (100 Mb/s), the second
-       to 1 Gb/s or again to 100 Mb/s. The first departure after the second
-       setting within 2,856 plus 100 cycles, and every departure within
-       the new bucket and at most 9 plus 4 cycles behind it.
+   * - A setting that meets a queue in the wheel while its stale entry
+       still waits is held, and brings the queue back within 66,048 cycles
+       of its completion
+     - ``shape_set_many``, ``shape_set_twice``, unit test ``wheel``
+     - Rounds of two, three and four settings of a 1 Mb/s queue within
+       the wait that follows a jumbo packet, 200 to 500 cycles apart. The
+       first departure after the first setting within 100 cycles, after
+       every held one within 66,148 (the bound, the rejoin and the way to
+       the egress), and every departure within the bucket of the setting
+       in force, which a queue returned twice would exceed. Assertion
+       ``a_returned_once`` in the scheduler and ``a_insert_once`` in the
+       wheel. ``shape_set_twice`` holds the second of two settings within
+       a wait of 2,856 cycles. The wheel unit test marks 150 waiting
+       entries stale and checks that each returns within 66,051 cycles of
+       being marked.
+   * - A class that holds moved queues is visited at least once every
+       32 × ``n`` cycles, and the visits take at most one decision slot in
+       32
+     - ``move_visits``, assertions ``a_visit_spaced``,
+       ``a_visit_within_wait`` and ``a_forced_visit_taken``
+     - The 256 queues of the eight classes of a disabled port moved while
+       the 15 other ports carry 64-byte traffic from a backlog. Every visit
+       of a node that holds moved queues within 32 × ``n`` + 4 cycles of
+       its last one, and the other ports' packets per cycle beside the
+       visits no more than 1/32 below those without them.
    * - Flush, delete and move of a waiting queue, and a reset, never return
        the queue twice
      - ``shape_wait_cmds``, ``shape_move``, ``shape_flush``,
