@@ -2114,9 +2114,9 @@ while the scheduler has free slots. With ``n`` classes holding moved queues,
 each of them is visited within 32 × ``n`` + 4 cycles of its last visit, or
 of taking its first moved queue. A moved queue that has ``k`` queues ahead of
 it in its old list, in a class that cannot be picked, therefore joins its
-new class within 32 × ``n`` × (``k`` + 1) + 20 cycles of step 2. For
+new class within (32 × ``n`` + 4) × (``k`` + 1) + 20 cycles of step 2. For
 example, a disabled port whose eight classes hold four moved queues each
-gives ``n`` = 8, and the last of them joins within 1,044 cycles. A queue
+gives ``n`` = 8, and the last of them joins within 1,060 cycles. A queue
 that is shaped out when it is moved joins its new class when its shaper
 makes it eligible again. A ``MOVE`` to the node that the queue already has
 completes with ``OK`` and changes nothing.

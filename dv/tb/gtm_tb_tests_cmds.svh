@@ -890,9 +890,9 @@ task automatic test_move_edges();
       move_queue(47, 7, 3);
       cmd_collect(0);
       while (port_packets[7] == 0 && waited++ < 20000) @(posedge clk);
-      measured($sformatf("move off a paused class with one queue ahead: the first packet left the new port %0d cycles after the push (joined within 16 x 1 x 2 + 20 = 52 cycles of the move by the specification)",
+      measured($sformatf("move off a paused class with one queue ahead: the first packet left the new port %0d cycles after the push (joined within (32 x 1 + 4) x 2 + 20 = 92 cycles of the move by the specification)",
                          cycle - start));
-      if (port_packets[7] == 0 || cycle - start > 52 + 300)
+      if (port_packets[7] == 0 || cycle - start > 92 + 300)
         tb_error($sformatf("queue 47 sent nothing on its new port within %0d cycles", cycle - start));
       move_queue(48, 7, 3);
       move_queue(48, 6, 3);
