@@ -31,6 +31,7 @@ struct copy {
   unsigned overtaken_ports;
   long long decided;
   int left_port;
+  int awaiting;
   int sole_candidate;
   long long left_cycle;
   unsigned alike_members;
@@ -89,12 +90,14 @@ static struct {
   int departures_handed;
   int discards_handed;
   long long release_lag;
+  long long egress_lag;
   long long done_packets;
 } mc;
 
 void gm_mcast_build(int built)
 {
   mc.built = built;
+  mc.egress_lag = -1;
 }
 
 static int lowest_port(unsigned mask)
@@ -189,6 +192,7 @@ void gm_mcast_reset(long long cycle)
       packet->state = MP_LOST;
     for (port = 0; port < PORTS; port++) {
       packet->copies[port].released = 1;
+      packet->copies[port].awaiting = 0;
       if (packet->copies[port].admitted && !packet->copies[port].received)
         packet->state = MP_LOST;
     }
@@ -658,6 +662,99 @@ static int left_copy_waits(int qid, int iport, int prio, int cells, int headroom
   return 0;
 }
 
+static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy);
+
+/* The egress reports the queue release of a copy a fixed number of cycles
+   after its last beat, and it ends at most one packet per cycle, so the
+   release in that cycle belongs to the copy that left then and names its
+   queue. The lag is taken from the first copy that alone could have left,
+   and a release that comes at another lag matches no copy and is reported.
+   Until that release, the copy taken at the departure stands for any copy of
+   the packet that can leave by the port. If the release names another one,
+   the departure goes to that copy, and if a discard was taken for it, the
+   discard goes to an alike copy still in its queue. Returns the errors
+   found, or -1 when no copy left in the cycle. */
+static int egress_release(long long cycle, int qid, int iport, int prio, int cells, int headroom)
+{
+  struct mpacket *packet = NULL;
+  struct copy *left = NULL, *copy = NULL;
+  int index, member;
+
+  for (index = mc.first_open; index < mc.count && left == NULL; index++)
+    for (member = 0; member < PORTS; member++) {
+      struct copy *candidate = &mc.packets[index].copies[member];
+
+      if ((candidate->awaiting || (candidate->received && !candidate->released)) &&
+          candidate->left_cycle + mc.egress_lag == cycle) {
+        packet = &mc.packets[index];
+        left = candidate;
+        break;
+      }
+    }
+  if (left == NULL)
+    return -1;
+  left->awaiting = 0;
+  if (packet->iport != iport || packet->prio != prio || packet->cells != cells ||
+      packet->headroom != headroom) {
+    gmc_error(cycle, "queue release (queue %d, port %d, priority %d, %d cells, headroom %d) in the "
+              "cycle of the egress release of multicast seq %d, which has port %d, priority %d, "
+              "%d cells and headroom %d", qid, iport, prio, cells, headroom, packet->seq,
+              packet->iport, packet->prio, packet->cells, packet->headroom);
+    return -1;
+  }
+
+  /* The copy that left */
+  if (left->qid == qid)
+    copy = left;
+  for (member = 0; member < PORTS && copy == NULL; member++) {
+    struct copy *candidate = &packet->copies[member];
+
+    if (candidate->admitted && !candidate->received && candidate->qid == qid &&
+        (!candidate->released || candidate->flushed) && copy_on_port(candidate, left->left_port))
+      copy = candidate;
+  }
+  if (copy == NULL) {
+    gmc_error(cycle, "egress release of multicast seq %d, which left by port %d, names queue %d, "
+              "where it has no copy that can leave by that port", packet->seq, left->left_port,
+              qid);
+    return 1;
+  }
+  if (copy != left) {
+    left->received = 0;
+    left->alike_members = 0;
+    if (!left->flushed)
+      fifo_insert(left->qid, (int)(packet - mc.packets) * PORTS + (int)(left - packet->copies));
+    copy->received = 1;
+    copy->left_port = left->left_port;
+    copy->left_cycle = left->left_cycle;
+    copy->sole_candidate = 0;
+    leave_queue(cycle, packet, copy, copy->left_port);
+    gm_stats_departure_moved(cycle, left->qid, copy->qid, packet->length);
+    mc.departures_handed++;
+  }
+
+  /* A discard taken for the copy belongs to an alike one */
+  if (copy->flushed) {
+    copy->flushed = 0;
+    mc.copies_flushed--;
+    gm_stats_flushed(cycle, copy->qid, -1);
+    if (!hand_release_on(cycle, packet, copy)) {
+      gmc_error(cycle, "copy of multicast seq %d in queue %d left by port %d after its queue "
+                "release, which no alike copy of the queue can take", packet->seq, qid,
+                copy->left_port);
+      return 1;
+    }
+  }
+
+  if (cycle - copy->left_cycle > mc.release_lag)
+    mc.release_lag = cycle - copy->left_cycle;
+  copy->released = 1;
+  packet->done++;
+  gmc_give(cycle, qid, iport, prio, cells, headroom, 1, 0);
+  note_done(packet, (int)(copy - packet->copies));
+  return 0;
+}
+
 /* Returns the errors found, or -1 for a release that is not multicast */
 int gm_mcast_rel(long long cycle, int rel)
 {
@@ -668,19 +765,24 @@ int gm_mcast_rel(long long cycle, int rel)
   int prio = rel >> 10 & 7;
   int iport = rel >> 13 & 0xF;
   int qid = rel >> 17 & 0xFFF;
-  int index, port, pass;
+  int index, port, pass, errors;
 
   if (!mc.built || (shared && queue_share && mc.count == mc.first_open))
     return -1;
   if (shared && !queue_share)
     return shared_release(cycle, qid, iport, prio, cells, headroom);
 
-  /* A copy that has left is released before any that has not, so a flush
-     that discards younger copies while an older one is still leaving takes
-     the younger ones */
-  if (!shared && !left_copy_waits(qid, iport, prio, cells, headroom))
+  if (!shared && mc.egress_lag >= 0 &&
+      (errors = egress_release(cycle, qid, iport, prio, cells, headroom)) >= 0)
+    return errors;
+
+  /* Until the egress lag is known, a copy that has left is released before
+     any that has not, so a flush that discards younger copies while an older
+     one is still leaving takes the younger ones. Once it is known, every
+     other release is a discard. */
+  if (!shared && mc.egress_lag < 0 && !left_copy_waits(qid, iport, prio, cells, headroom))
     hand_departure_over(cycle, qid, iport, prio, cells, headroom);
-  for (pass = 0; pass < 2; pass++)
+  for (pass = mc.egress_lag >= 0 && !shared; pass < 2; pass++)
     for (index = mc.first_open; index < mc.count; index++) {
       struct mpacket *packet = &mc.packets[index];
 
@@ -694,14 +796,18 @@ int gm_mcast_rel(long long cycle, int rel)
       for (port = 0; port < PORTS; port++) {
         struct copy *copy = &packet->copies[port];
 
-        if (copy->admitted && !copy->released && copy->qid == qid && (pass || copy->received))
+        if (copy->admitted && !copy->released && copy->qid == qid &&
+            (mc.egress_lag >= 0 && !shared ? !copy->received : pass || copy->received))
           break;
       }
       if (port == PORTS)
         continue;
-      if (packet->copies[port].received && packet->copies[port].sole_candidate &&
-          cycle - packet->copies[port].left_cycle > mc.release_lag)
-        mc.release_lag = cycle - packet->copies[port].left_cycle;
+      if (packet->copies[port].received && packet->copies[port].sole_candidate) {
+        if (mc.egress_lag < 0)
+          mc.egress_lag = cycle - packet->copies[port].left_cycle;
+        if (cycle - packet->copies[port].left_cycle > mc.release_lag)
+          mc.release_lag = cycle - packet->copies[port].left_cycle;
+      }
       if (pass && !packet->copies[port].received && discard_in_doubt(packet, qid))
         packet->uncertain = 1;
       packet->copies[port].released = 1;
@@ -773,7 +879,7 @@ static struct mpacket *find_seq(int seq)
    release belonged to a younger copy of its queue that has not left, with
    the same counts. That copy takes the release, and this one waits for its
    own, which comes after its last beat. */
-static void hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy)
+static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy)
 {
   struct mpacket *other;
   int index, port;
@@ -802,9 +908,10 @@ static void hand_release_on(long long cycle, struct mpacket *packet, struct copy
       other->done++;
       note_flushed(cycle, other, port);
       note_done(other, port);
-      return;
+      return 1;
     }
   }
+  return 0;
 }
 
 /* Returns the errors found, or -1 for a unicast packet */
@@ -860,7 +967,8 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
         copy->alike_members |= 1u << member;
     }
   mc.copies_received++;
-  if (copy->flushed) {
+  copy->awaiting = mc.egress_lag >= 0;
+  if (copy->flushed && !copy->awaiting) {
     copy->flushed = 0;
     mc.copies_flushed--;
     gm_stats_flushed(cycle, copy->qid, -1);

@@ -70,6 +70,7 @@ static int packet(int qid, int iport, int prio, int length, int code, int headro
 }
 
 static void feature_selftest(void);
+static void mcast_selftest(void);
 
 int gm_selftest(void)
 {
@@ -291,6 +292,7 @@ int gm_selftest(void)
   expect(gm_fair_check(now) == 1 && gm_errors() == errors + 1, "an empty class has no share");
 
   feature_selftest();
+  mcast_selftest();
 
   gm_report();
   printf("gm self-test: %d passed, %d failed\n", passed, failed);
@@ -399,4 +401,97 @@ static void feature_selftest(void)
   expect(ecn_packet(30, 0, 300, 1, 1), "ECN capable is marked");
   /* Then R = 0xB6F6DAD8 & 0xFFFFF = 449,240, far above 15 x 86 */
   expect(ecn_packet(30, 0, 300, 0, 0), "the seed moved on");
+}
+
+/* Two copies of a multicast packet that can leave by one port after a move */
+
+enum { EGRESS_LAG = 2 };
+
+static int mcast_packet(int group, unsigned members, const int *queues, int iport, int length)
+{
+  int cells = (length + 127) / 128, port, first = 1, matched = 1;
+
+  gm_pkt_sent(now++, next_seq++, tuser(group, iport, 0, length) | 1, 0);
+  for (port = 0; port < 16; port++) {
+    if (!(members >> port & 1))
+      continue;
+    matched &= gm_adm(now++, ((long long)queues[port] << 23) | ((long long)iport << 19) |
+                                 ((long long)cells << 9) | 1LL << 7 | (long long)first << 6 |
+                                 (long long)(members >> (port + 1) == 0) << 5);
+    first = 0;
+  }
+  return matched;
+}
+
+/* Last beat, then the egress release of the copy after the egress lag */
+static void copy_leaves(int port, int seq, int group, int length, int qid, int iport)
+{
+  gm_pkt_recv(now, port, seq, group, length, 1);
+  now += EGRESS_LAG;
+  gm_rel(now++, rel_record(qid, iport, 0, (length + 127) / 128, 0) & ~1);
+}
+
+static void command(int opcode, int arg0, int tag)
+{
+  write_reg(0x80, arg0);
+  write_reg(0x90, opcode | tag << 8);
+  now += 5;
+  gm_cmd_cpl(now++, (int)(0x80000000u | (unsigned)(tag << 16) | (unsigned)opcode << 8));
+}
+
+static void mcast_selftest(void)
+{
+  static const int queues[16] = {0, 100, 101, 102};
+  int errors, port, first, moved, alike;
+
+  gm_init(QUEUES, CELLS);
+  gm_features(0, 1, 0);
+  gm_cmds_build(1);
+  for (port = 1; port < 4; port++) {
+    write_reg(0x100 + 4 * port, 1);
+    create(queues[port], port, 0, 1000, 0, port);
+    write_reg(0x800 + 32 * port, queues[port] | 1 << 15);
+  }
+  write_reg(0xA00, 1);
+  write_reg(0xA04, 0x6);
+  write_reg(0xA00, 2);
+  write_reg(0xA04, 0xC);
+  now += 3;
+  errors = gm_errors();
+
+  /* Group 1 on ports 1 and 2 gives the model its egress lag */
+  first = next_seq;
+  expect(mcast_packet(1, 0x6, queues, 0, 100), "copies of the first packet admitted");
+  copy_leaves(1, first, 1, 100, 100, 0);
+  copy_leaves(2, first, 1, 100, 101, 0);
+  gm_rel(now++, rel_record(101, 0, 0, 1, 0) & ~2);
+  expect(gm_errors() == errors, "first packet left by both ports");
+
+  /* Queue 100 moves to port 2 with a copy of the next packet in it, so both
+     copies can leave by port 2. An alike packet to group 2 puts a copy in
+     queue 101 behind it, and the flush of 101 discards that one, while the
+     model takes the discard for the older copy, already dequeued. */
+  moved = next_seq;
+  expect(mcast_packet(1, 0x6, queues, 5, 300), "copies of the moved packet admitted");
+  command(5, 100 | 2 << 16, 4);
+  alike = next_seq;
+  expect(mcast_packet(2, 0xC, queues, 5, 300), "copies of the alike packet admitted");
+  write_reg(0x80, 101);
+  write_reg(0x90, 4 | 5 << 8);
+  now += 5;
+  gm_rel(now++, rel_record(101, 5, 0, 3, 0) & ~1);
+  gm_cmd_cpl(now++, (int)(0x80000000u | 5u << 16 | 4u << 8));
+  expect(gm_errors() == errors, "flush of queue 101");
+
+  /* The egress release names queue 101, so the copy that left by port 2 is
+     that of 101, and the copy of 100 leaves by port 1 later */
+  copy_leaves(2, moved, 1, 300, 101, 5);
+  copy_leaves(1, moved, 1, 300, 100, 5);
+  gm_rel(now++, rel_record(100, 5, 0, 3, 0) & ~2);
+  copy_leaves(3, alike, 2, 300, 102, 5);
+  gm_rel(now++, rel_record(102, 5, 0, 3, 0) & ~2);
+  expect(gm_errors() == errors, "departures and releases of copies taken apart by the release");
+  expect(gm_final(now) == 0 && gm_check_idle(now, CELLS) == 0, "every copy accounted at idle");
+  expect(gm_mcast_copies(2) == 5 && gm_mcast_copies(3) == 1, "five copies left and one flushed");
+  expect(gm_outstanding() == 0, "no multicast packet outstanding");
 }
