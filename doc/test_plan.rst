@@ -120,17 +120,6 @@ Cases waiting for a test
      - The flush completes within 16 cycles per discarded cell plus 200,
        with one release per discarded packet
      - none
-   * - Random flush, delete and move commands on multicast queues under
-       random multicast traffic in which copies in flight can be alike in
-       ingress port, priority and cells, and moves that put two copies of
-       one packet on one port
-     - Every copy leaves once or is counted dropped, the counters of every
-       queue agree at idle, and cells are conserved at idle.
-       ``mcast_cmds_any`` runs this. It passes on seed 2 and fails on
-       seed 1, where the reference model takes two alike copies the wrong
-       way round (see the known issues), so the case stays open.
-       ``mcast_cmds_random`` keeps the copies apart.
-     - R18
    * - A pick of a lone queue that finds its bucket still closed, at 25, 50
        and 100 Gb/s with longer next packets
      - The assertions above check every voided pick, but only

@@ -441,7 +441,6 @@ top_mcast_cmds_any_FILES := dv/tb/tb.f
 top_mcast_cmds_any_C := $(GM_C)
 top_mcast_cmds_any_ARGS := +TEST=mcast_cmds_random +any_node +packets=3000
 top_mcast_cmds_any_SIMS := sim
-top_mcast_cmds_any_KNOWN := the reference model finds no copy of packet 671 left for its departure by port 2 and then waits for a copy it no longer matches until the cycle watchdog, untraced, see the known issues
 TESTS += top_mcast_cmds_any_seed2
 top_mcast_cmds_any_seed2_TOP := tb
 top_mcast_cmds_any_seed2_FILES := dv/tb/tb.f
@@ -449,4 +448,3 @@ top_mcast_cmds_any_seed2_C := $(GM_C)
 top_mcast_cmds_any_seed2_ARGS := +TEST=mcast_cmds_random +any_node +packets=3000
 top_mcast_cmds_any_seed2_SEED := 2
 top_mcast_cmds_any_seed2_SIMS := sim
-top_mcast_cmds_any_seed2_KNOWN := the reference model takes the departure and the discard of two copies of one packet the wrong way round for three packets, in queues 2109 and 2133, 2151 and 2167, and 2100 and 2148, so the counters of those queues differ from it by one packet at idle, see the known issues
