@@ -668,12 +668,12 @@ static int hand_release_on(long long cycle, struct mpacket *packet, struct copy 
    after its last beat, and it ends at most one packet per cycle, so the
    release in that cycle belongs to the copy that left then and names its
    queue. The lag is taken from the first copy that alone could have left,
-   and a release that comes at another lag matches no copy and is reported.
-   Until that release, the copy taken at the departure stands for any copy of
-   the packet that can leave by the port. If the release names another one,
-   the departure goes to that copy, and if a discard was taken for it, the
-   discard goes to an alike copy still in its queue. Returns the errors
-   found, or -1 when no copy left in the cycle. */
+   and a copy whose release comes at another lag stays unreleased and is
+   reported at the end. Until that release, the copy taken at the departure
+   stands for any copy of the packet that can leave by the port. If the
+   release names another one, the departure goes to that copy, and if a
+   discard was taken for it, the discard goes to an alike copy still in its
+   queue. Returns the errors found, or -1 when no copy left in the cycle. */
 static int egress_release(long long cycle, int qid, int iport, int prio, int cells, int headroom)
 {
   struct mpacket *packet = NULL;
