@@ -509,6 +509,17 @@ For a unicast packet both shares are released together, in one release event
 with ``rel_queue`` and ``rel_shared`` both set. A flushed or malformed packet
 is released the same way when it is discarded.
 
+The release of a packet or copy that leaves the egress is reported exactly 2
+cycles after the cycle of its last beat (``o_m_tvalid`` and ``o_m_tlast``
+high), unless the block is reset in between. It is never delayed, because
+the releases of flushes, malformed packets and multicast shared shares wait
+for a cycle in which the egress ends no packet. The egress ends at most one
+packet per cycle, so the release reported 2 cycles after a last beat always
+belongs to that packet, and a release in any other cycle comes from a
+discard or is a shared release. For example, a copy of queue 2104 whose last
+beat leaves in cycle 1000 has its queue release in cycle 1002, with ``qid``
+2104, even while a flush of another queue has releases waiting.
+
 Occupancy events
 ~~~~~~~~~~~~~~~~
 
@@ -689,8 +700,9 @@ Reference counts and releases
 Each admitted copy of a multicast packet is counted done when its last beat
 leaves the egress, or when it is discarded by a flush. When a copy is done:
 
-#. its queue share is released at once, in one release event with
-   ``rel_queue`` set and ``rel_shared`` clear, with the copy's ``qid``;
+#. its queue share is released in one release event with ``rel_queue`` set
+   and ``rel_shared`` clear, with the copy's ``qid`` (at the egress, in the
+   cycle given under Releases);
 #. if it is the last copy of the packet to be done, the shared share is
    released afterwards, in one release event with ``rel_shared`` set and
    ``rel_queue`` clear, whose ``qid`` is that of the copy;
