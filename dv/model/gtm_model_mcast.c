@@ -14,7 +14,7 @@ enum {
   MTU = 9216,
   RING = 1 << 16,
   QUEUE_EN = 1 << 15,
-  EGRESS_RELEASE_LAG = 8
+  EGRESS_RELEASE_LAG = 2
 };
 
 enum mpacket_state { MP_WAIT, MP_DONE, MP_MISSED, MP_LOST };
@@ -32,9 +32,7 @@ struct copy {
   long long decided;
   int left_port;
   int awaiting;
-  int sole_candidate;
   long long left_cycle;
-  unsigned alike_members;
 };
 
 struct mpacket {
@@ -89,15 +87,13 @@ static struct {
   int empty_groups;
   int departures_handed;
   int discards_handed;
-  long long release_lag;
-  long long egress_lag;
+  int egress_releases;
   long long done_packets;
 } mc;
 
 void gm_mcast_build(int built)
 {
   mc.built = built;
-  mc.egress_lag = -1;
 }
 
 static int lowest_port(unsigned mask)
@@ -594,105 +590,49 @@ static void leave_queue(long long cycle, const struct mpacket *packet, const str
   fifo->count -= position + 1 - kept;
 }
 
-/* A queue release of a copy that has not left, while a copy of the same
-   packet in another queue was taken as the one that left by a port both can
-   send on. Unless the release can be the discard of a flush, it must be the
-   egress release of the copy that left, so the departure is handed over. A
-   flushable copy takes it only within the egress release lag of the
-   departure. */
-static int hand_departure_over(long long cycle, int qid, int iport, int prio, int cells, int headroom)
-{
-  int index, member, other;
-
-  for (index = mc.first_open; index < mc.count; index++) {
-    struct mpacket *packet = &mc.packets[index];
-
-    if (packet->admitted == 0 || packet->shared_released || packet->framing_error ||
-        packet->iport != iport || packet->prio != prio || packet->cells != cells ||
-        packet->headroom != headroom)
-      continue;
-    for (member = 0; member < PORTS; member++) {
-      struct copy *copy = &packet->copies[member];
-
-      if (copy->admitted && !copy->released && !copy->received && copy->qid == qid)
-        break;
-    }
-    if (member == PORTS)
-      continue;
-    for (other = 0; other < PORTS; other++) {
-      struct copy *left = &packet->copies[other];
-      struct copy *copy = &packet->copies[member];
-
-      if (!left->received || left->released || !(left->alike_members >> member & 1) ||
-          !copy_on_port(copy, left->left_port))
-        continue;
-      if (gm_cmds_flushable(qid, packet->sent_cycle) && cycle - left->left_cycle > EGRESS_RELEASE_LAG)
-        continue;
-      left->received = 0;
-      left->alike_members = 0;
-      copy->received = 1;
-      copy->left_port = left->left_port;
-      copy->left_cycle = left->left_cycle;
-      copy->sole_candidate = 0;
-      fifo_insert(left->qid, index * PORTS + other);
-      leave_queue(cycle, packet, copy, copy->left_port);
-      gm_stats_departure_moved(cycle, left->qid, copy->qid, packet->length);
-      mc.departures_handed++;
-      return 1;
-    }
-  }
-  return 0;
-}
-
-static int left_copy_waits(int qid, int iport, int prio, int cells, int headroom)
-{
-  int index, port;
-
-  for (index = mc.first_open; index < mc.count; index++) {
-    const struct mpacket *packet = &mc.packets[index];
-
-    if (packet->admitted == 0 || packet->shared_released || packet->iport != iport ||
-        packet->prio != prio || packet->cells != cells || packet->headroom != headroom)
-      continue;
-    for (port = 0; port < PORTS; port++)
-      if (packet->copies[port].admitted && !packet->copies[port].released &&
-          packet->copies[port].received && packet->copies[port].qid == qid)
-        return 1;
-  }
-  return 0;
-}
-
 static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy);
 
-/* The egress reports the queue release of a copy a fixed number of cycles
-   after its last beat, and it ends at most one packet per cycle, so the
-   release in that cycle belongs to the copy that left then and names its
-   queue. The lag is taken from the first copy that alone could have left,
-   and a copy whose release comes at another lag stays unreleased and is
-   reported at the end. Until that release, the copy taken at the departure
+/* The copy whose egress release is due in the cycle, if any. A copy whose
+   release did not come exactly EGRESS_RELEASE_LAG cycles after its last
+   beat is reported and stays unreleased. */
+static struct copy *egress_due(long long cycle, struct mpacket **packet)
+{
+  struct copy *due = NULL;
+  int index, member;
+
+  for (index = mc.first_open; index < mc.count; index++)
+    for (member = 0; member < PORTS; member++) {
+      struct copy *copy = &mc.packets[index].copies[member];
+
+      if (!copy->awaiting)
+        continue;
+      if (copy->left_cycle + EGRESS_RELEASE_LAG == cycle) {
+        *packet = &mc.packets[index];
+        due = copy;
+      } else if (copy->left_cycle + EGRESS_RELEASE_LAG < cycle) {
+        copy->awaiting = 0;
+        gmc_error(cycle, "copy of multicast seq %d left by port %d in cycle %lld and had no queue "
+                  "release %d cycles later", mc.packets[index].seq, copy->left_port,
+                  copy->left_cycle, EGRESS_RELEASE_LAG);
+      }
+    }
+  return due;
+}
+
+/* The egress ends at most one packet per cycle and its release is never
+   delayed, so the queue release in the cycle due belongs to the copy that
+   left and names its queue. Until then, the copy taken at the departure
    stands for any copy of the packet that can leave by the port. If the
    release names another one, the departure goes to that copy, and if a
    discard was taken for it, the discard goes to an alike copy still in its
-   queue. Returns the errors found, or -1 when no copy left in the cycle. */
-static int egress_release(long long cycle, int qid, int iport, int prio, int cells, int headroom)
+   queue. Returns the errors found, or -1 when the counts are not those of
+   the packet. */
+static int egress_release(long long cycle, struct mpacket *packet, struct copy *left, int qid,
+                          int iport, int prio, int cells, int headroom)
 {
-  struct mpacket *packet = NULL;
-  struct copy *left = NULL, *copy = NULL;
-  int index, member;
+  struct copy *copy = NULL;
+  int member;
 
-  for (index = mc.first_open; index < mc.count && left == NULL; index++)
-    for (member = 0; member < PORTS; member++) {
-      struct copy *candidate = &mc.packets[index].copies[member];
-
-      if ((candidate->awaiting || (candidate->received && !candidate->released)) &&
-          candidate->left_cycle + mc.egress_lag == cycle) {
-        packet = &mc.packets[index];
-        left = candidate;
-        break;
-      }
-    }
-  if (left == NULL)
-    return -1;
   left->awaiting = 0;
   if (packet->iport != iport || packet->prio != prio || packet->cells != cells ||
       packet->headroom != headroom) {
@@ -721,13 +661,11 @@ static int egress_release(long long cycle, int qid, int iport, int prio, int cel
   }
   if (copy != left) {
     left->received = 0;
-    left->alike_members = 0;
     if (!left->flushed)
       fifo_insert(left->qid, (int)(packet - mc.packets) * PORTS + (int)(left - packet->copies));
     copy->received = 1;
     copy->left_port = left->left_port;
     copy->left_cycle = left->left_cycle;
-    copy->sole_candidate = 0;
     leave_queue(cycle, packet, copy, copy->left_port);
     gm_stats_departure_moved(cycle, left->qid, copy->qid, packet->length);
     mc.departures_handed++;
@@ -746,10 +684,9 @@ static int egress_release(long long cycle, int qid, int iport, int prio, int cel
     }
   }
 
-  if (cycle - copy->left_cycle > mc.release_lag)
-    mc.release_lag = cycle - copy->left_cycle;
   copy->released = 1;
   packet->done++;
+  mc.egress_releases++;
   gmc_give(cycle, qid, iport, prio, cells, headroom, 1, 0);
   note_done(packet, (int)(copy - packet->copies));
   return 0;
@@ -765,24 +702,30 @@ int gm_mcast_rel(long long cycle, int rel)
   int prio = rel >> 10 & 7;
   int iport = rel >> 13 & 0xF;
   int qid = rel >> 17 & 0xFFF;
+  struct mpacket *due_packet = NULL;
+  struct copy *due;
   int index, port, pass, errors;
 
-  if (!mc.built || (shared && queue_share && mc.count == mc.first_open))
+  if (!mc.built)
+    return -1;
+  due = egress_due(cycle, &due_packet);
+  if (due != NULL && (shared || !queue_share)) {
+    due->awaiting = 0;
+    gmc_error(cycle, "copy of multicast seq %d left by port %d in cycle %lld, and the release %d "
+              "cycles later has rel_shared %d and rel_queue %d", due_packet->seq, due->left_port,
+              due->left_cycle, EGRESS_RELEASE_LAG, shared, queue_share);
+    due = NULL;
+  }
+  if (shared && queue_share && mc.count == mc.first_open)
     return -1;
   if (shared && !queue_share)
     return shared_release(cycle, qid, iport, prio, cells, headroom);
-
-  if (!shared && mc.egress_lag >= 0 &&
-      (errors = egress_release(cycle, qid, iport, prio, cells, headroom)) >= 0)
+  if (due != NULL &&
+      (errors = egress_release(cycle, due_packet, due, qid, iport, prio, cells, headroom)) >= 0)
     return errors;
 
-  /* Until the egress lag is known, a copy that has left is released before
-     any that has not, so a flush that discards younger copies while an older
-     one is still leaving takes the younger ones. Once it is known, every
-     other release is a discard. */
-  if (!shared && mc.egress_lag < 0 && !left_copy_waits(qid, iport, prio, cells, headroom))
-    hand_departure_over(cycle, qid, iport, prio, cells, headroom);
-  for (pass = mc.egress_lag >= 0 && !shared; pass < 2; pass++)
+  /* Any other queue release is a discard */
+  for (pass = !shared; pass < 2; pass++)
     for (index = mc.first_open; index < mc.count; index++) {
       struct mpacket *packet = &mc.packets[index];
 
@@ -797,17 +740,11 @@ int gm_mcast_rel(long long cycle, int rel)
         struct copy *copy = &packet->copies[port];
 
         if (copy->admitted && !copy->released && copy->qid == qid &&
-            (mc.egress_lag >= 0 && !shared ? !copy->received : pass || copy->received))
+            (shared ? pass || copy->received : !copy->received))
           break;
       }
       if (port == PORTS)
         continue;
-      if (packet->copies[port].received && packet->copies[port].sole_candidate) {
-        if (mc.egress_lag < 0)
-          mc.egress_lag = cycle - packet->copies[port].left_cycle;
-        if (cycle - packet->copies[port].left_cycle > mc.release_lag)
-          mc.release_lag = cycle - packet->copies[port].left_cycle;
-      }
       if (pass && !packet->copies[port].received && discard_in_doubt(packet, qid))
         packet->uncertain = 1;
       packet->copies[port].released = 1;
@@ -875,10 +812,10 @@ static struct mpacket *find_seq(int seq)
   return NULL;
 }
 
-/* A copy whose queue release was taken as a discard has now left, so the
+/* A copy whose queue release was taken as a discard has left, so that
    release belonged to a younger copy of its queue that has not left, with
-   the same counts. That copy takes the release, and this one waits for its
-   own, which comes after its last beat. */
+   the same counts. That copy takes the release, and this one takes its own
+   egress release. */
 static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy)
 {
   struct mpacket *other;
@@ -919,9 +856,12 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
 {
   struct mpacket *packet;
   struct copy *copy = NULL;
-  int member, best_score = 0, candidates = 0;
+  int member, best_score = 0;
 
-  if (!mc.built || mc.count == 0 || (packet = find_seq(seq)) == NULL)
+  if (!mc.built || mc.count == 0)
+    return -1;
+  egress_due(cycle, &packet);
+  if ((packet = find_seq(seq)) == NULL)
     return -1;
   if (!data_ok)
     gmc_error(cycle, "multicast seq %d on port %d: payload or tkeep wrong", seq, port);
@@ -932,15 +872,14 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
   /* The copy is one whose queue can send on this port. After moves, two
      copies of the packet can share a port. The one whose departure breaks no
      queue order is taken, first the one at the head of its queue. When it is
-     at the head and another copy could equally have left, the queue release
-     decides later (hand_departure_over). */
+     at the head and another copy could equally have left, its egress release
+     decides later. */
   for (member = 0; member < PORTS; member++) {
     struct copy *candidate = &packet->copies[member];
     int score;
 
     if (!candidate->admitted || candidate->received || !copy_on_port(candidate, port))
       continue;
-    candidates++;
     score = 4 * departure_errors(packet, candidate, port) + 2 * candidate->flushed +
             (fifo_position(candidate) != 0);
     if (copy == NULL || score < best_score) {
@@ -956,24 +895,8 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
   copy->received = 1;
   copy->left_port = port;
   copy->left_cycle = cycle;
-  copy->sole_candidate = candidates == 1 && !copy->flushed && !gm_cmds_touched(copy->qid);
-  copy->alike_members = 0;
-  if (best_score == 0)
-    for (member = 0; member < PORTS; member++) {
-      struct copy *candidate = &packet->copies[member];
-
-      if (candidate != copy && candidate->admitted && !candidate->received && !candidate->flushed &&
-          copy_on_port(candidate, port) && departure_errors(packet, candidate, port) == 0)
-        copy->alike_members |= 1u << member;
-    }
+  copy->awaiting = 1;
   mc.copies_received++;
-  copy->awaiting = mc.egress_lag >= 0;
-  if (copy->flushed && !copy->awaiting) {
-    copy->flushed = 0;
-    mc.copies_flushed--;
-    gm_stats_flushed(cycle, copy->qid, -1);
-    hand_release_on(cycle, packet, copy);
-  }
   if (packet->framing_error)
     gmc_error(cycle, "copy of malformed multicast seq %d left by port %d", seq, port);
   if (copy->skipped)
@@ -993,7 +916,7 @@ static int copy_open(const struct copy *copy, int framing_error)
 {
   if (!copy->admitted)
     return 0;
-  if (!copy->released)
+  if (!copy->released || copy->awaiting)
     return 1;
   return !copy->received && !framing_error && !copy->flushed;
 }
@@ -1058,6 +981,10 @@ void gm_mcast_final(long long cycle)
         continue;
       if (!copy->released && reported++ < 5)
         gmc_error(cycle, "copy of multicast seq %d for member %d never released", packet->seq, port);
+      if (copy->awaiting && reported++ < 5)
+        gmc_error(cycle, "copy of multicast seq %d left by port %d in cycle %lld and had no queue "
+                  "release %d cycles later", packet->seq, copy->left_port, copy->left_cycle,
+                  EGRESS_RELEASE_LAG);
       if (copy->received || packet->framing_error)
         continue;
       if (!copy->flushed && reported++ < 5)
@@ -1066,10 +993,10 @@ void gm_mcast_final(long long cycle)
     }
   }
   printf("gm multicast: %d packets, %d copies admitted, %d dropped, %d left, %d flushed, "
-         "%d to empty groups, %d departures and %d discards handed to a copy alike, queue releases "
-         "up to %lld cycles after the last beat\n", mc.count, mc.copies_admitted, mc.copies_dropped,
+         "%d to empty groups, %d departures and %d discards handed to a copy alike, %d queue releases "
+         "%d cycles after the last beat\n", mc.count, mc.copies_admitted, mc.copies_dropped,
          mc.copies_received, mc.copies_flushed, mc.empty_groups, mc.departures_handed,
-         mc.discards_handed, mc.release_lag);
+         mc.discards_handed, mc.egress_releases, EGRESS_RELEASE_LAG);
 }
 
 int gm_mcast_copies(int which)

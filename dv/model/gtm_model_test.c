@@ -442,7 +442,7 @@ static void command(int opcode, int arg0, int tag)
 static void mcast_selftest(void)
 {
   static const int queues[16] = {0, 100, 101, 102};
-  int errors, port, first, moved, alike;
+  int errors, port, first, moved, alike, late;
 
   gm_init(QUEUES, CELLS);
   gm_features(0, 1, 0);
@@ -459,7 +459,7 @@ static void mcast_selftest(void)
   now += 3;
   errors = gm_errors();
 
-  /* Group 1 on ports 1 and 2 gives the model its egress lag */
+  /* Group 1 on ports 1 and 2 */
   first = next_seq;
   expect(mcast_packet(1, 0x6, queues, 0, 100), "copies of the first packet admitted");
   copy_leaves(1, first, 1, 100, 100, 0);
@@ -494,4 +494,14 @@ static void mcast_selftest(void)
   expect(gm_final(now) == 0 && gm_check_idle(now, CELLS) == 0, "every copy accounted at idle");
   expect(gm_mcast_copies(2) == 5 && gm_mcast_copies(3) == 1, "five copies left and one flushed");
   expect(gm_outstanding() == 0, "no multicast packet outstanding");
+
+  /* Egress release one cycle late */
+  late = next_seq;
+  expect(mcast_packet(2, 0xC, queues, 6, 100), "copies of the late packet admitted");
+  copy_leaves(2, late, 2, 100, 101, 6);
+  errors = gm_errors();
+  gm_pkt_recv(now, 3, late, 2, 100, 1);
+  now += EGRESS_LAG + 1;
+  gm_rel(now++, rel_record(102, 6, 0, 1, 0) & ~1);
+  expect(gm_errors() == errors + 2, "a queue release one cycle late is missed and matches no copy");
 }
