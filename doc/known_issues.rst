@@ -24,23 +24,20 @@ test`` reports them with their reason and ``make ci`` counts them apart.
   of 215,338 charges emptied their queue, the activation FIFO was full in
   20 % of the cycles and the ingress was held in 32 %, so the load does not
   build the backlog that the test means to keep.
-* ``top_mcast_cmds_any`` (simulator) fails. The reference model finds no
-  copy of packet 671 left for its departure by port 2 at cycle 97,323, and
-  the run then ends in the cycle watchdog while draining, because the model
-  waits for a copy that it no longer matches. The case has not been traced to
-  the cycle, so a fault of the block is not ruled out.
-* ``top_mcast_cmds_any_seed2`` (simulator) fails in the same way for three
-  packets, in queues 2109 and 2133, 2151 and 2167, and 2100 and 2148. In the
-  last, the model gives a departure by port 8 to the copy of queue 2100
-  rather than to the copy of queue 2148 that it took as flushed, and then
-  finds no copy for the departure by port 2. Every copy left once or was
-  counted dropped, and the cells were conserved at idle.
-* The reference model cannot always tell two multicast copies apart when
-  they are alike in ingress port, priority, cells and headroom bit, because a
-  release names no packet and the egress names only the packet and the port.
-  It corrects its guesses from later events (Verification, Limits of the
-  model), and both ``top_mcast_cmds_any`` failures lie in such guesses.
-  ``top_mcast_cmds_random`` keeps its copies unlike and passes.
+* The reference model tells apart multicast copies alike in ingress port,
+  priority, cells and headroom bit by the queue release that follows each
+  last beat by exactly 2 cycles (Gunma-TM interface, Releases), and reports
+  an error when that release does not come. Other queue releases are taken
+  as discards of the oldest alike copy that has not left, and a shared
+  release that no done packet explains moves a discard from an older alike
+  copy to the last copy of a younger packet. When a departure is handed to
+  another copy, the queue-order marks of the first guess are not undone, so
+  a false order error is possible in principle. None was seen in
+  ``top_mcast_cmds_any`` or ``top_mcast_cmds_any_seed2``, which pass.
+* The model does not check the 2-cycle lag of unicast releases, which it
+  matches by their counts alone. A copy of the design that delayed every
+  egress release by one cycle still passed ``top_smoke``, while
+  ``top_mcast_flush`` caught it.
 
 Shaping
 -------

@@ -14,7 +14,7 @@ enum {
   MTU = 9216,
   RING = 1 << 16,
   QUEUE_EN = 1 << 15,
-  EGRESS_RELEASE_LAG = 8
+  EGRESS_RELEASE_LAG = 2
 };
 
 enum mpacket_state { MP_WAIT, MP_DONE, MP_MISSED, MP_LOST };
@@ -31,9 +31,8 @@ struct copy {
   unsigned overtaken_ports;
   long long decided;
   int left_port;
-  int sole_candidate;
+  int awaiting;
   long long left_cycle;
-  unsigned alike_members;
 };
 
 struct mpacket {
@@ -88,7 +87,7 @@ static struct {
   int empty_groups;
   int departures_handed;
   int discards_handed;
-  long long release_lag;
+  int egress_releases;
   long long done_packets;
 } mc;
 
@@ -189,6 +188,7 @@ void gm_mcast_reset(long long cycle)
       packet->state = MP_LOST;
     for (port = 0; port < PORTS; port++) {
       packet->copies[port].released = 1;
+      packet->copies[port].awaiting = 0;
       if (packet->copies[port].admitted && !packet->copies[port].received)
         packet->state = MP_LOST;
     }
@@ -590,71 +590,105 @@ static void leave_queue(long long cycle, const struct mpacket *packet, const str
   fifo->count -= position + 1 - kept;
 }
 
-/* A queue release of a copy that has not left, while a copy of the same
-   packet in another queue was taken as the one that left by a port both can
-   send on. Unless the release can be the discard of a flush, it must be the
-   egress release of the copy that left, so the departure is handed over. A
-   flushable copy takes it only within the egress release lag of the
-   departure. */
-static int hand_departure_over(long long cycle, int qid, int iport, int prio, int cells, int headroom)
+static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy);
+
+/* The copy whose egress release is due in the cycle, if any. A copy whose
+   release did not come exactly EGRESS_RELEASE_LAG cycles after its last
+   beat is reported and stays unreleased. */
+static struct copy *egress_due(long long cycle, struct mpacket **packet)
 {
-  int index, member, other;
+  struct copy *due = NULL;
+  int index, member;
 
-  for (index = mc.first_open; index < mc.count; index++) {
-    struct mpacket *packet = &mc.packets[index];
-
-    if (packet->admitted == 0 || packet->shared_released || packet->framing_error ||
-        packet->iport != iport || packet->prio != prio || packet->cells != cells ||
-        packet->headroom != headroom)
-      continue;
+  for (index = mc.first_open; index < mc.count; index++)
     for (member = 0; member < PORTS; member++) {
-      struct copy *copy = &packet->copies[member];
+      struct copy *copy = &mc.packets[index].copies[member];
 
-      if (copy->admitted && !copy->released && !copy->received && copy->qid == qid)
-        break;
+      if (!copy->awaiting)
+        continue;
+      if (copy->left_cycle + EGRESS_RELEASE_LAG == cycle) {
+        *packet = &mc.packets[index];
+        due = copy;
+      } else if (copy->left_cycle + EGRESS_RELEASE_LAG < cycle) {
+        copy->awaiting = 0;
+        gmc_error(cycle, "copy of multicast seq %d left by port %d in cycle %lld and had no queue "
+                  "release %d cycles later", mc.packets[index].seq, copy->left_port,
+                  copy->left_cycle, EGRESS_RELEASE_LAG);
+      }
     }
-    if (member == PORTS)
-      continue;
-    for (other = 0; other < PORTS; other++) {
-      struct copy *left = &packet->copies[other];
-      struct copy *copy = &packet->copies[member];
+  return due;
+}
 
-      if (!left->received || left->released || !(left->alike_members >> member & 1) ||
-          !copy_on_port(copy, left->left_port))
-        continue;
-      if (gm_cmds_flushable(qid, packet->sent_cycle) && cycle - left->left_cycle > EGRESS_RELEASE_LAG)
-        continue;
-      left->received = 0;
-      left->alike_members = 0;
-      copy->received = 1;
-      copy->left_port = left->left_port;
-      copy->left_cycle = left->left_cycle;
-      copy->sole_candidate = 0;
-      fifo_insert(left->qid, index * PORTS + other);
-      leave_queue(cycle, packet, copy, copy->left_port);
-      gm_stats_departure_moved(cycle, left->qid, copy->qid, packet->length);
-      mc.departures_handed++;
+/* The egress ends at most one packet per cycle and its release is never
+   delayed, so the queue release in the cycle due belongs to the copy that
+   left and names its queue. Until then, the copy taken at the departure
+   stands for any copy of the packet that can leave by the port. If the
+   release names another one, the departure goes to that copy, and if a
+   discard was taken for it, the discard goes to an alike copy still in its
+   queue. Returns the errors found, or -1 when the counts are not those of
+   the packet. */
+static int egress_release(long long cycle, struct mpacket *packet, struct copy *left, int qid,
+                          int iport, int prio, int cells, int headroom)
+{
+  struct copy *copy = NULL;
+  int member;
+
+  left->awaiting = 0;
+  if (packet->iport != iport || packet->prio != prio || packet->cells != cells ||
+      packet->headroom != headroom) {
+    gmc_error(cycle, "queue release (queue %d, port %d, priority %d, %d cells, headroom %d) in the "
+              "cycle of the egress release of multicast seq %d, which has port %d, priority %d, "
+              "%d cells and headroom %d", qid, iport, prio, cells, headroom, packet->seq,
+              packet->iport, packet->prio, packet->cells, packet->headroom);
+    return -1;
+  }
+
+  /* The copy that left */
+  if (left->qid == qid)
+    copy = left;
+  for (member = 0; member < PORTS && copy == NULL; member++) {
+    struct copy *candidate = &packet->copies[member];
+
+    if (candidate->admitted && !candidate->received && candidate->qid == qid &&
+        (!candidate->released || candidate->flushed) && copy_on_port(candidate, left->left_port))
+      copy = candidate;
+  }
+  if (copy == NULL) {
+    gmc_error(cycle, "egress release of multicast seq %d, which left by port %d, names queue %d, "
+              "where it has no copy that can leave by that port", packet->seq, left->left_port,
+              qid);
+    return 1;
+  }
+  if (copy != left) {
+    left->received = 0;
+    if (!left->flushed)
+      fifo_insert(left->qid, (int)(packet - mc.packets) * PORTS + (int)(left - packet->copies));
+    copy->received = 1;
+    copy->left_port = left->left_port;
+    copy->left_cycle = left->left_cycle;
+    leave_queue(cycle, packet, copy, copy->left_port);
+    gm_stats_departure_moved(cycle, left->qid, copy->qid, packet->length);
+    mc.departures_handed++;
+  }
+
+  /* A discard taken for the copy belongs to an alike one */
+  if (copy->flushed) {
+    copy->flushed = 0;
+    mc.copies_flushed--;
+    gm_stats_flushed(cycle, copy->qid, -1);
+    if (!hand_release_on(cycle, packet, copy)) {
+      gmc_error(cycle, "copy of multicast seq %d in queue %d left by port %d after its queue "
+                "release, which no alike copy of the queue can take", packet->seq, qid,
+                copy->left_port);
       return 1;
     }
   }
-  return 0;
-}
 
-static int left_copy_waits(int qid, int iport, int prio, int cells, int headroom)
-{
-  int index, port;
-
-  for (index = mc.first_open; index < mc.count; index++) {
-    const struct mpacket *packet = &mc.packets[index];
-
-    if (packet->admitted == 0 || packet->shared_released || packet->iport != iport ||
-        packet->prio != prio || packet->cells != cells || packet->headroom != headroom)
-      continue;
-    for (port = 0; port < PORTS; port++)
-      if (packet->copies[port].admitted && !packet->copies[port].released &&
-          packet->copies[port].received && packet->copies[port].qid == qid)
-        return 1;
-  }
+  copy->released = 1;
+  packet->done++;
+  mc.egress_releases++;
+  gmc_give(cycle, qid, iport, prio, cells, headroom, 1, 0);
+  note_done(packet, (int)(copy - packet->copies));
   return 0;
 }
 
@@ -668,19 +702,30 @@ int gm_mcast_rel(long long cycle, int rel)
   int prio = rel >> 10 & 7;
   int iport = rel >> 13 & 0xF;
   int qid = rel >> 17 & 0xFFF;
-  int index, port, pass;
+  struct mpacket *due_packet = NULL;
+  struct copy *due;
+  int index, port, pass, errors;
 
-  if (!mc.built || (shared && queue_share && mc.count == mc.first_open))
+  if (!mc.built)
+    return -1;
+  due = egress_due(cycle, &due_packet);
+  if (due != NULL && (shared || !queue_share)) {
+    due->awaiting = 0;
+    gmc_error(cycle, "copy of multicast seq %d left by port %d in cycle %lld, and the release %d "
+              "cycles later has rel_shared %d and rel_queue %d", due_packet->seq, due->left_port,
+              due->left_cycle, EGRESS_RELEASE_LAG, shared, queue_share);
+    due = NULL;
+  }
+  if (shared && queue_share && mc.count == mc.first_open)
     return -1;
   if (shared && !queue_share)
     return shared_release(cycle, qid, iport, prio, cells, headroom);
+  if (due != NULL &&
+      (errors = egress_release(cycle, due_packet, due, qid, iport, prio, cells, headroom)) >= 0)
+    return errors;
 
-  /* A copy that has left is released before any that has not, so a flush
-     that discards younger copies while an older one is still leaving takes
-     the younger ones */
-  if (!shared && !left_copy_waits(qid, iport, prio, cells, headroom))
-    hand_departure_over(cycle, qid, iport, prio, cells, headroom);
-  for (pass = 0; pass < 2; pass++)
+  /* Any other queue release is a discard */
+  for (pass = !shared; pass < 2; pass++)
     for (index = mc.first_open; index < mc.count; index++) {
       struct mpacket *packet = &mc.packets[index];
 
@@ -694,14 +739,12 @@ int gm_mcast_rel(long long cycle, int rel)
       for (port = 0; port < PORTS; port++) {
         struct copy *copy = &packet->copies[port];
 
-        if (copy->admitted && !copy->released && copy->qid == qid && (pass || copy->received))
+        if (copy->admitted && !copy->released && copy->qid == qid &&
+            (shared ? pass || copy->received : !copy->received))
           break;
       }
       if (port == PORTS)
         continue;
-      if (packet->copies[port].received && packet->copies[port].sole_candidate &&
-          cycle - packet->copies[port].left_cycle > mc.release_lag)
-        mc.release_lag = cycle - packet->copies[port].left_cycle;
       if (pass && !packet->copies[port].received && discard_in_doubt(packet, qid))
         packet->uncertain = 1;
       packet->copies[port].released = 1;
@@ -769,11 +812,11 @@ static struct mpacket *find_seq(int seq)
   return NULL;
 }
 
-/* A copy whose queue release was taken as a discard has now left, so the
+/* A copy whose queue release was taken as a discard has left, so that
    release belonged to a younger copy of its queue that has not left, with
-   the same counts. That copy takes the release, and this one waits for its
-   own, which comes after its last beat. */
-static void hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy)
+   the same counts. That copy takes the release, and this one takes its own
+   egress release. */
+static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy)
 {
   struct mpacket *other;
   int index, port;
@@ -802,9 +845,10 @@ static void hand_release_on(long long cycle, struct mpacket *packet, struct copy
       other->done++;
       note_flushed(cycle, other, port);
       note_done(other, port);
-      return;
+      return 1;
     }
   }
+  return 0;
 }
 
 /* Returns the errors found, or -1 for a unicast packet */
@@ -812,9 +856,12 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
 {
   struct mpacket *packet;
   struct copy *copy = NULL;
-  int member, best_score = 0, candidates = 0;
+  int member, best_score = 0;
 
-  if (!mc.built || mc.count == 0 || (packet = find_seq(seq)) == NULL)
+  if (!mc.built || mc.count == 0)
+    return -1;
+  egress_due(cycle, &packet);
+  if ((packet = find_seq(seq)) == NULL)
     return -1;
   if (!data_ok)
     gmc_error(cycle, "multicast seq %d on port %d: payload or tkeep wrong", seq, port);
@@ -825,15 +872,14 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
   /* The copy is one whose queue can send on this port. After moves, two
      copies of the packet can share a port. The one whose departure breaks no
      queue order is taken, first the one at the head of its queue. When it is
-     at the head and another copy could equally have left, the queue release
-     decides later (hand_departure_over). */
+     at the head and another copy could equally have left, its egress release
+     decides later. */
   for (member = 0; member < PORTS; member++) {
     struct copy *candidate = &packet->copies[member];
     int score;
 
     if (!candidate->admitted || candidate->received || !copy_on_port(candidate, port))
       continue;
-    candidates++;
     score = 4 * departure_errors(packet, candidate, port) + 2 * candidate->flushed +
             (fifo_position(candidate) != 0);
     if (copy == NULL || score < best_score) {
@@ -849,23 +895,8 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
   copy->received = 1;
   copy->left_port = port;
   copy->left_cycle = cycle;
-  copy->sole_candidate = candidates == 1 && !copy->flushed && !gm_cmds_touched(copy->qid);
-  copy->alike_members = 0;
-  if (best_score == 0)
-    for (member = 0; member < PORTS; member++) {
-      struct copy *candidate = &packet->copies[member];
-
-      if (candidate != copy && candidate->admitted && !candidate->received && !candidate->flushed &&
-          copy_on_port(candidate, port) && departure_errors(packet, candidate, port) == 0)
-        copy->alike_members |= 1u << member;
-    }
+  copy->awaiting = 1;
   mc.copies_received++;
-  if (copy->flushed) {
-    copy->flushed = 0;
-    mc.copies_flushed--;
-    gm_stats_flushed(cycle, copy->qid, -1);
-    hand_release_on(cycle, packet, copy);
-  }
   if (packet->framing_error)
     gmc_error(cycle, "copy of malformed multicast seq %d left by port %d", seq, port);
   if (copy->skipped)
@@ -885,7 +916,7 @@ static int copy_open(const struct copy *copy, int framing_error)
 {
   if (!copy->admitted)
     return 0;
-  if (!copy->released)
+  if (!copy->released || copy->awaiting)
     return 1;
   return !copy->received && !framing_error && !copy->flushed;
 }
@@ -950,6 +981,10 @@ void gm_mcast_final(long long cycle)
         continue;
       if (!copy->released && reported++ < 5)
         gmc_error(cycle, "copy of multicast seq %d for member %d never released", packet->seq, port);
+      if (copy->awaiting && reported++ < 5)
+        gmc_error(cycle, "copy of multicast seq %d left by port %d in cycle %lld and had no queue "
+                  "release %d cycles later", packet->seq, copy->left_port, copy->left_cycle,
+                  EGRESS_RELEASE_LAG);
       if (copy->received || packet->framing_error)
         continue;
       if (!copy->flushed && reported++ < 5)
@@ -958,10 +993,10 @@ void gm_mcast_final(long long cycle)
     }
   }
   printf("gm multicast: %d packets, %d copies admitted, %d dropped, %d left, %d flushed, "
-         "%d to empty groups, %d departures and %d discards handed to a copy alike, queue releases "
-         "up to %lld cycles after the last beat\n", mc.count, mc.copies_admitted, mc.copies_dropped,
+         "%d to empty groups, %d departures and %d discards handed to a copy alike, %d queue releases "
+         "%d cycles after the last beat\n", mc.count, mc.copies_admitted, mc.copies_dropped,
          mc.copies_received, mc.copies_flushed, mc.empty_groups, mc.departures_handed,
-         mc.discards_handed, mc.release_lag);
+         mc.discards_handed, mc.egress_releases, EGRESS_RELEASE_LAG);
 }
 
 int gm_mcast_copies(int which)
