@@ -65,13 +65,20 @@ Shaping
   top-level test bounds that lateness.
 * The foreseen open cycle assumes a next packet of at least 64 bytes, and a
   shorter one costs a voided decision.
-* The generation tag of the wheel has one bit, so a queue can have only one
-  stale entry in the wheel. A setting that meets a queue in the wheel while
-  the entry of an earlier setting is still there leaves the queue waiting
-  until its own entry returns (up to one charge at the old rate), as Gunma-TM
-  interface, Shaping, Queue buckets states. ``top_shape_set`` meets this twice
-  and passes, with the first departure at most 20 cycles after a setting's
-  completion.
+* The wheel's generation tag has one bit, so a queue can have one stale
+  entry. A setting that meets a queue whose stale entry is still in the
+  wheel is held until the wheel drops that entry at its next migration,
+  within 66,048 cycles (155 us) of the completion (Gunma-TM interface,
+  Shaping, Queue buckets). ``top_shape_set_many`` measured held settings
+  taking effect up to 64,447 cycles after their completion. A second tag bit
+  would bring a second and third setting back at once, but it doubles the
+  wheel's four node memories (128 more macros in the full build) and leaves
+  the bound unchanged.
+* Migration visits hold the picks for one decision slot when no free slot
+  has come for 16 cycles, so beside back-to-back 64-byte traffic they cost
+  up to one decision in 32. In ``top_move_visits`` the 15 other ports
+  carried 0.9868 packets per cycle beside the visits of a disabled port's
+  eight classes, against 1.0000 without them.
 * A level-one slot of the wheel holding ``N`` > 254 shaped-out queues cannot
   migrate within its window, so its queues can rejoin up to ``N`` - 254
   cycles late, never early (``make test TESTS=wheel``, slots of 255 and 256
@@ -250,6 +257,9 @@ Synthesis, layout and equivalence
   of the failing endpoints are in the egress gate. Once a path misses,
   synthesis picks a period of its own (2,592 ps here), so other paths can
   miss by almost as much.
+* The wheel's tag check at migration, the held flag read by a stale
+  expiry and the choice of a visit slot by the pick of the same cycle are
+  not synthesized, so their timing is not shown.
 * In that reduced build the class and port margins and in-flight counts miss
   by up to 20 ps from the descriptor count peek of the queue manager, and the
   port lane's write of an open cycle misses by 43 ps.
