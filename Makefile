@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 600
 include tools/tools.mk
 include dv/tests.mk
 
-.PHONY: all ci lint elab test mutants coverage formal synth pnr eqcheck gates check-tools clean FORCE
+.PHONY: all ci regress lint elab test mutants coverage formal synth pnr eqcheck gates check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -278,19 +278,25 @@ $(RESULTS)/gates_reset: $(RESULTS)/gates.$(firstword $(GATES_TESTS))
 gates: $(GATES_TESTS:%=$(RESULTS)/gates.%) $(RESULTS)/gates_reset
 	@dv/summary.sh $^
 
-# Everything that CI runs, with one closing count
-CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(MUTANT_CHECKS) \
+# Everything that CI runs, with one closing count. A test that runs in both
+# simulators runs in CI under Verilator only, which keeps the run within its
+# time on two cores, and make regress adds its run in the simulator.
+REGRESS_ONLY_CHECKS := $(foreach test,$(TESTS),\
+  $(if $(filter verilator,$(call test_sims,$(test))),$(filter test.$(test).sim,$(TEST_CHECKS))))
+CI_TEST_CHECKS := $(filter-out $(REGRESS_ONLY_CHECKS),$(TEST_CHECKS))
+CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(CI_TEST_CHECKS) $(MUTANT_CHECKS) \
   $(COVERAGE_TESTS:%=coverage.%) coverage $(FORMAL_CHECKS)
+REGRESS_CHECKS := $(CI_CHECKS) $(REGRESS_ONLY_CHECKS)
 
 # What the run holds, counted from the lists above, so that a faster run can
 # be seen to have dropped nothing: Verilator builds are the models of the
 # tests and of the coverage run, each built once and shared by its tests
 VERILATOR_TEST_CHECKS := $(filter %.verilator,$(TEST_CHECKS))
-SIM_TEST_CHECKS := $(filter %.sim,$(TEST_CHECKS))
+SIM_TEST_CHECKS := $(filter %.sim,$(CI_TEST_CHECKS))
 VERILATOR_BENCHES := $(sort $(foreach check,$(VERILATOR_TEST_CHECKS),$(BENCH_$(patsubst test.%.verilator,%,$(check)))))
 COVERAGE_BENCHES := $(sort $(foreach test,$(COVERAGE_TESTS),$(BENCH_$(test))))
 CI_COUNTS = ran $(words $(LINT_CHECKS)) lint and $(words $(ELAB_CHECKS)) elaboration checks, \
-  $(words $(TEST_CHECKS)) runs of $(words $(TESTS)) tests ($(words $(VERILATOR_TEST_CHECKS)) under Verilator \
+  $(words $(CI_TEST_CHECKS)) runs of $(words $(TESTS)) tests ($(words $(VERILATOR_TEST_CHECKS)) under Verilator \
   on $(words $(VERILATOR_BENCHES)) builds, $(words $(SIM_TEST_CHECKS)) in the simulator), \
   $(words $(MUTANT_CHECKS)) mutant rows, $(words $(COVERAGE_TESTS)) coverage runs on \
   $(words $(COVERAGE_BENCHES)) builds with their merge, and $(words $(FORMAL_CHECKS)) proofs
@@ -298,7 +304,16 @@ CI_COUNTS = ran $(words $(LINT_CHECKS)) lint and $(words $(ELAB_CHECKS)) elabora
 ci: check-tools
 	@$(MAKE) --no-print-directory $(CI_CHECKS:%=$(RESULTS)/%)
 	@dv/mutants/run.sh --status
+	@echo "left to make regress: the simulator runs of $(words $(REGRESS_ONLY_CHECKS)) tests that ran under Verilator:"
+	@echo "$(patsubst test.%.sim,%,$(REGRESS_ONLY_CHECKS))" | fold -s -w 100 | sed 's/^/    /'
 	@dv/summary.sh -n "$(strip $(CI_COUNTS))" $(CI_CHECKS:%=$(RESULTS)/%)
+
+# CI's checks and the runs that it leaves out
+regress: check-tools
+	@$(MAKE) --no-print-directory $(REGRESS_CHECKS:%=$(RESULTS)/%)
+	@dv/mutants/run.sh --status
+	@dv/summary.sh -n "$(strip $(CI_COUNTS)), plus the $(words $(REGRESS_ONLY_CHECKS)) runs in the simulator that CI leaves out" \
+	  $(REGRESS_CHECKS:%=$(RESULTS)/%)
 
 check-tools:
 	@missing=0; \
