@@ -64,56 +64,6 @@ function automatic bit is_window(int addr);
       || (addr >= 'h1000 && addr <= 'h1FFF);
 endfunction
 
-// One transfer, started right after a clock edge. The setup phase is the next
-// cycle, and the call returns at the edge that ends the access phase.
-task automatic apb_transfer(bit write, int addr, int data, logic [3:0] strb, output int rdata,
-                            output bit slverr);
-  int access_cycles = 0;
-
-  // A transfer that follows another one at the same edge would set psel twice
-  // in one time step, which one simulator resolves wrongly, so we leave one
-  // idle cycle between transfers
-  if (apb_end_cycle == cycle) @(posedge clk);
-  psel <= 1'b1;
-  penable <= 1'b0;
-  pwrite <= write;
-  paddr <= 16'(addr);
-  pwdata <= write ? data : 32'(next_random(RNG_TEST));
-  pstrb <= write ? strb : 4'h0;
-  pprot <= 3'(next_random(RNG_TEST));
-  @(posedge clk);
-  penable <= 1'b1;
-  do begin
-    @(posedge clk);
-    access_cycles++;
-    if (!rst_n) fail("reset during an APB transfer");
-    if (access_cycles > 1000) fail($sformatf("APB transfer to 0x%04h never ended", addr));
-  end while (pready !== 1'b1);
-  psel <= 1'b0;
-  penable <= 1'b0;
-  apb_end_cycle = cycle;
-  apb_transfers++;
-
-  rdata = prdata;
-  slverr = pslverr;
-  if ($isunknown(pslverr)) tb_error($sformatf("o_pslverr unknown on the transfer to 0x%04h", addr));
-  if (!write && $isunknown(prdata)) tb_error($sformatf("o_prdata unknown on the read of 0x%04h", addr));
-  if (slverr && prdata !== '0) tb_error($sformatf("o_prdata not zero with o_pslverr on 0x%04h", addr));
-
-  // A register of the register block has exactly one wait state, a window at
-  // least two
-  if (is_window(addr) && addr[1:0] == 2'b00 && !(write && strb != 4'hF)) begin
-    if (access_cycles < 3)
-      tb_error($sformatf("access phase to window 0x%04h took %0d cycles, expected 3 or more", addr,
-                         access_cycles));
-  end else if (access_cycles != 2) begin
-    tb_error($sformatf("access phase to 0x%04h took %0d cycles, expected 2", addr, access_cycles));
-  end
-
-  if (write) void'(gm_apb_write(cycle, addr, data, int'(strb), int'(slverr)));
-  else if (addr == REG_CMD_CPL && !slverr && rdata[31]) void'(gm_cmd_cpl(cycle, rdata));
-endtask
-
 task automatic reg_write(int addr, int data);
   int rdata;
   bit slverr;
@@ -140,28 +90,90 @@ int cmd_arg1_value;
 int cmd_completions;
 int cmd_failures;
 
-task automatic cmd_collect(int keep_outstanding);
-  int status;
-  int cpl;
-  int waited = 0;
+// Bodies of apb_transfer and cmd_collect
+class apb_bodies;
+  // One transfer, started right after a clock edge. The setup phase is the next
+  // cycle, and the call returns at the edge that ends the access phase.
+  static task apb_transfer(bit write, int addr, int data, logic [3:0] strb, output int rdata,
+                           output bit slverr);
+    int access_cycles = 0;
 
-  while (cmd_outstanding > keep_outstanding) begin
-    reg_read(REG_CMD_STATUS, status);
-    if (status[12:8] == 0) begin
-      if (++waited > 100000) fail("commands never completed");
-      continue;
+    // A transfer that follows another one at the same edge would set psel twice
+    // in one time step, which one simulator resolves wrongly, so we leave one
+    // idle cycle between transfers
+    if (apb_end_cycle == cycle) @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= 16'(addr);
+    pwdata <= write ? data : 32'(next_random(RNG_TEST));
+    pstrb <= write ? strb : 4'h0;
+    pprot <= 3'(next_random(RNG_TEST));
+    @(posedge clk);
+    penable <= 1'b1;
+    do begin
+      @(posedge clk);
+      access_cycles++;
+      if (!rst_n) fail("reset during an APB transfer");
+      if (access_cycles > 1000) fail($sformatf("APB transfer to 0x%04h never ended", addr));
+    end while (pready !== 1'b1);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    apb_end_cycle = cycle;
+    apb_transfers++;
+
+    rdata = prdata;
+    slverr = pslverr;
+    if ($isunknown(pslverr)) tb_error($sformatf("o_pslverr unknown on the transfer to 0x%04h", addr));
+    if (!write && $isunknown(prdata)) tb_error($sformatf("o_prdata unknown on the read of 0x%04h", addr));
+    if (slverr && prdata !== '0) tb_error($sformatf("o_prdata not zero with o_pslverr on 0x%04h", addr));
+
+    // A register of the register block has exactly one wait state, a window at
+    // least two
+    if (is_window(addr) && addr[1:0] == 2'b00 && !(write && strb != 4'hF)) begin
+      if (access_cycles < 3)
+        tb_error($sformatf("access phase to window 0x%04h took %0d cycles, expected 3 or more", addr,
+                           access_cycles));
+    end else if (access_cycles != 2) begin
+      tb_error($sformatf("access phase to 0x%04h took %0d cycles, expected 2", addr, access_cycles));
     end
-    repeat (status[12:8]) begin
-      reg_read(REG_CMD_CPL, cpl);
-      if (!cpl[31]) begin
-        tb_error("CMD_CPL without VALID while CMD_STATUS.CPL was not zero");
-        break;
+
+    if (write) void'(gm_apb_write(cycle, addr, data, int'(strb), int'(slverr)));
+    else if (addr == REG_CMD_CPL && !slverr && rdata[31]) void'(gm_cmd_cpl(cycle, rdata));
+  endtask
+
+  static task cmd_collect(int keep_outstanding);
+    int status;
+    int cpl;
+    int waited = 0;
+
+    while (cmd_outstanding > keep_outstanding) begin
+      reg_read(REG_CMD_STATUS, status);
+      if (status[12:8] == 0) begin
+        if (++waited > 100000) fail("commands never completed");
+        continue;
       end
-      cmd_outstanding--;
-      cmd_completions++;
-      if (cpl[3:0] != 0) cmd_failures++;
+      repeat (status[12:8]) begin
+        reg_read(REG_CMD_CPL, cpl);
+        if (!cpl[31]) begin
+          tb_error("CMD_CPL without VALID while CMD_STATUS.CPL was not zero");
+          break;
+        end
+        cmd_outstanding--;
+        cmd_completions++;
+        if (cpl[3:0] != 0) cmd_failures++;
+      end
     end
-  end
+  endtask
+endclass
+
+task automatic apb_transfer(bit write, int addr, int data, logic [3:0] strb, output int rdata,
+                            output bit slverr);
+  apb_bodies::apb_transfer(write, addr, data, strb, rdata, slverr);
+endtask
+
+task automatic cmd_collect(int keep_outstanding);
+  apb_bodies::cmd_collect(keep_outstanding);
 endtask
 
 task automatic cmd_push(int opcode, int arg0, int arg1);

@@ -45,22 +45,7 @@ longint cycle;
 int tb_errors;
 string phase = "start";
 
-function automatic void tb_error(string message);
-  tb_errors++;
-  if (tb_errors <= PRINT_LIMIT) $display("tb error at cycle %0d: %s", cycle, message);
-endfunction
-
 bit test_over;
-
-// One verdict line per run. Code after $finish can still run in the same time
-// step, so the flag keeps a later line from following it.
-function automatic void fail(string reason);
-  if (test_over) return;
-  test_over = 1'b1;
-  gm_report();
-  $display("TEST FAILED: %s (%s)", reason, phase);
-  $finish;
-endfunction
 
 // Random numbers
 //
@@ -76,13 +61,47 @@ function automatic void seed_random(int seed);
     random_state[stream] = 64'h9E37_79B9_7F4A_7C15 * longint'(seed * 3 + stream + 1);
 endfunction
 
+// In the C++ of the Verilator model, each call of a task or function gets a
+// copy of its body, and the tests make thousands of calls to a few helpers,
+// which came to over a million lines. A class method is compiled once, so
+// those helpers keep their bodies in a class and their names in the module
+// only forward the call.
+class common_bodies;
+  static function void tb_error(string message);
+    tb_errors++;
+    if (tb_errors <= PRINT_LIMIT) $display("tb error at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // One verdict line per run. Code after $finish can still run in the same
+  // time step, so the flag keeps a later line from following it.
+  static function void fail(string reason);
+    if (test_over) return;
+    test_over = 1'b1;
+    gm_report();
+    $display("TEST FAILED: %s (%s)", reason, phase);
+    $finish;
+  endfunction
+
+  static function int unsigned next_random(int stream);
+    longint unsigned state = random_state[stream];
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    random_state[stream] = state;
+    return state[63:32];
+  endfunction
+endclass
+
+function automatic void tb_error(string message);
+  common_bodies::tb_error(message);
+endfunction
+
+function automatic void fail(string reason);
+  common_bodies::fail(reason);
+endfunction
+
 function automatic int unsigned next_random(int stream);
-  longint unsigned state = random_state[stream];
-  state ^= state << 13;
-  state ^= state >> 7;
-  state ^= state << 17;
-  random_state[stream] = state;
-  return state[63:32];
+  return common_bodies::next_random(stream);
 endfunction
 
 // Uniform in low..high

@@ -69,57 +69,63 @@ task automatic wait_cycles(int count);
   repeat (count) @(posedge clk);
 endtask
 
-// End of test: drain, then the idle checks and the block's own counters
+class test_bodies;
+  // End of test: drain, then the idle checks and the block's own counters
+  static task finish_test();
+    int data;
+    int cells;
+    int free_cells;
+    int waited = 0;
+    int irq_expected;
+
+    phase = "draining the traffic";
+    wait_ingress_idle();
+    ready_all = 1'b1;
+    while (gm_outstanding() != 0 || !egress_idle()) begin
+      @(posedge clk);
+      if (++waited > 400000) fail($sformatf("%0d packets still outstanding after the drain", gm_outstanding()));
+    end
+    wait_cycles(200);
+    phase = "end-of-test checks";
+    cmd_collect(0);
+
+    reg_read(REG_BUILD_SIZES, data);
+    cells = data[31:16];
+    if (cells != NUM_CELLS) tb_error($sformatf("BUILD_SIZES gives %0d cells", cells));
+    reg_read(REG_STATUS, data);
+    free_cells = data[30:16];
+    if (free_cells != cells) tb_error($sformatf("idle with %0d free cells of %0d", free_cells, cells));
+    void'(gm_check_idle(cycle, free_cells));
+
+    reg_expect(REG_DROP_COUNT, gm_drop_count() - base_drops, "DROP_COUNT");
+    reg_expect(REG_LEN_ERROR_COUNT, gm_malformed() - base_malformed, "LEN_ERROR_COUNT");
+    reg_expect(REG_HEADROOM_FAULT_COUNT, gm_dropped(ADM_DROP_HEADROOM) - base_headroom_faults,
+               "HEADROOM_FAULT_COUNT");
+    irq_expected = 0;
+    if (cmd_completions > base_completions) irq_expected |= IRQ_CMD_DONE;
+    if (cmd_failures > base_failures) irq_expected |= IRQ_CMD_ERROR;
+    if (gm_malformed() > base_len_irq) irq_expected |= IRQ_LEN_ERROR;
+    if (gm_dropped(ADM_DROP_HEADROOM) > base_headroom_irq) irq_expected |= IRQ_HEADROOM_FAULT;
+    reg_expect(REG_IRQ_STATUS, irq_expected, "IRQ_STATUS");
+
+    void'(gm_final(cycle));
+    measured($sformatf("%0d cycles, %0d packets sent, %0d admitted, %0d dropped, %0d malformed, %0d received",
+                       cycle, gm_sent(), gm_admitted(), gm_dropped(-1), gm_malformed(), gm_received()));
+    $display("tb: ingress %0d packets, egress %0d packets, %0d decisions, %0d releases, %0d APB transfers",
+             ingress_packets, egress_packets, adm_events, rel_events, apb_transfers);
+    if (gm_errors() != 0 || tb_errors != 0) begin
+      fail($sformatf("%0d model errors, %0d testbench errors", gm_errors(), tb_errors));
+    end else if (!test_over) begin
+      test_over = 1'b1;
+      gm_report();
+      $display("TEST PASSED");
+      $finish;
+    end
+  endtask
+endclass
+
 task automatic finish_test();
-  int data;
-  int cells;
-  int free_cells;
-  int waited = 0;
-  int irq_expected;
-
-  phase = "draining the traffic";
-  wait_ingress_idle();
-  ready_all = 1'b1;
-  while (gm_outstanding() != 0 || !egress_idle()) begin
-    @(posedge clk);
-    if (++waited > 400000) fail($sformatf("%0d packets still outstanding after the drain", gm_outstanding()));
-  end
-  wait_cycles(200);
-  phase = "end-of-test checks";
-  cmd_collect(0);
-
-  reg_read(REG_BUILD_SIZES, data);
-  cells = data[31:16];
-  if (cells != NUM_CELLS) tb_error($sformatf("BUILD_SIZES gives %0d cells", cells));
-  reg_read(REG_STATUS, data);
-  free_cells = data[30:16];
-  if (free_cells != cells) tb_error($sformatf("idle with %0d free cells of %0d", free_cells, cells));
-  void'(gm_check_idle(cycle, free_cells));
-
-  reg_expect(REG_DROP_COUNT, gm_drop_count() - base_drops, "DROP_COUNT");
-  reg_expect(REG_LEN_ERROR_COUNT, gm_malformed() - base_malformed, "LEN_ERROR_COUNT");
-  reg_expect(REG_HEADROOM_FAULT_COUNT, gm_dropped(ADM_DROP_HEADROOM) - base_headroom_faults,
-             "HEADROOM_FAULT_COUNT");
-  irq_expected = 0;
-  if (cmd_completions > base_completions) irq_expected |= IRQ_CMD_DONE;
-  if (cmd_failures > base_failures) irq_expected |= IRQ_CMD_ERROR;
-  if (gm_malformed() > base_len_irq) irq_expected |= IRQ_LEN_ERROR;
-  if (gm_dropped(ADM_DROP_HEADROOM) > base_headroom_irq) irq_expected |= IRQ_HEADROOM_FAULT;
-  reg_expect(REG_IRQ_STATUS, irq_expected, "IRQ_STATUS");
-
-  void'(gm_final(cycle));
-  measured($sformatf("%0d cycles, %0d packets sent, %0d admitted, %0d dropped, %0d malformed, %0d received",
-                     cycle, gm_sent(), gm_admitted(), gm_dropped(-1), gm_malformed(), gm_received()));
-  $display("tb: ingress %0d packets, egress %0d packets, %0d decisions, %0d releases, %0d APB transfers",
-           ingress_packets, egress_packets, adm_events, rel_events, apb_transfers);
-  if (gm_errors() != 0 || tb_errors != 0) begin
-    fail($sformatf("%0d model errors, %0d testbench errors", gm_errors(), tb_errors));
-  end else if (!test_over) begin
-    test_over = 1'b1;
-    gm_report();
-    $display("TEST PASSED");
-    $finish;
-  end
+  test_bodies::finish_test();
 endtask
 
 // Tests
