@@ -68,10 +68,9 @@ VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-lint -Wno-style \
 # faster.
 VERILATOR_GROUPS ?= 0
 
-# The top-level testbench runs each test in a process of its own, about
-# 700,000 lines of C++ in all, and goes into eight groups: that cost 1,571 s
-# of one core on a loaded machine, against 1,722 s with each file compiled on
-# its own and the sequences at -O0.
+# The top-level testbench, about 570,000 lines of C++, goes into eight
+# groups. Compiled one file at a time, each file parses the model's whole
+# header again, which cost more than the groups.
 GROUPED_TOPS := tb
 group_flags = --output-groups $(if $(filter $(GROUPED_TOPS),$(1)),8,$(VERILATOR_GROUPS))
 
