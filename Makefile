@@ -141,7 +141,7 @@ $(RESULTS)/mutant.%: FORCE
 	@JOBS=$(JOBS) dv/mutants/run.sh $* $@ $(filter $(RESULTS)/test.%,$^)
 
 mutants: $(MUTANT_CHECKS:%=$(RESULTS)/%)
-	@dv/mutants/run.sh --status
+	@dv/mutants/run.sh --status $^
 	@dv/summary.sh $^
 
 # Line and branch coverage of the RTL. Each testbench is built once more with
@@ -297,7 +297,7 @@ CI_COUNTS = ran $(words $(LINT_CHECKS)) lint and $(words $(ELAB_CHECKS)) elabora
 
 ci: check-tools
 	@$(MAKE) --no-print-directory $(CI_CHECKS:%=$(RESULTS)/%)
-	@dv/mutants/run.sh --status
+	@dv/mutants/run.sh --status $(MUTANT_CHECKS:%=$(RESULTS)/%)
 	@dv/summary.sh -n "$(strip $(CI_COUNTS))" $(CI_CHECKS:%=$(RESULTS)/%)
 
 check-tools:

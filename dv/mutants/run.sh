@@ -1,15 +1,18 @@
 #!/usr/bin/env bash
 # Apply one mutant row to a copy of the tree and run its test there
 #
-# usage: run.sh --list            enabled rows, as id:test
-#        run.sh --status          how many rows there are and how many are enabled
+# usage: run.sh --list               enabled rows, as id:test
+#        run.sh --status [RESULT...]  how many rows ran, and the count of each
+#                                     verdict in the results given
 #        run.sh ID RESULT BASELINE
 #
 # BASELINE is the verdict of the row's test on the design itself. The verdict
-# in RESULT is "passed" for a killed mutant, "failed" for a survivor, a build
-# failure (the row is to be removed), a line that is gone (likewise), a
-# wall-clock time-out or a test that does not pass on the design, and "known"
-# for a waived survivor. The testbench's cycle watchdog counts as a kill.
+# in RESULT is "passed" for a killed mutant or one proved equivalent, "failed"
+# for a survivor, a proof that does not pass, a build failure (the row is to
+# be removed), a line that is gone (likewise), a wall-clock time-out or a test
+# that does not pass on the design, and "known" for a waived survivor. The
+# testbench's cycle watchdog counts as a kill. A row listed in proofs.txt is
+# not run against its test: its verdict is the proof's.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -18,9 +21,11 @@ table=$here/mutants.tsv
 units=$here/units.txt
 waivers=$here/waivers.txt
 unkilled=$here/unkilled.txt
+proofs=$here/proofs.txt
 
 rows() { grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && NF >= 8'; }
 reason_in() { awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$1" 2>/dev/null; }
+proof_of() { grep -v '^#' "$proofs" 2>/dev/null | awk -F'\t' -v id="$id" '$1 == id { print $2, $3 }'; }
 enabled_units() { sed 's/#.*//' "$units" | awk 'NF { print $1 }'; }
 is_enabled() { enabled_units | grep -qx "$1"; }
 
@@ -41,6 +46,24 @@ case ${1-} in
       echo "mutants: none of the $total rows belongs to an enabled unit, so no mutant ran"
     else
       echo "mutants: $enabled of $total rows ran, from the enabled units: ${list% }"
+    fi
+    shift
+    if (($# > 0)); then
+      killed=0 proved=0 waived=0 survived=0 other=0
+      for result in "$@"; do
+        kind=""
+        [[ -s $result ]] && read -r _ _ kind _ <"$result"
+        case $kind in
+          "(killed)") killed=$((killed + 1)) ;;
+          "(proved)") proved=$((proved + 1)) ;;
+          "(waived)") waived=$((waived + 1)) ;;
+          "(survived)") survived=$((survived + 1)) ;;
+          *) other=$((other + 1)) ;;
+        esac
+      done
+      echo "mutants: $killed killed, $proved proved equivalent, $waived waived," \
+        "$survived survived, $other with no verdict of these (not proved, not built," \
+        "line gone, time-out or no baseline)"
     fi
     exit 0
     ;;
@@ -73,6 +96,23 @@ row=$(rows | awk -F'\t' -v id="$id" '$1 == id')
 [[ -n $row ]] || verdict "failed $name (missing) no row $id in the table"
 IFS=$'\t' read -r _ unit file line kind old new test <<<"$row"
 label="$file:$line ($unit, $kind)"
+
+# Proof of equivalence, in place of the test
+proof=$(proof_of)
+if [[ -n $proof ]]; then
+  read -r job size <<<"$proof"
+  log=$root/build/equiv/$id.log
+  mkdir -p "$(dirname "$log")"
+  start=$SECONDS
+  timeout -k 30 "${PROOF_TIMEOUT:-1200}" "$here/equiv/run.sh" "$id" "$job" "$size" >"$log" 2>&1
+  status=$?
+  seconds=$((SECONDS - start))
+  case $status in
+    0) verdict "passed $name (proved) $label equivalent to the design by $job at size $size in $seconds s" ;;
+    124 | 137) verdict "failed $name (not proved) $label: $job at size $size ran past ${PROOF_TIMEOUT:-1200} s; log $log" ;;
+    *) verdict "failed $name (not proved) $label: $job at size $size ended with status $status in $seconds s; log $log" ;;
+  esac
+fi
 
 # The test must pass on the design before a failure can count as a kill
 read -r baseline_status _ <"$baseline" 2>/dev/null
@@ -111,7 +151,7 @@ case ${status-}:${cause-} in
   passed:*)
     reason=$(reason_in "$waivers")
     if [[ -n $reason ]]; then
-      verdict "known $name (survived) $label; waived: $reason"
+      verdict "known $name (waived) $label survives $test; waived: $reason"
     fi
     reason=$(reason_in "$unkilled")
     if [[ -n $reason ]]; then
