@@ -140,11 +140,11 @@ module gtm_look_miter
       .i_y_next_cycle(i_y_next_cycle)
   );
 
-  // Open flags of the soon window that stay set once they rise
-  function automatic logic rising(logic [SOON:0] flags);
+  // Open flags of the span that stay set once they rise
+  function automatic logic rising(logic [OPEN_SPAN:0] flags);
     logic ok;
     ok = 1'b1;
-    for (int cycles = 0; cycles < SOON; cycles++) begin
+    for (int cycles = 0; cycles < OPEN_SPAN; cycles++) begin
       if (flags[cycles] && !flags[cycles+1]) begin
         ok = 1'b0;
       end
@@ -163,7 +163,7 @@ module gtm_look_miter
   // registers are not loaded yet.
   always_comb begin
     if (!EXACT_WAIT && steps_r != 2'd0) begin
-      assume (rising(i_y_soon[SOON:0]));
+      assume (rising(i_y_soon));
     end
   end
 
@@ -196,7 +196,7 @@ module gtm_look_miter
     if (EXACT_WAIT) begin
       assert (mutant.open_wait == gold.open_wait);
     end else if (steps_r == 2'd2 && gold.shaped && gold.soon) begin
-      assert (!u_gold.gate_exact || rising(u_gold.gate_vec[SOON:0]));
+      assert (!u_gold.gate_exact || rising(u_gold.gate_vec[OPEN_SPAN:0]));
       assert (!gold.open || gold.open_wait <= SOON_WAIT_W'(1));
       assert (sched_view(mutant.open_wait) == sched_view(gold.open_wait));
     end

@@ -1,5 +1,5 @@
 [tasks]
-flags_0 flags_1 flags_2 flags_3 flags_4 flags_5 flags_6 flags_7 flags_8 flags_9 flags_10 flags_11 flags_12 flags_13 flags_14 : flags
+flags_0 flags_1 flags_2 flags_3 flags_4 flags_5 flags_6 flags_7 flags_8 flags_9 flags_10 flags_11 flags_12 flags_13 flags_14 flags_15 flags_16 flags_17 flags_18 flags_19 flags_20 flags_21 flags_22 flags_23 flags_24 flags_25 flags_26 flags_27 flags_28 flags_29 : flags
 miter
 
 [options]
@@ -26,6 +26,21 @@ flags_11: read_slang -D SYNTHESIS -G PAIR=11 gtm_pkg.sv gtm_queue_shaper_open.sv
 flags_12: read_slang -D SYNTHESIS -G PAIR=12 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
 flags_13: read_slang -D SYNTHESIS -G PAIR=13 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
 flags_14: read_slang -D SYNTHESIS -G PAIR=14 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_15: read_slang -D SYNTHESIS -G PAIR=15 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_16: read_slang -D SYNTHESIS -G PAIR=16 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_17: read_slang -D SYNTHESIS -G PAIR=17 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_18: read_slang -D SYNTHESIS -G PAIR=18 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_19: read_slang -D SYNTHESIS -G PAIR=19 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_20: read_slang -D SYNTHESIS -G PAIR=20 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_21: read_slang -D SYNTHESIS -G PAIR=21 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_22: read_slang -D SYNTHESIS -G PAIR=22 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_23: read_slang -D SYNTHESIS -G PAIR=23 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_24: read_slang -D SYNTHESIS -G PAIR=24 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_25: read_slang -D SYNTHESIS -G PAIR=25 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_26: read_slang -D SYNTHESIS -G PAIR=26 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_27: read_slang -D SYNTHESIS -G PAIR=27 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_28: read_slang -D SYNTHESIS -G PAIR=28 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
+flags_29: read_slang -D SYNTHESIS -G PAIR=29 gtm_pkg.sv gtm_queue_shaper_open.sv open_flags.sv --top gtm_open_flags_formal
 flags: prep -top gtm_open_flags_formal
 miter: read_slang -D SYNTHESIS gtm_pkg.sv mutant.sv --top gtm_queue_shaper_look -G NUM_QUEUES=@SIZE@
 miter: rename gtm_queue_shaper_look gtm_queue_shaper_look_mutant

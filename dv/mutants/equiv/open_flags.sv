@@ -1,5 +1,4 @@
-// Open flags of a queue bucket operation rise once and stay within the soon
-// window
+// Open flags of a queue bucket operation rise once and stay within their span
 module gtm_open_flags_formal
   import gtm_pkg::*;
 #(
@@ -49,7 +48,7 @@ module gtm_open_flags_formal
   // The flag registers hold nothing known before their first load
   always_comb begin
     if (loaded_r) begin
-      assert (PAIR < SOON && (!soon[PAIR] || soon[PAIR+1]));
+      assert (PAIR < OPEN_SPAN && (!soon[PAIR] || soon[PAIR+1]));
     end
   end
 
