@@ -302,7 +302,7 @@ ci: check-tools
 
 check-tools:
 	@missing=0; \
-	for command in verilator verilator_coverage slang sby yosys python3 $(CC) c++ perl timeout \
+	for command in verilator verilator_coverage slang sby eqy yosys python3 $(CC) c++ perl timeout \
 	    $(TOOL_COMMANDS); do \
 	  command -v $$command >/dev/null || { echo "required tool not found: $$command"; missing=1; }; \
 	done; exit $$missing
