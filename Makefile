@@ -140,7 +140,7 @@ $(RESULTS)/mutant.%: FORCE
 	@JOBS=$(JOBS) dv/mutants/run.sh $* $@ $(filter $(RESULTS)/test.%,$^)
 
 mutants: $(MUTANT_CHECKS:%=$(RESULTS)/%)
-	@dv/mutants/run.sh --status
+	@dv/mutants/run.sh --status $^
 	@dv/summary.sh $^
 
 # Line and branch coverage of the RTL. Each testbench is built once more with
@@ -302,7 +302,7 @@ CI_COUNTS = ran $(words $(LINT_CHECKS)) lint and $(words $(ELAB_CHECKS)) elabora
 
 ci: check-tools
 	@$(MAKE) --no-print-directory $(CI_CHECKS:%=$(RESULTS)/%)
-	@dv/mutants/run.sh --status
+	@dv/mutants/run.sh --status $(MUTANT_CHECKS:%=$(RESULTS)/%)
 	@echo "left to make regress: the simulator runs of $(words $(REGRESS_ONLY_CHECKS)) tests that ran under Verilator:"
 	@echo "$(patsubst test.%.sim,%,$(REGRESS_ONLY_CHECKS))" | fold -s -w 100 | sed 's/^/    /'
 	@dv/summary.sh -n "$(strip $(CI_COUNTS))" $(CI_CHECKS:%=$(RESULTS)/%)
@@ -310,13 +310,13 @@ ci: check-tools
 # CI's checks and the runs that it leaves out
 regress: check-tools
 	@$(MAKE) --no-print-directory $(REGRESS_CHECKS:%=$(RESULTS)/%)
-	@dv/mutants/run.sh --status
+	@dv/mutants/run.sh --status $(MUTANT_CHECKS:%=$(RESULTS)/%)
 	@dv/summary.sh -n "$(strip $(CI_COUNTS)), plus the $(words $(REGRESS_ONLY_CHECKS)) runs in the simulator that CI leaves out" \
 	  $(REGRESS_CHECKS:%=$(RESULTS)/%)
 
 check-tools:
 	@missing=0; \
-	for command in verilator verilator_coverage slang sby yosys python3 $(CC) c++ perl timeout \
+	for command in verilator verilator_coverage slang sby eqy yosys python3 $(CC) c++ perl timeout \
 	    $(TOOL_COMMANDS); do \
 	  command -v $$command >/dev/null || { echo "required tool not found: $$command"; missing=1; }; \
 	done; exit $$missing
