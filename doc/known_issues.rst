@@ -206,25 +206,25 @@ Mutants
 -------
 
 * The mutant target (every row killed or proved equivalent, at most two
-  waived) is not met, because m439 and m300 survive without a proof. m439
-  runs the reset loop of the multicast queue entries one entry past the last,
-  which changes nothing in the language, and has no proof.
-* The proof of m300 (``dv/mutants/equiv/run.sh m300 look_sched.sby 4096``)
-  fails on the present RTL. Its miter task finds a counterexample at step 16
-  on the two properties that the argument rests on (the search flags of the
-  look-up rise once and stay, and an open bucket's wait is at most 1). The
-  proof fails in the same way on the RTL before the look-up lost its unused
-  ports, so it broke with an earlier change to the look-up, and whether m300
-  is still equivalent is not known.
-* m200, m202 and m301 survive their tests and are proved equivalent by
-  ``dv/mutants/equiv/run.sh`` outside CI, which CI does not run. m301 was
-  proved again on the present RTL, while the proofs of m200 and m202 were
-  not run again. m200 and m202 are proved with fewer buckets than the design
-  has.
+  waived) is not met, because m455 survives. It makes the refill stages of
+  the class and port shaper lane answer a setting's query for every bucket
+  but its own, and no test makes a setting meet a pass of its own bucket
+  (``make mutants``, listed in ``dv/mutants/unkilled.txt``).
+* m200, m202, m300, m301 and m439 are proved equivalent by eqy or
+  SymbiYosys as their verdicts in ``make mutants`` (``dv/mutants/proofs.txt``).
+  m200 and m202 are proved at 5 buckets, because at power-of-two sizes the
+  proofs' reader turns the write one entry past the end into a write of
+  entry 0, which the language does not do.
+* The proof of m300 shows that the mutated open wait equals the design's
+  once waits of 1 or less are read as 0. That the queue scheduler reads the
+  wait so, and that its update stage is empty in the first cycle after
+  reset, is taken from its RTL and not proved. A miter with the real queue
+  scheduler at 16 queues did not finish within six minutes.
 * m72 and m76 survive and take the two waivers (``dv/mutants/waivers.txt``).
-* m443 (the request towards admission held valid) was run only by hand in the
-  simulator, where it failed ``top_mcast_mapping``, and not with ``make
-  mutants``.
+* m73 and m307 were drawn on lines of the migration visit that were
+  rewritten when visits moved to free decision slots, and now carry their
+  faults on the lines that do the same job (the visit offer and the record
+  of the last visited node).
 * m50 reads past the last shaper lane, and the simulator resolves that
   unknown select once per run from the seed. ``shaper_quick`` kills it on its
   seed, and it would survive a seed where the select reads zero.
