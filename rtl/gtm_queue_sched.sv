@@ -1,7 +1,8 @@
 // Queue stage of the decision pipeline. Each (port, class) node keeps a
 // list of active queues, served by deficit round robin in its surplus form
 // (gtm_queue_sched_loop). Activations, queues coming back from their bucket
-// and migrating queues join the lists through one path (gtm_queue_sched_act),
+// and migrating queues join the lists through the two lanes of
+// gtm_queue_sched_act,
 // moved queues are visited and migrated by gtm_queue_sched_visit, and
 // gtm_queue_sched_away keeps the queues that wait in flight or in the wheel.
 module gtm_queue_sched
@@ -131,6 +132,8 @@ module gtm_queue_sched
   qaddr_t                  qcfg_addr;
   qaddr_t                  act_addr;
   qaddr_t                  act_read_addr;
+  qaddr_t                  ret_read_addr;
+  qaddr_t                  ret_addr;
   qaddr_t                  upd_addr;
 
   // Initialization
@@ -173,18 +176,23 @@ module gtm_queue_sched
   logic                    act_read_valid;
   logic                    act_read_listed;
   logic                    act_read_away;
-  logic                    act_read_pending;
-  logic                    act_read_live;
+  logic                    ret_read_valid;
+  logic                    ret_read_listed;
+  logic                    ret_read_pending;
+  logic                    ret_read_live;
+  logic                    qcfg_returning;
 
   // Activation path
   logic                    act_valid;
-  qid_t                    act_qid;
   node_t                   act_node;
-  logic                    act_front;
-  logic                    act_blocked;
-  logic                    act_append;
-  logic                    act_rejoin_pop;
   logic                    act_absorb;
+  logic                    ret_valid;
+  logic                    ret_pop;
+  logic                    append;
+  qid_t                    append_qid;
+  node_t                   append_node;
+  logic                    append_front;
+  logic                    append_blocked;
   logic                    front_hold_nxt;
   node_t                   front_node_nxt;
   logic                    front_hold;
@@ -206,8 +214,11 @@ module gtm_queue_sched
   node_t                   visit_node;
 
   assign qcfg_in_addr = qaddr_t'(i_qcfg.qid);
-  assign act_addr = qaddr_t'(act_qid);
   assign upd_addr = qaddr_t'(upd_qid);
+
+  // A delete waits while its queue is in either stage of the return lane
+  assign qcfg_returning = ret_read_valid && ret_read_addr == qcfg_in_addr
+      || ret_valid && ret_addr == qcfg_in_addr;
 
   // Initialization walk
   always_ff @(posedge i_clk) begin
@@ -236,6 +247,7 @@ module gtm_queue_sched
       .i_qcfg         (i_qcfg),
       .o_qcfg_ready   (o_qcfg_ready),
       .i_qcfg_listed  (qcfg_listed),
+      .i_qcfg_returning(qcfg_returning),
       .i_deficit_busy (deficit_busy),
       .i_init_busy    (init_busy_r),
       .i_init_idx     (init_idx_r),
@@ -250,8 +262,8 @@ module gtm_queue_sched
       .i_read_valid   (read_valid),
       .i_read_addr    (read_addr),
       .o_quantum      (quantum),
-      .i_act_read_addr(act_read_addr),
-      .o_act_read_live(act_read_live),
+      .i_act_read_addr(ret_read_addr),
+      .o_act_read_live(ret_read_live),
       .i_upd_valid    (upd_valid),
       .i_upd_addr     (upd_addr)
   );
@@ -332,11 +344,11 @@ module gtm_queue_sched
       .o_op_port       (o_op_port),
       .i_set_done      (i_set_done),
       .i_set_qid       (i_set_qid),
-      .i_act_append    (act_append),
-      .i_act_front     (act_front),
-      .i_act_node      (act_node),
-      .i_act_qid       (act_qid),
-      .o_act_blocked   (act_blocked),
+      .i_act_append    (append),
+      .i_act_front     (append_front),
+      .i_act_node      (append_node),
+      .i_act_qid       (append_qid),
+      .o_act_blocked   (append_blocked),
       .i_front_hold_nxt(front_hold_nxt),
       .i_front_node_nxt(front_node_nxt),
       .i_front_hold    (front_hold),
@@ -362,33 +374,39 @@ module gtm_queue_sched
       .i_migrate_valid (migrate_valid),
       .i_migrate_qid   (migrate_qid),
       .o_migrate_load  (migrate_load),
-      .i_setting_we    (setting_we),
-      .i_setting_waddr (setting_waddr),
-      .i_setting_node  (setting_node),
-      .o_read_valid    (act_read_valid),
-      .o_read_addr     (act_read_addr),
-      .i_read_listed   (act_read_listed),
-      .i_read_away     (act_read_away),
-      .i_read_pending  (act_read_pending),
-      .i_read_live     (act_read_live),
-      .o_act_valid     (act_valid),
-      .o_act_qid       (act_qid),
-      .o_act_node      (act_node),
-      .o_act_front     (act_front),
-      .i_act_blocked   (act_blocked),
-      .o_act_append    (act_append),
-      .o_act_rejoin_pop(act_rejoin_pop),
-      .o_act_absorb    (act_absorb),
-      .o_front_hold_nxt(front_hold_nxt),
-      .o_front_node_nxt(front_node_nxt),
-      .o_front_hold    (front_hold),
-      .o_front_node    (front_node),
-      .o_move_pop      (move_pop),
-      .o_move_node     (move_node),
-      .o_move_done     (o_move_done),
-      .i_upd_served    (o_upd_served),
-      .i_upd_qid       (upd_qid),
-      .i_upd_node      (upd_node)
+      .i_setting_we     (setting_we),
+      .i_setting_waddr  (setting_waddr),
+      .i_setting_node   (setting_node),
+      .i_qcfg_waiting   (qcfg_waiting),
+      .i_qcfg_addr      (qcfg_addr),
+      .o_read_valid     (act_read_valid),
+      .o_read_addr      (act_read_addr),
+      .i_read_listed    (act_read_listed),
+      .i_read_away      (act_read_away),
+      .o_ret_read_valid (ret_read_valid),
+      .o_ret_read_addr  (ret_read_addr),
+      .i_ret_read_listed(ret_read_listed),
+      .i_ret_read_pending(ret_read_pending),
+      .i_ret_read_live  (ret_read_live),
+      .o_act_valid      (act_valid),
+      .o_act_addr       (act_addr),
+      .o_act_node       (act_node),
+      .o_act_absorb     (act_absorb),
+      .o_ret_valid      (ret_valid),
+      .o_ret_addr       (ret_addr),
+      .o_ret_pop        (ret_pop),
+      .o_append         (append),
+      .o_append_qid     (append_qid),
+      .o_append_node    (append_node),
+      .o_append_front   (append_front),
+      .i_append_blocked (append_blocked),
+      .o_front_hold_nxt (front_hold_nxt),
+      .o_front_node_nxt (front_node_nxt),
+      .o_front_hold     (front_hold),
+      .o_front_node     (front_node),
+      .o_move_pop       (move_pop),
+      .o_move_node      (move_node),
+      .o_move_done      (o_move_done)
   );
 
   gtm_queue_sched_visit #(
@@ -428,19 +446,22 @@ module gtm_queue_sched
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_time             (i_time),
-      .i_act_append       (act_append),
-      .i_act_addr         (act_addr),
+      .i_append           (append),
+      .i_append_addr      (qaddr_t'(append_qid)),
       .i_upd_leave        (upd_leave),
       .i_upd_qid          (upd_qid),
       .i_qcfg_addr        (qcfg_in_addr),
       .o_qcfg_listed      (qcfg_listed),
       .i_act_valid        (act_valid),
+      .i_act_addr         (act_addr),
       .o_act_listed       (act_listed),
       .i_act_read_valid   (act_read_valid),
       .i_act_read_addr    (act_read_addr),
       .o_act_read_listed  (act_read_listed),
       .o_act_read_away    (act_read_away),
-      .o_act_read_pending (act_read_pending),
+      .i_ret_read_addr    (ret_read_addr),
+      .o_ret_read_listed  (ret_read_listed),
+      .o_ret_read_pending (ret_read_pending),
       .o_listed           (listed),
       .i_upd_away         (upd_away),
       .i_upd_void_leave   (upd_void_leave),
@@ -451,7 +472,8 @@ module gtm_queue_sched
       .i_open_wait        (i_open_wait),
       .i_next_wait        (i_next_wait),
       .o_upd_opening      (upd_opening),
-      .i_act_rejoin_pop   (act_rejoin_pop),
+      .i_ret_pop          (ret_pop),
+      .i_ret_addr         (ret_addr),
       .i_act_absorb       (act_absorb),
       .i_qcfg_create      (qcfg_apply && qcfg_create),
       .i_qcfg_create_addr (qcfg_addr),
@@ -485,5 +507,33 @@ module gtm_queue_sched
       .o_opened_valid     (o_opened_valid),
       .o_opened_qid       (o_opened_qid)
   );
+
+`ifndef SYNTHESIS
+  // Node of each queue as settings and moves give it
+  node_t node_shadow[NUM_QUEUES];
+
+  always_ff @(posedge i_clk) begin
+    if (setting_we) begin
+      node_shadow[setting_waddr] <= setting_node;
+    end
+    if (move_pop) begin
+      node_shadow[act_addr] <= move_node;
+    end
+  end
+
+  a_served_queue_in_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_upd_served |-> node_shadow[upd_addr] == upd_node);
+
+  // Every append goes to the node that its queue has now
+  a_append_in_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      append |-> node_shadow[qaddr_t'(append_qid)] == append_node);
+
+  // No return that has read its live bit meets the delete of its queue
+  a_delete_not_returning :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      qcfg_apply && !u_setting.qcfg_r.enable |-> !(ret_valid && ret_addr == qcfg_addr));
+`endif
 
 endmodule

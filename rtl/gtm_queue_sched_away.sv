@@ -1,8 +1,8 @@
 // Membership of the class lists, and the queues out of them. The update
 // sends a shaped queue out, in flight until its bucket replies or in the
 // wheel until its entry expires, and the reply or expiry brings it back
-// through the activation path. An activation that finds its queue out is
-// remembered until then. The open reply or the expiry of a queue with
+// through the return lane of the activation path. An activation that finds
+// its queue out is remembered until then. The open reply or the expiry of a queue with
 // nothing pending ends its flight here instead. This block also files the
 // queues in the wheel and marks the buckets of those it returns as open.
 module gtm_queue_sched_away
@@ -19,8 +19,8 @@ module gtm_queue_sched_away
     input logic [TIME_W-1:0] i_time,
 
     // Membership changes
-    input logic i_act_append,
-    input logic [QADDR_W-1:0] i_act_addr,
+    input logic i_append,
+    input logic [QADDR_W-1:0] i_append_addr,
     input logic i_upd_leave,
     input qid_t i_upd_qid,
 
@@ -28,12 +28,15 @@ module gtm_queue_sched_away
     input  logic [   QADDR_W-1:0] i_qcfg_addr,
     output logic                  o_qcfg_listed,
     input  logic                  i_act_valid,
+    input  logic [   QADDR_W-1:0] i_act_addr,
     output logic                  o_act_listed,
     input  logic                  i_act_read_valid,
     input  logic [   QADDR_W-1:0] i_act_read_addr,
     output logic                  o_act_read_listed,
     output logic                  o_act_read_away,
-    output logic                  o_act_read_pending,
+    input  logic [   QADDR_W-1:0] i_ret_read_addr,
+    output logic                  o_ret_read_listed,
+    output logic                  o_ret_read_pending,
     output logic [NUM_QUEUES-1:0] o_listed,
 
     // Queue sent out by the update
@@ -47,8 +50,9 @@ module gtm_queue_sched_away
     input  logic [     NEXT_W-1:0] i_next_wait,
     output logic                   o_upd_opening,
 
-    // Queue back through the activation stage, or created
-    input logic i_act_rejoin_pop,
+    // Queue back through the return lane, activation absorbed, or created
+    input logic i_ret_pop,
+    input logic [QADDR_W-1:0] i_ret_addr,
     input logic i_act_absorb,
     input logic i_qcfg_create,
     input logic [QADDR_W-1:0] i_qcfg_create_addr,
@@ -197,8 +201,8 @@ module gtm_queue_sched_away
       append_tog_r <= '0;
       leave_tog_r  <= '0;
     end else begin
-      if (i_act_append) begin
-        append_tog_r[i_act_addr] <= !append_tog_r[i_act_addr];
+      if (i_append) begin
+        append_tog_r[i_append_addr] <= !append_tog_r[i_append_addr];
       end
       if (i_upd_leave) begin
         leave_tog_r[upd_addr] <= !leave_tog_r[upd_addr];
@@ -211,7 +215,8 @@ module gtm_queue_sched_away
   assign o_act_listed = append_tog_r[i_act_addr] ^ leave_tog_r[i_act_addr];
   assign o_act_read_listed = append_tog_r[i_act_read_addr] ^ leave_tog_r[i_act_read_addr];
   assign o_act_read_away = away_r[i_act_read_addr];
-  assign o_act_read_pending = pending_r[i_act_read_addr];
+  assign o_ret_read_listed = append_tog_r[i_ret_read_addr] ^ leave_tog_r[i_ret_read_addr];
+  assign o_ret_read_pending = pending_r[i_ret_read_addr];
 
   // Replies and expiries
   assign open_take = i_open_valid && away_r[qaddr_t'(i_open_qid)] && !wheel_r[qaddr_t'(i_open_qid)];
@@ -229,9 +234,10 @@ module gtm_queue_sched_away
   assign o_refresh_qid = i_expire_qid;
   assign set_push = set_rejoin_valid_r && !open_take;
   // An emptied queue has nothing to append, so its open reply ends the
-  // flight at once and leaves the activation path to the activations. It
-  // still goes through that path while an activation of the queue is there,
-  // because that activation has found the queue away and will be absorbed.
+  // flight at once and leaves the return lane free. It still goes through
+  // that lane while an activation of the queue is in the activation lane,
+  // because that activation may have found the queue away, and it then
+  // merges into the return or is absorbed ahead of it.
   assign open_seen = i_act_read_valid && i_act_read_addr == qaddr_t'(i_open_qid)
       || i_act_valid && i_act_addr == qaddr_t'(i_open_qid);
   assign open_done = open_take && !pending_r[qaddr_t'(i_open_qid)] && !open_seen;
@@ -378,9 +384,9 @@ module gtm_queue_sched_away
         wheel_r[qaddr_t'(i_set_qid)] <= 1'b0;
         cut_r[qaddr_t'(i_set_qid)]   <= 1'b0;
       end
-      if (i_act_rejoin_pop) begin
-        away_r[i_act_addr]    <= 1'b0;
-        pending_r[i_act_addr] <= 1'b0;
+      if (i_ret_pop) begin
+        away_r[i_ret_addr]    <= 1'b0;
+        pending_r[i_ret_addr] <= 1'b0;
       end
       if (open_done) begin
         away_r[qaddr_t'(i_open_qid)] <= 1'b0;
@@ -504,15 +510,23 @@ module gtm_queue_sched_away
 
   a_done_not_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_done |-> !(i_act_rejoin_pop && i_act_addr == qaddr_t'(i_open_qid)));
+      open_done |-> !(i_ret_pop && i_ret_addr == qaddr_t'(i_open_qid)));
 
   a_expire_done_not_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      expire_done |-> !(i_act_rejoin_pop && i_act_addr == qaddr_t'(i_expire_qid)));
+      expire_done |-> !(i_ret_pop && i_ret_addr == qaddr_t'(i_expire_qid)));
 
+  a_return_was_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret_pop |-> away_r[i_ret_addr]);
+
+  a_absorb_not_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_act_absorb |-> !(i_ret_pop && i_ret_addr == i_act_addr));
+
+  // No queue is appended twice, also not by the two lanes one after the other
   a_append_not_member :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_act_append |-> !(append_tog_r[i_act_addr] ^ leave_tog_r[i_act_addr]));
+      i_append |-> !(append_tog_r[i_append_addr] ^ leave_tog_r[i_append_addr]));
 `endif
 
 endmodule

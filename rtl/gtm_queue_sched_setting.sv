@@ -18,6 +18,7 @@ module gtm_queue_sched_setting
     /* verilator lint_on UNUSEDSIGNAL */
     output logic  o_qcfg_ready,
     input  logic  i_qcfg_listed,
+    input  logic  i_qcfg_returning,
     input  logic  i_deficit_busy,
 
     // Initialization walk
@@ -41,7 +42,8 @@ module gtm_queue_sched_setting
     input  logic [  QADDR_W-1:0] i_read_addr,
     output logic [QUANTUM_W-1:0] o_quantum,
 
-    // Live bits of the queue in the activation stage and of the updated one
+    // Live bits of the queue entering the return lane's last stage and of
+    // the updated one
     input  logic [QADDR_W-1:0] i_act_read_addr,
     output logic               o_act_read_live,
     input  logic               i_upd_valid,
@@ -78,9 +80,10 @@ module gtm_queue_sched_setting
   // The request completes when it is applied, so that an activation of a
   // queue just created always finds its node written.
   assign o_qcfg_ready = qcfg_apply;
-  // A delete waits until its queue has left its class list.
+  // A delete waits until its queue has left its class list, and while the
+  // queue is in the return lane, whose last stage has read its live bit.
   assign qcfg_take = i_qcfg_valid && !i_init_busy && !qcfg_valid_r
-      && (i_qcfg.enable || !i_qcfg_listed);
+      && (i_qcfg.enable || !i_qcfg_listed && !i_qcfg_returning);
   assign qcfg_addr = qaddr_t'(qcfg_r.qid);
   assign qcfg_apply = qcfg_looked_r && !i_deficit_busy;
 

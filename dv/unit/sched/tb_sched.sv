@@ -551,7 +551,8 @@ module tb_sched;
     end
 
     // Coverage of link port meetings
-    if (dut.u_queue_sched.u_act.act_r.valid && dut.u_queue_sched.act_blocked) begin
+    if ((dut.u_queue_sched.u_act.ret_wants || dut.u_queue_sched.u_act.act_wants)
+        && dut.u_queue_sched.append_blocked) begin
       act_blocked_by_rotate++;
     end
     if (dut.u_queue_sched.u_loop.act_joins) begin
