@@ -358,7 +358,7 @@ top_shape_flush_SIMS := verilator sim
 # 16,384 cycles, so shape_rates_time16 meets charges with refreshes, over a
 # shorter window and from 1 Gb/s up.
 QSHAPE_TOP_TESTS := shape_rates shape_rates_mixed shape_rates_time16 shape_sparse shape_sparse_time16 \
-  shape_hot shape_many shape_load shape_move
+  shape_hot shape_many shape_load shape_empty shape_move
 TESTS += $(QSHAPE_TOP_TESTS:%=top_%)
 $(foreach test,$(QSHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -401,8 +401,8 @@ top_shape_beside_ARGS += +window=40000 +fair_window=30000
 # In the simulator only
 top_shape_many_SIMS := sim
 top_shape_load_SIMS := sim
-top_shape_load_KNOWN := the 1,024 shaped queues carry 289.56 Mpps against 289.52 but 757 of them read more than 0.05 percent below their rate, being empty at their decisions while the activation FIFO holds the ingress back, see the known issues
 top_shape_hot_SIMS := sim
+top_shape_empty_SIMS := sim
 top_shape_move_SIMS := sim
 
 # A lone shaped queue of 64-byte packets at 100 and at 25 Gb/s over the
@@ -424,6 +424,16 @@ top_shape_set_twice_FILES := dv/tb/tb.f
 top_shape_set_twice_C := $(GM_C)
 top_shape_set_twice_ARGS := +TEST=shape_set_twice
 top_shape_set_twice_SIMS := sim
+
+# Activations, moves, flushes and deletes of a shaped queue in every cycle
+# around its return from the wheel and from flight, and a move behind an
+# activation that rotations hold back
+TESTS += top_shape_meet
+top_shape_meet_TOP := tb
+top_shape_meet_FILES := dv/tb/tb.f
+top_shape_meet_C := $(GM_C)
+top_shape_meet_ARGS := +TEST=shape_meet
+top_shape_meet_SIMS := sim
 
 # Decisions lost to voided picks of a shaped queue beside a backlog
 TESTS += top_shape_voids

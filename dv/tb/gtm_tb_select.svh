@@ -47,6 +47,7 @@
 `GTM_TB_FLOW_TEST("shape_hot", 1, test_shape_hot())
 `GTM_TB_FLOW_TEST("shape_many", 1, test_shape_many())
 `GTM_TB_FLOW_TEST("shape_load", 1, test_shape_load())
+`GTM_TB_FLOW_TEST("shape_empty", 1, test_shape_empty())
 `GTM_TB_FLOW_TEST("shape_move", 1, test_shape_move())
 `GTM_TB_FLOW_TEST("shape_flush", 1, test_shape_flush())
 `GTM_TB_FLOW_TEST("shape_port", 1, test_shape_port())
@@ -63,6 +64,7 @@
 `GTM_TB_FLOW_TEST("shape_reset", 1, test_shape_reset())
 `GTM_TB_FLOW_TEST("shape_set_twice", 1, test_shape_set_twice())
 `GTM_TB_FLOW_TEST("shape_voids", 1, test_shape_voids())
+`GTM_TB_FLOW_TEST("shape_meet", 1, test_shape_meet())
 
 // Multicast, WRED, statistics and commands
 `GTM_TB_TEST("mcast", test_mcast())

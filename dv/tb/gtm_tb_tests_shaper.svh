@@ -679,6 +679,118 @@ task automatic test_shape_load();
   if (carried < target * 0.9995) tb_error($sformatf("the egress carried %.2f Mpps against %.2f", carried, target));
 endtask
 
+// Cycles in which the scheduler refuses an activation and in which the queue
+// manager holds the enqueue stream, counted while a test asks for it
+bit count_holds;
+longint act_refused_cycles;
+longint enq_held_cycles;
+
+`ifndef GTM_NETLIST
+always @(posedge clk) begin
+  if (count_holds) begin
+    if (dut.act_valid && !dut.act_ready) act_refused_cycles++;
+    if (dut.enq_valid && !dut.enq_ready) enq_held_cycles++;
+  end
+end
+`endif
+
+// Offers a 64-byte packet to a queue only once its packets before have left
+// the egress, so that each one finds its queue empty. The queues are looked
+// at 32 per cycle, and those found ready wait in turn for the ingress, so
+// that no queue waits a whole round of the others.
+longint feed_offered[MAX_QUEUES];
+bit feed_ready[MAX_QUEUES];
+
+task automatic feed_empty_queues(int queues[$]);
+  int next = 0;
+  int ready[$];
+  while (!stop_traffic) begin
+    for (int tries = 0; tries < 32; tries++) begin
+      int qid = queues[next];
+      next = (next + 1) % queues.size();
+      if (!meter_hold[qid] && !feed_ready[qid] && queue_bytes[qid] == 64 * feed_offered[qid]) begin
+        feed_ready[qid] = 1'b1;
+        ready.push_back(qid);
+      end
+    end
+    if (send_queue.size() < 2 && ready.size() != 0) begin
+      int qid = ready.pop_front();
+      offer(make_packet(qid, qid % NUM_PORTS, 0, 64, FAULT_NONE));
+      feed_offered[qid]++;
+      feed_ready[qid] = 1'b0;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// 1,024 queues shaped to 200 Gb/s in all, whose every 64-byte packet finds its
+// queue empty and out of its list, so that each packet brings an activation
+// and a return through the activation path. The scheduler must never refuse
+// an activation, and every queue must keep its rate.
+task automatic test_shape_empty();
+  int count = 1024;
+  int warmup = 20000;
+  int window = 300000;
+  int variation = 200;
+  // As in shape_load, two first beats differ in delay by up to 135 cycles,
+  // which a window of 300,000 cycles reads as 0.045 %
+  int spread = 2 * 4 + NUM_PORTS * 8 - 1;
+  longint code = gm_shape_rate_code(200.0e9 / 1024);
+  int burst = 64 + CHARGE_OVERHEAD;
+  longint refill = gm_shape_wait(-(longint'(2 * burst) << 24), code) + 16;
+  int queues[$];
+  longint start_packets;
+  real lowest;
+  real highest;
+  int outside;
+  real carried;
+  real target;
+
+  void'($value$plusargs("window=%d", window));
+  enable_ports(16'hFFFF);
+  for (int qid = 0; qid < count; qid++) begin
+    create_queue(qid, qid % NUM_PORTS, (qid / NUM_PORTS) % 4);
+    set_shaper(SHAPER_QUEUE, qid, 0, 0, code, burst);
+    queues.push_back(qid);
+    feed_offered[qid] = 0;
+    feed_ready[qid] = 1'b0;
+    meter_hold[qid] = 1'b1;
+  end
+  cmd_collect(0);
+
+  fork
+    feed_empty_queues(queues);
+    begin
+      phase = "1,024 shaped queues found empty by every packet";
+      // Every bucket is full after the setting, so each queue is metered
+      // from its first packet
+      wait_cycles(int'(refill));
+      foreach (queues[index]) begin
+        gm_shape_meter(queues[index], code, burst, CHARGE_OVERHEAD, variation);
+        meter_hold[queues[index]] = 1'b0;
+      end
+      wait_cycles(warmup);
+      act_refused_cycles = 0;
+      enq_held_cycles = 0;
+      count_holds = 1'b1;
+      start_packets = egress_packets;
+      wait_cycles(window);
+      count_holds = 1'b0;
+      stop_traffic = 1'b1;
+    end
+  join
+
+  check_metered(queues, code, burst, spread, lowest, highest, outside);
+  carried = (egress_packets - start_packets) * CLOCK_HZ / window / 1.0e6;
+  target = count * gm_shape_rate_bps(code) / (8.0 * burst) / 1.0e6;
+  measured($sformatf("%0d queues shaped to %.4f Gb/s, every 64-byte packet finding its queue empty: %.2f Mpps over %0d cycles against %.2f Mpps for the queues' rates, queues from %.4f to %.4f Mb/s from a full bucket, %0d outside 0.05 %%, activations refused in %0d cycles and the enqueue stream held in %0d",
+                     count, gm_shape_rate_bps(code) / 1.0e9, carried, window, target, lowest / 1.0e6,
+                     highest / 1.0e6, outside, act_refused_cycles, enq_held_cycles));
+  if (act_refused_cycles != 0)
+    tb_error($sformatf("the scheduler refused activations in %0d of %0d cycles", act_refused_cycles, window));
+  if (carried < target * 0.9995) tb_error($sformatf("the egress carried %.2f Mpps against %.2f", carried, target));
+endtask
+
 // A shaped queue moved between two nodes while it waits in the wheel, which
 // must not move its departures off their ideal times
 task automatic test_shape_move();
@@ -2121,3 +2233,278 @@ task automatic test_shape_reset();
                      queue_bytes[queues[0]] - unshaped_bytes[0], queue_bytes[queues[1]] - unshaped_bytes[1]));
 endtask
 
+
+// Meetings of one watched queue in the activation path. The scheduler takes
+// its activations and moves, the queue manager its flush markers and the
+// scheduler its delete, and the queue comes back from the wheel (kind 0) or
+// from flight (kind 1). Each such event within 8 cycles of a return is
+// counted by its offset from the return.
+localparam int MEET_SPAN = 8;
+localparam int MEET_ACTIVATION = 0;
+localparam int MEET_MOVE = 1;
+localparam int MEET_FLUSH = 2;
+localparam int MEET_DELETE = 3;
+int meet_qid = -1;
+longint meet_return_at[2];
+longint meet_return_log[2][$];
+longint meet_event_at[4];
+int meet_seen[2][4][2*MEET_SPAN+1];
+longint meet_returns[2];
+longint meet_events[4];
+longint meet_move_behind;
+bit meet_delete_prev;
+
+function automatic void meet_clear();
+  for (int kind = 0; kind < 2; kind++) begin
+    meet_return_at[kind] = -1000;
+    meet_return_log[kind].delete();
+    meet_returns[kind] = 0;
+    for (int event_kind = 0; event_kind < 4; event_kind++)
+      for (int offset = 0; offset <= 2 * MEET_SPAN; offset++) meet_seen[kind][event_kind][offset] = 0;
+  end
+  for (int event_kind = 0; event_kind < 4; event_kind++) begin
+    meet_event_at[event_kind] = -1000;
+    meet_events[event_kind] = 0;
+  end
+  meet_move_behind = 0;
+endfunction
+
+function automatic void meet_return(int kind);
+  meet_return_at[kind] = cycle;
+  meet_return_log[kind].push_back(cycle);
+  meet_returns[kind]++;
+  for (int event_kind = 0; event_kind < 4; event_kind++)
+    if (cycle - meet_event_at[event_kind] >= 1 && cycle - meet_event_at[event_kind] <= MEET_SPAN)
+      meet_seen[kind][event_kind][MEET_SPAN-int'(cycle-meet_event_at[event_kind])]++;
+endfunction
+
+function automatic void meet_event(int event_kind);
+  meet_event_at[event_kind] = cycle;
+  meet_events[event_kind]++;
+  for (int kind = 0; kind < 2; kind++)
+    if (cycle - meet_return_at[kind] >= 0 && cycle - meet_return_at[kind] <= MEET_SPAN)
+      meet_seen[kind][event_kind][MEET_SPAN+int'(cycle-meet_return_at[kind])]++;
+endfunction
+
+`ifndef GTM_NETLIST
+always @(posedge clk) begin
+  if (rst_n && meet_qid >= 0) begin
+    if (dut.u_sched.u_queue_sched.u_away.expire_take && dut.u_sched.u_queue_sched.u_away.expire_rejoin
+        && int'(dut.u_sched.u_queue_sched.u_away.i_expire_qid) == meet_qid)
+      meet_return(0);
+    if (dut.u_sched.u_queue_sched.u_away.open_take && int'(dut.u_sched.u_queue_sched.u_away.i_open_qid) == meet_qid)
+      meet_return(1);
+    if (dut.act_valid && dut.act_ready && int'(dut.act.qid) == meet_qid)
+      meet_event(dut.act.op == ACT_MOVE ? MEET_MOVE : MEET_ACTIVATION);
+    if (dut.enq_valid && dut.enq_ready && int'(dut.enq.qid) == meet_qid && dut.enq.op == ENQ_FLUSH)
+      meet_event(MEET_FLUSH);
+    if (dut.u_sched.u_queue_sched.i_qcfg_valid && !dut.u_sched.u_queue_sched.i_qcfg.enable
+        && int'(dut.u_sched.u_queue_sched.i_qcfg.qid) == meet_qid) begin
+      if (!meet_delete_prev) meet_event(MEET_DELETE);
+      meet_delete_prev = 1'b1;
+    end else begin
+      meet_delete_prev = 1'b0;
+    end
+    // An activation of the queue waiting behind a rotation for the link
+    // write port, with its move right behind it
+    if (dut.u_sched.u_queue_sched.u_act.act_wants && !dut.u_sched.u_queue_sched.u_act.act_append
+        && int'(dut.u_sched.u_queue_sched.u_act.act_head.qid) == meet_qid
+        && dut.u_sched.u_queue_sched.u_loop.rotate_wr_r.valid
+        && dut.u_sched.u_queue_sched.u_act.act_read_r.valid
+        && dut.u_sched.u_queue_sched.u_act.act_read_r.act.op == ACT_MOVE
+        && int'(dut.u_sched.u_queue_sched.u_act.act_read_r.act.qid) == meet_qid)
+      meet_move_behind++;
+  end
+end
+`endif
+
+// Fails unless the events of one kind met returns of one kind at every offset
+// from two cycles before to two after
+task automatic meet_check(string name, int kind, int event_kind);
+  string seen = "";
+  int missed = 0;
+  for (int offset = -MEET_SPAN; offset <= MEET_SPAN; offset++) begin
+    int count = meet_seen[kind][event_kind][offset+MEET_SPAN];
+    if (count != 0) seen = {seen, $sformatf(" %0d:%0d", offset, count)};
+    if (offset >= -2 && offset <= 2 && count == 0) missed++;
+  end
+  measured($sformatf("%s: %0d events and %0d returns, met at offsets (offset:count)%s", name,
+                     meet_events[event_kind], meet_returns[kind], seen));
+  if (missed != 0) tb_error($sformatf("%s: %0d of the offsets -2 to 2 were never met", name, missed));
+endtask
+
+// Waits for the watched queue's next return of a kind, at most limit cycles
+task automatic meet_wait_return(int kind, int limit);
+  longint seen = meet_returns[kind];
+  longint start = cycle;
+  while (meet_returns[kind] == seen) begin
+    if (cycle - start > limit) fail($sformatf("queue %0d did not come back within %0d cycles", meet_qid, limit));
+    @(posedge clk);
+  end
+endtask
+
+// Two packets to an idle queue, the second one gap cycles after the first,
+// and both gone before the next trial
+task automatic meet_pair(int qid, int port, int gap, int idle);
+  longint sent = queue_bytes[qid];
+  offer(make_packet(qid, port, 1, 64, FAULT_NONE));
+  wait_cycles(gap);
+  offer(make_packet(qid, port, 1, 64, FAULT_NONE));
+  while (queue_bytes[qid] < sent + 128) @(posedge clk);
+  wait_cycles(idle);
+endtask
+
+// Activations, moves, flushes and deletes of a shaped queue in every cycle
+// around its return from the wheel and from flight, and an activation that
+// waits behind rotations with its move right behind it
+task automatic test_shape_meet();
+  localparam int QID = 300;
+  localparam int OTHER_FIRST = 310;
+  localparam int OTHERS = 8;
+  int ports[2] = '{4, 5};
+  int classes[2] = '{1, 3};
+  real kind_rates[2] = '{1.0e9, 50.0e9};
+  int sweep = 10;
+  int home = 0;
+  int calibrate;
+  int return_after;
+  int act_after;
+  longint start;
+
+  require_cmds();
+  void'($value$plusargs("sweep=%d", sweep));
+  enable_ports(16'h0030);
+  create_queue(QID, ports[0], classes[0]);
+  cmd_collect(0);
+  meet_clear();
+  meet_qid = QID;
+
+  // An activation in every cycle around a return from the wheel (1 Gb/s,
+  // 286 cycles per charge) and from flight (50 Gb/s, 6 cycles per charge).
+  // The burst of one byte lets every packet close the bucket and empty the
+  // queue. A first pair far apart measures when the return and the second
+  // activation come after the first packet.
+  for (int kind = 0; kind < 2; kind++) begin
+    longint code = gm_shape_rate_code(kind_rates[kind]);
+    int idle = int'(gm_shape_wait(-(longint'(2 * (64 + CHARGE_OVERHEAD)) << 24), code)) + 100;
+    phase = kind == 0 ? "activations around a return from the wheel" : "activations around a return from flight";
+    set_shaper(SHAPER_QUEUE, QID, 0, 0, code, 1);
+    cmd_collect(0);
+    wait_cycles(idle);
+    calibrate = kind == 0 ? 600 : 200;
+    start = cycle;
+    meet_return_log[kind].delete();
+    meet_pair(QID, ports[0], calibrate, idle);
+    if (meet_return_log[kind].size() == 0) fail($sformatf("queue %0d never came back in %s", QID, phase));
+    return_after = int'(meet_return_log[kind][0] - start);
+    act_after = int'(meet_event_at[MEET_ACTIVATION] - start) - calibrate;
+    for (int gap = return_after - act_after - sweep; gap <= return_after - act_after + sweep; gap++)
+      if (gap > 0) meet_pair(QID, ports[0], gap, idle);
+    meet_check(kind == 0 ? "activation around a return from the wheel"
+                         : "activation around a return from flight", kind, MEET_ACTIVATION);
+  end
+
+  // Moves, flushes and deletes of the queue kept backlogged at 1 Gb/s, each
+  // pushed so that it reaches its unit from sweep cycles before to sweep
+  // cycles after a return from the wheel. The first command of each kind
+  // measures its own delay.
+  begin
+    longint code = gm_shape_rate_code(kind_rates[0]);
+    int period;
+    int delay;
+    set_shaper(SHAPER_QUEUE, QID, 0, 0, code, 64 + CHARGE_OVERHEAD);
+    cmd_collect(0);
+    stop_traffic = 1'b0;
+    fork
+      feed_backlog(QID, ports[0], 1, 64, 4);
+      begin
+        meet_wait_return(0, 20000);
+        start = meet_return_at[0];
+        meet_wait_return(0, 2000);
+        period = int'(meet_return_at[0] - start);
+        for (int event_kind = MEET_MOVE; event_kind <= MEET_DELETE; event_kind++) begin
+          delay = -1;
+          phase = event_kind == MEET_MOVE ? "moves around a return from the wheel"
+              : event_kind == MEET_FLUSH ? "flushes around a return from the wheel"
+              : "deletes around a return from the wheel";
+          // The period varies by a cycle or two, so each offset is tried twice
+          for (int trial = -1; trial < 2 * (2 * sweep + 1); trial++) begin
+            int offset = trial % (2 * sweep + 1) - sweep;
+            longint pushed;
+            meet_wait_return(0, 20000);
+            if (delay >= 0) wait_cycles(period - delay + offset > 0 ? period - delay + offset : 0);
+            pushed = cycle;
+            case (event_kind)
+              MEET_MOVE: begin
+                home = 1 - home;
+                move_queue(QID, ports[home], classes[home]);
+                cmd_collect(0);
+              end
+              MEET_FLUSH: begin
+                flush_queue(QID);
+                cmd_collect(0);
+              end
+              default: begin
+                feed_hold[QID] = 1'b1;
+                delete_queue(QID);
+                cmd_collect(0);
+                create_queue(QID, ports[home], classes[home]);
+                set_shaper(SHAPER_QUEUE, QID, 0, 0, code, 64 + CHARGE_OVERHEAD);
+                cmd_collect(0);
+                feed_hold[QID] = 1'b0;
+              end
+            endcase
+            if (delay < 0) delay = int'(meet_event_at[event_kind] - pushed);
+          end
+        end
+        stop_traffic = 1'b1;
+      end
+    join
+    meet_check("move around a return from the wheel", 0, MEET_MOVE);
+    meet_check("flush around a return from the wheel", 0, MEET_FLUSH);
+    meet_check("delete around a return from the wheel", 0, MEET_DELETE);
+  end
+
+  // An activation of an empty queue waiting behind rotations, with its move
+  // behind it. Unshaped queues of one packet quantum in both classes of the
+  // queue are filled while their ports are disabled, and then rotate at
+  // every pop while the queue gets one packet and its move.
+  set_shaper(SHAPER_QUEUE, QID, 0, 0, 0, 0, 1'b0);
+  for (int other = 0; other < OTHERS; other++)
+    create_queue(OTHER_FIRST + other, ports[other % 2], classes[other % 2], 64);
+  cmd_collect(0);
+  wait_cycles(2000);
+  stop_traffic = 1'b0;
+  phase = "a move behind an activation held by rotations";
+  for (int trial = 0; trial < 2 * sweep; trial++) begin
+    longint sent = queue_bytes[QID];
+    foreach (ports[index]) reg_write(reg_port_cfg(ports[index]), PORT_CFG_RESET);
+    for (int round = 0; round < 12; round++)
+      for (int other = 0; other < OTHERS; other++)
+        offer(make_packet(OTHER_FIRST + other, ports[other % 2], 1, 64, FAULT_NONE));
+    for (int other = 0; other < OTHERS; other++)
+      while (gm_queue_cells(OTHER_FIRST + other) < 12) @(posedge clk);
+    enable_ports(16'h0030);
+    wait_cycles(trial % 8);
+    offer(make_packet(QID, ports[home], 1, 64, FAULT_NONE));
+    home = 1 - home;
+    move_queue(QID, ports[home], classes[home]);
+    cmd_collect(0);
+    while (queue_bytes[QID] < sent + 64) @(posedge clk);
+    wait_cycles(200);
+  end
+  stop_traffic = 1'b1;
+  measured($sformatf("move behind an activation held by rotations: %0d cycles in which the activation waited for the link write port with its move behind it",
+                     meet_move_behind));
+  if (meet_move_behind == 0) tb_error("no activation waited behind a rotation with its move behind it");
+
+  // Every moved count is back at zero
+`ifndef GTM_NETLIST
+  wait_cycles(1000);
+  for (int node = 0; node < NUM_NODES; node++)
+    if (dut.u_sched.u_queue_sched.u_visit.moved_count_r[node] != 0)
+      tb_error($sformatf("node %0d keeps a moved count of %0d", node,
+                         dut.u_sched.u_queue_sched.u_visit.moved_count_r[node]));
+`endif
+  meet_qid = -1;
+endtask
