@@ -309,3 +309,62 @@ part it needs is named.
        assertions and is listed in the README's known issues. Top-level test
        ``shape_set_twice`` sets a queue twice within one wait, the second
        time while the older wheel entry of the first still waits.
+   * - R25
+     - 1,024 queues shaped to 0.19 Gb/s on 16 ports with 64-byte packets.
+       Every charge empties its queue, so each packet brings an activation
+       and a return (0.7 of each per cycle), and one path of one pass per
+       cycle is full in 20 % of the cycles and holds the ingress in 32 %.
+     - high
+     - The activation path has two lanes, one for activations and moves and
+       one for returns and migrations, each taking one queue per cycle. Only
+       appends share the link write port, and an activation that finds its
+       queue away or listed takes no append. A return from the wheel settles
+       in a slot of its own, so the return lane stays at one per cycle.
+     - Top-level test ``shape_load`` (1,024 queues at full load, every queue
+       within 0.05 % of its rate) and ``shape_empty`` (every 64-byte packet
+       finds its shaped queue empty at 200 Gb/s over 1,024 queues, no cycle
+       in which the scheduler refuses an activation, every queue at its
+       rate).
+   * - R26
+     - A queue comes back from the wheel empty while the activation of its
+       next packet, in the other lane, reads it as still in the wheel and is
+       absorbed. The return then drops the queue, which holds a packet in no
+       list and gets no further activation.
+     - high
+     - Returns go first. An activation compares its queue with every stage
+       of the return lane, and one that meets a return of its own queue
+       merges into it, so the return holds packets and appends the queue.
+       Changes made by one lane's last stage in the cycle in which the other
+       lane reads are forwarded.
+     - Top-level test ``shape_meet`` (an activation in every cycle from two
+       before to two after the queue's return from the wheel and from
+       flight, every packet leaves). Assertions in the activation path (no
+       absorb and no move passes a return of its queue, a queue is in the
+       return lane at most once, no queue is appended twice).
+   * - R27
+     - A move of a queue waiting in the wheel of class A meets that queue's
+       expiry in the other lane. The return appends it to A with the node of
+       class B already written, A's moved count stays zero, and a later
+       migration takes the count below zero.
+     - high
+     - A move waits while its queue is in any stage of the return lane, and
+       so does a delete, which also holds a return that has not yet read the
+       live bit. A flush needs no wait, because a returning queue that it
+       has emptied leaves its list at its first pick without a decision.
+     - Top-level test ``shape_meet`` (a move, a flush and a delete of a
+       waiting queue in every cycle from two before to two after its
+       expiry, packets leave by the new port, moved counts back at zero).
+       Assertions that every append and every served queue use the queue's
+       current node and that no delete meets a return that has read its
+       live bit.
+   * - R28
+     - A queue's activation waits for the link write port behind rotations,
+       while its move, which needs no append, completes first, so the move
+       no longer follows the insert ahead of it.
+     - high
+     - Activations and moves share one lane in stream order, so a move never
+       passes an activation of its queue. An append carries the node read
+       as its queue entered the last stage.
+     - Top-level test ``shape_meet`` (an enqueue to an empty queue followed
+       at once by its move, with rotations of other queues in both classes
+       holding the link write port, every packet leaves by its port).

@@ -877,11 +877,48 @@ most one refill pick. Each pick of our class sends one packet of the queue
 at its head, and a queue ahead of ours sends at most ``ceil(q / L)`` packets
 in one visit. The pop follows its pick by one cycle. The first pop after an
 activation comes later by the activation's way through the queue stage to
-the class list and the port's backlog.
+the class list and the port's backlog (see Activations and returns).
 
 For example, two queues of one class on one port, with quanta of 1,500 and
 packets of 1,000 bytes, give ``P = 1``, ``R = 1`` and ``S = 2``, so ``W = 6``
 and each queue is popped again at most 7 cycles after its previous pop.
+
+Activations and returns
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A queue joins its class list in one of three ways. An enqueue that finds the
+queue empty, with no pop outstanding, activates it. A shaped queue that
+waited out of its list (in flight for its bucket's result, or in the timing
+wheel) returns when its wait ends, if it holds packets by then. A moved queue
+migrates from its old list to the tail of its new one (see Flush, delete and
+move).
+
+The scheduler takes these in two lanes. The activation lane takes
+activations and moves in the order of the enqueue stream, and the return
+lane takes returns and migrations. Each lane takes one queue per cycle,
+also when every packet brings both an activation and a return, as it does
+for shaped queues that each charge empties. At most one queue is appended to
+a class list in a cycle, after the rotation of a head whose deficit is
+spent, and a return goes ahead of an activation. An activation
+that finds its queue in a list, in flight or in the wheel needs no append,
+because the queue is served or comes back at its return. In the activation
+lane only an activation that waits for its append, or a move that waits for
+a return (below), holds the lane. Eight more activations and moves can wait
+ahead of it, four in the scheduler and four in the queue manager, and the
+enqueue stream is held only while all eight places are taken.
+
+Where the two lanes meet on one queue, the outcome is as follows:
+
+* An activation that meets a return of its queue merges into it. The queue
+  joins its list once, at the return, with the new packet.
+* A move waits while its queue is in the return lane, and then applies to
+  the queue in its old class list. A move never passes an activation of its
+  queue ahead of it in the enqueue stream.
+* A delete waits while its queue is in the return lane.
+* A flush does not wait. A returning queue that the flush has emptied joins
+  its list and leaves it at its first pick, which sends nothing.
+
+Each wait lasts a few cycles, until the return has joined its list.
 
 Shaping
 -------
@@ -1018,7 +1055,9 @@ queue that left after a cold charge (see below) or with its deficit spent
 comes back to the tail, with its quantum added when the deficit was spent,
 as it would rotate. A shaped-out queue that has emptied does not rejoin when its next packet arrives: it rejoins when
 its bucket opens, so a queue with sparse arrivals is held to its rate as
-well.
+well. Its return and the activation of that packet meet in the lanes of
+Queues and scheduling (Activations and returns), which take one of each per
+cycle.
 
 The scheduler does not wait for the result of a charge before it holds the
 class. The bucket pipeline also works out, for every charge, the open cycle
