@@ -1,3 +1,4 @@
 -f rtl/gtm_reduced.f
 +incdir+dv/tb
+dv/bind/gtm_queue_members.sv
 dv/tb/tb.sv
