@@ -2252,6 +2252,7 @@ int meet_seen[2][4][2*MEET_SPAN+1];
 longint meet_returns[2];
 longint meet_events[4];
 longint meet_move_behind;
+longint meet_merges[3];
 bit meet_delete_prev;
 
 function automatic void meet_clear();
@@ -2267,6 +2268,7 @@ function automatic void meet_clear();
     meet_events[event_kind] = 0;
   end
   meet_move_behind = 0;
+  foreach (meet_merges[stage]) meet_merges[stage] = 0;
 endfunction
 
 function automatic void meet_return(int kind);
@@ -2314,6 +2316,12 @@ always @(posedge clk) begin
         && dut.u_sched.u_queue_sched.u_act.act_read_r.act.op == ACT_MOVE
         && int'(dut.u_sched.u_queue_sched.u_act.act_read_r.act.qid) == meet_qid)
       meet_move_behind++;
+    // Activations merged into a return in its last stage, its first stage
+    // or its settle slot
+    if (dut.u_sched.u_queue_sched.u_act.act_merge
+        && int'(dut.u_sched.u_queue_sched.u_act.act_head.qid) == meet_qid)
+      meet_merges[dut.u_sched.u_queue_sched.u_act.merge_last ? 0
+                  : dut.u_sched.u_queue_sched.u_act.merge_read ? 1 : 2]++;
   end
 end
 `endif
@@ -2339,6 +2347,23 @@ task automatic meet_wait_return(int kind, int limit);
   longint start = cycle;
   while (meet_returns[kind] == seen) begin
     if (cycle - start > limit) fail($sformatf("queue %0d did not come back within %0d cycles", meet_qid, limit));
+    @(posedge clk);
+  end
+endtask
+
+// Waits for a queue's bytes at the egress, at most 20,000 cycles
+task automatic meet_wait_bytes(int qid, longint bytes);
+  longint start = cycle;
+  while (queue_bytes[qid] < bytes) begin
+    if (cycle - start > 20000) begin
+`ifndef GTM_NETLIST
+      $display("queue %0d: listed %0d away %0d wheel %0d pending %0d cells %0d", qid,
+               dut.u_sched.u_queue_sched.listed[qid], dut.u_sched.u_queue_sched.u_away.away_r[qid],
+               dut.u_sched.u_queue_sched.u_away.wheel_r[qid], dut.u_sched.u_queue_sched.u_away.pending_r[qid],
+               gm_queue_cells(qid));
+`endif
+      fail($sformatf("queue %0d sent %0d of %0d bytes within 20,000 cycles", qid, queue_bytes[qid], bytes));
+    end
     @(posedge clk);
   end
 endtask
@@ -2497,6 +2522,52 @@ task automatic test_shape_meet();
   measured($sformatf("move behind an activation held by rotations: %0d cycles in which the activation waited for the link write port with its move behind it",
                      meet_move_behind));
   if (meet_move_behind == 0) tb_error("no activation waited behind a rotation with its move behind it");
+
+  // Activations held in the activation lane while a queue comes back from
+  // the wheel, so that they merge into its return. A queue on port 6 at
+  // 1 Gb/s with a burst of one byte is watched, and a packet of another queue,
+  // activated just ahead of it in a class of port 5, waits behind the
+  // rotations of the unshaped queues, which start when ports 4 and 5 are
+  // enabled and last about one cycle per packet. The enable is swept so
+  // that the hold ends from before to after the return.
+  begin
+    localparam int BLOCKER = OTHER_FIRST + OTHERS;
+    localparam int WATCHED = OTHER_FIRST + OTHERS + 1;
+    longint code = gm_shape_rate_code(kind_rates[0]);
+    create_queue(WATCHED, 6, 2);
+    create_queue(BLOCKER, ports[1], classes[1], 64);
+    set_shaper(SHAPER_QUEUE, WATCHED, 0, 0, code, 1);
+    cmd_collect(0);
+    meet_qid = WATCHED;
+    enable_ports(16'h0070);
+    wait_cycles(2000);
+    stop_traffic = 1'b0;
+    phase = "activations held while the queue comes back from the wheel";
+    for (int hold = 130; hold <= 130 + 5 * sweep; hold++) begin
+      longint sent = queue_bytes[WATCHED];
+      longint blocked = queue_bytes[BLOCKER];
+      foreach (ports[index]) reg_write(reg_port_cfg(ports[index]), PORT_CFG_RESET);
+      for (int round = 0; round < 12; round++)
+        for (int other = 0; other < OTHERS; other++)
+          offer(make_packet(OTHER_FIRST + other, ports[other % 2], 1, 64, FAULT_NONE));
+      for (int other = 0; other < OTHERS; other++)
+        while (gm_queue_cells(OTHER_FIRST + other) < 12) @(posedge clk);
+      offer(make_packet(WATCHED, 6, 1, 64, FAULT_NONE));
+      meet_wait_bytes(WATCHED, sent + 64);
+      wait_cycles(hold);
+      enable_ports(16'h0070);
+      offer(make_packet(BLOCKER, ports[1], 1, 64, FAULT_NONE));
+      offer(make_packet(WATCHED, 6, 1, 64, FAULT_NONE));
+      meet_wait_bytes(WATCHED, sent + 128);
+      meet_wait_bytes(BLOCKER, blocked + 64);
+      wait_cycles(800);
+    end
+    stop_traffic = 1'b1;
+    measured($sformatf("activations held while the queue comes back from the wheel: %0d merged into the return's last stage, %0d into its first stage and %0d into its settle slot",
+                       meet_merges[0], meet_merges[1], meet_merges[2]));
+    if (meet_merges[0] + meet_merges[1] + meet_merges[2] == 0)
+      tb_error("no activation merged into a return of its queue");
+  end
 
   // Every moved count is back at zero
 `ifndef GTM_NETLIST
