@@ -338,9 +338,13 @@ part it needs is named.
        lane reads are forwarded.
      - Top-level test ``shape_meet`` (an activation in every cycle from two
        before to two after the queue's return from the wheel and from
-       flight, every packet leaves). Assertions in the activation path (no
+       flight, and activations held behind another queue's append while
+       their queue comes back from the wheel, so that they merge into its
+       return; every packet leaves). Assertions in the activation path (no
        absorb and no move passes a return of its queue, a queue is in the
-       return lane at most once, no queue is appended twice).
+       return lane at most once, no queue is appended twice), and at the
+       top level that a queue with packets is in a list, in flight or in
+       the wheel (one queue checked per cycle).
    * - R27
      - A move of a queue waiting in the wheel of class A meets that queue's
        expiry in the other lane. The return appends it to A with the node of
