@@ -3,4 +3,5 @@
 +incdir+dv/tb
 dv/bind/gtm_queue_sched_checks.sv
 dv/bind/gtm_queue_shaper_checks.sv
+dv/bind/gtm_queue_members.sv
 dv/tb/tb.sv
