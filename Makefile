@@ -193,13 +193,18 @@ coverage: $(RESULTS)/coverage
 
 # Proofs at small sizes, each a name of dv/formal and a task of its file
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_PROOFS := free_fifo:walk free_fifo:lazy free_fifo:empty cell_refs stats_rmw queue_lists \
-  cell_conservation sched_lists:lists sched_lists:rotate sched_lists:service
+FORMAL_PROOFS := free_fifo:walk free_fifo:lazy free_fifo:empty cell_refs stats_rmw \
+  queue_lists:lists queue_lists:barriers cell_conservation sched_lists:lists sched_lists:rotate \
+  sched_lists:service
 FORMAL_TIMEOUT ?= 1800
 FORMAL_CHECKS := $(subst :,.,$(FORMAL_PROOFS:%=formal.%))
 
+# Reason for a proof that is known to fail, by its check name
+formal.queue_lists.barriers_KNOWN := a pop in the cycle that accepts the only packet of a queue left in its class list by a flush takes a stale descriptor, see the known issues
+
 $(RESULTS)/formal.%: FORCE
-	@dv/check.sh $@ -s $(FORMAL_TIMEOUT) -- dv/formal/run.sh $(FORMAL_DIR) $(subst ., ,$*)
+	@dv/check.sh $@ -s $(FORMAL_TIMEOUT) $(if $(formal.$*_KNOWN),-k '$(formal.$*_KNOWN)') -- \
+	  dv/formal/run.sh $(FORMAL_DIR) $(subst ., ,$*)
 	@grep -h '^MEASURED' $@.log | sed 's/^/    /'
 
 formal: $(FORMAL_CHECKS:%=$(RESULTS)/%)

@@ -1,12 +1,19 @@
+[tasks]
+lists
+barriers
+
 [options]
-mode bmc
-depth 14
+lists: mode prove
+lists: depth 4
+barriers: mode bmc
+barriers: depth 17
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -G NUM_QUEUES=2 -G NUM_DESCS=4 gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_cell_free_fifo.sv gtm_queue_flush.sv gtm_queue_manager.sv queue_lists.sv --top queue_lists_formal
+lists: read_slang -D SYNTHESIS -G NUM_QUEUES=2 -G NUM_DESCS=4 -G BARRIERS=0 -G INDUCTION=1 gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_cell_free_fifo.sv gtm_queue_flush.sv gtm_queue_manager.sv queue_lists.sv --top queue_lists_formal
+barriers: read_slang -D SYNTHESIS -G NUM_QUEUES=2 -G NUM_DESCS=4 gtm_pkg.sv gtm_fifo.sv gtm_ram_1r1w.sv gtm_cell_free_fifo.sv gtm_queue_flush.sv gtm_queue_manager.sv queue_lists.sv --top queue_lists_formal
 prep -top queue_lists_formal
 memory_map
 opt -fast

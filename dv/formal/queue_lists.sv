@@ -3,7 +3,9 @@ module queue_lists_formal
   import gtm_pkg::*;
 #(
     parameter int NUM_QUEUES = 4,
-    parameter int NUM_DESCS  = 16
+    parameter int NUM_DESCS  = 16,
+    parameter bit BARRIERS   = 1'b1,
+    parameter bit INDUCTION  = 1'b0
 ) (
     input logic i_clk,
     input logic i_enq_valid,
@@ -133,15 +135,18 @@ module queue_lists_formal
   assign new_desc = index_t'(u_dut.desc_head);
 
   // Queues in the scheduler's lists: from the activation it takes to the pop
-  // that finds no more packets
+  // that finds no more packets, or to a peek that finds none at all
   logic [NUM_QUEUES-1:0] active_r;
+  logic                  sched_peek_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       active_r <= '0;
+      sched_peek_r <= 1'b0;
     end else begin
-      if (i_pop_valid && !peek_more) begin
-        active_r[QUEUE_W'(i_pop_qid)] <= 1'b0;
+      sched_peek_r <= i_peek_valid;
+      if ((i_pop_valid && !peek_more) || (sched_peek_r && !peek_present)) begin
+        active_r[QUEUE_W'(u_dut.peek_qid_r)] <= 1'b0;
       end
       if (act_valid && i_act_ready && act.op == ACT_QUEUE) begin
         active_r[QUEUE_W'(act.qid)] <= 1'b1;
@@ -150,11 +155,12 @@ module queue_lists_formal
   end
 
   // Stream and scheduler rules, as the queue manager's own assertions state
-  // them. The scheduler peeks only the queues in its lists.
+  // them. The scheduler peeks only the queues in its lists, and flushes and
+  // deletes come only with BARRIERS set.
   always_comb begin
     if (rst_n_r) begin
       assume (!i_enq_valid || 32'(i_enq.qid) < NUM_QUEUES);
-      assume (!enq_barrier || (!frozen_valid && !u_dut.upd_flush_r));
+      assume (!enq_barrier || (BARRIERS && !frozen_valid && !u_dut.upd_flush_r));
       assume (!i_peek_valid || (init_done && !u_dut.flush_hold && 32'(i_peek_qid) < NUM_QUEUES
           && active_r[QUEUE_W'(i_peek_qid)]));
       assume (!(i_peek_valid && u_dut.peek_valid_r && !(frozen_valid && i_peek_qid == frozen_qid)
@@ -269,6 +275,248 @@ module queue_lists_formal
     end
   end
 
+  // The same lists in every cycle, with the writes still in the pipeline
+  // applied: the enqueue update, the pop output stage and the refill write.
+  // These and the free list's invariants below make the proof inductive.
+  logic       upd_sub;
+  logic       out_here;
+  desc_cnt_t  count_now [NUM_QUEUES];
+  desc_cnt_t  deq_now   [NUM_QUEUES];
+  slot_cnt_t  length_now[NUM_QUEUES];
+  desc_idx_t  tail_now  [NUM_QUEUES][2];
+  head_t      head_now  [NUM_QUEUES][2];
+  link_t      first_now [NUM_QUEUES][2];
+  link_t      link_now  [NUM_DESCS];
+  logic       pipe_ok;
+  logic       counts_ok;
+  logic       tails_ok;
+  int         skip;
+
+  assign upd_sub = u_dut.upd_state.count[0];
+
+  always_comb begin
+    for (int desc = 0; desc < NUM_DESCS; desc++) begin
+      link_now[desc] = link_word[desc];
+      if (u_dut.upd_link_we && index_t'(u_dut.upd_link_addr) == index_t'(desc)) begin
+        link_now[desc] = u_dut.upd_new_r;
+      end
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      count_now[queue] = enq_state[queue].count;
+      deq_now[queue] = deq_count[queue];
+      length_now[queue] = length_r[queue];
+      for (int sub = 0; sub < 2; sub++) begin
+        tail_now[queue][sub] = enq_state[queue].tail[sub];
+        head_now[queue][sub] = head_word[queue][sub];
+        first_now[queue][sub] = first_word[queue][sub];
+        if (u_dut.upd_first_we[sub] && QUEUE_W'(u_dut.upd_qid_r) == QUEUE_W'(queue)) begin
+          first_now[queue][sub] = u_dut.upd_new_r;
+        end
+        if (u_dut.refill_valid_r && QUEUE_W'(u_dut.refill_qid_r) == QUEUE_W'(queue)
+            && u_dut.refill_sub_r == sub[0]) begin
+          head_now[queue][sub] = u_dut.refill_head_r;
+        end
+        if (out_valid && out_queue == QUEUE_W'(queue) && u_dut.out_sub_r == sub[0]) begin
+          head_now[queue][sub] = '{refilled: u_dut.out_refill_r, head: u_dut.refill_next};
+        end
+      end
+      if (u_dut.upd_valid_r && QUEUE_W'(u_dut.upd_qid_r) == QUEUE_W'(queue)) begin
+        count_now[queue] = count_now[queue] + 1'b1;
+        tail_now[queue][upd_sub] = u_dut.upd_new_r.desc;
+      end
+      if (out_valid && out_queue == QUEUE_W'(queue)) begin
+        length_now[queue] = length_now[queue] - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pipe_ok = 1'b1;
+    counts_ok = 1'b1;
+    tails_ok = 1'b1;
+    walk = '0;
+    offset = 0;
+    skip = 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      skip = int'(out_valid && out_queue == QUEUE_W'(queue));
+      counts_ok = counts_ok && 32'(length_r[queue]) <= NUM_DESCS
+          && 32'(length_r[queue]) >= skip
+          && count_now[queue] - deq_now[queue] == desc_cnt_t'(length_now[queue])
+          && u_dut.u_enq_count_peek.g_array.mem_r[queue] == enq_state[queue].count
+          && u_dut.u_deq_count_enq.g_array.mem_r[queue] == deq_count[queue];
+      for (int sub = 0; sub < 2; sub++) begin
+        walk = head_now[queue][sub].refilled ? head_now[queue][sub].head.desc
+            : first_now[queue][sub].desc;
+        offset = int'(sub[0] ^ deq_now[queue][0]);
+        if (offset >= int'(length_now[queue])) begin
+          pipe_ok = pipe_ok && !head_now[queue][sub].refilled;
+        end
+        for (int step = 0; step < NUM_DESCS / 2; step++) begin
+          if (offset + 2 * step < int'(length_now[queue])) begin
+            pipe_ok = pipe_ok && walk == desc_idx_t'(slot_r[queue][skip+offset+2*step]);
+            if (offset + 2 * step + 2 >= int'(length_now[queue])) begin
+              tails_ok = tails_ok && tail_now[queue][sub] == walk;
+            end
+            walk = link_now[index_t'(walk)].desc;
+          end
+        end
+      end
+    end
+  end
+
+  // Every descriptor in the shadow lists is held, once
+  logic shadow_ok;
+  logic [NUM_DESCS-1:0] in_lists;
+
+  always_comb begin
+    shadow_ok = 1'b1;
+    in_lists = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      for (int slot = 0; slot < NUM_DESCS; slot++) begin
+        if (slot < int'(length_r[queue])) begin
+          shadow_ok = shadow_ok && !in_lists[slot_r[queue][slot]];
+          in_lists[slot_r[queue][slot]] = 1'b1;
+        end
+      end
+    end
+    shadow_ok = shadow_ok && in_lists == held_r;
+  end
+
+  // Queue numbers in the pipeline are in range, and a flush walks only its
+  // frozen queue, never past the barrier
+  logic       flush_ok;
+  desc_cnt_t  flush_ahead;
+  logic [QUEUE_W-1:0] flush_queue;
+
+  assign flush_queue = QUEUE_W'(u_dut.u_flush.flush_qid_r);
+  assign flush_ahead = u_dut.u_flush.flush_until_r - deq_now[flush_queue];
+
+  always_comb begin
+    flush_ok = (!(u_dut.upd_valid_r || u_dut.upd_move_r || u_dut.upd_flush_r)
+        || 32'(u_dut.upd_qid_r) < NUM_QUEUES)
+        && (!u_dut.last_valid_r || 32'(u_dut.last_qid_r) < NUM_QUEUES)
+        && (!u_dut.peek_valid_r || 32'(u_dut.peek_qid_r) < NUM_QUEUES)
+        && (!out_valid || 32'(u_dut.out_qid_r) < NUM_QUEUES)
+        && (!u_dut.refill_valid_r || 32'(u_dut.refill_qid_r) < NUM_QUEUES);
+    if (u_dut.u_flush.flush_walk_r || u_dut.u_flush.flush_hold_r || u_dut.u_flush.flush_peek_r) begin
+      flush_ok = flush_ok && u_dut.u_flush.flush_active_r;
+    end
+    if (u_dut.upd_flush_r) begin
+      flush_ok = flush_ok && !u_dut.u_flush.flush_active_r;
+    end
+    if (!BARRIERS) begin
+      flush_ok = flush_ok && !u_dut.u_flush.flush_active_r && !u_dut.upd_flush_r;
+    end
+    if (u_dut.u_flush.flush_active_r) begin
+      flush_ok = flush_ok && 32'(u_dut.u_flush.flush_qid_r) < NUM_QUEUES
+          && flush_ahead <= desc_cnt_t'(length_now[flush_queue]);
+    end
+  end
+
+  // A queue with packets is in the scheduler's lists or has its activation
+  // on the way, exactly once, and without barriers no listed queue is empty
+  logic acts_ok;
+  logic [2:0] owners[NUM_QUEUES];
+  act_t       act_entry[4];
+
+  always_comb begin
+    acts_ok = u_dut.u_act_fifo.wr_ptr_r
+        == 2'(u_dut.u_act_fifo.rd_ptr_r + 2'(u_dut.u_act_fifo.count_r))
+        && u_dut.u_act_fifo.count_r <= 3'd4;
+    for (int index = 0; index < 4; index++) begin
+      act_entry[index] = u_dut.u_act_fifo.mem_r[index];
+      if (3'(2'(2'(index) - u_dut.u_act_fifo.rd_ptr_r)) < u_dut.u_act_fifo.count_r) begin
+        acts_ok = acts_ok && 32'(act_entry[index].qid) < NUM_QUEUES;
+      end
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      owners[queue] = 3'(active_r[queue]);
+      if (u_dut.upd_activate && QUEUE_W'(u_dut.upd_qid_r) == QUEUE_W'(queue)) begin
+        owners[queue] = owners[queue] + 1'b1;
+      end
+      for (int index = 0; index < 4; index++) begin
+        if (3'(2'(2'(index) - u_dut.u_act_fifo.rd_ptr_r)) < u_dut.u_act_fifo.count_r
+            && act_entry[index].op == ACT_QUEUE
+            && QUEUE_W'(act_entry[index].qid) == QUEUE_W'(queue)) begin
+          owners[queue] = owners[queue] + 1'b1;
+        end
+      end
+      acts_ok = acts_ok && owners[queue] <= 3'd1
+          && (length_now[queue] == '0 || owners[queue] == 3'd1)
+          && (BARRIERS || length_now[queue] != '0 || owners[queue] == '0);
+    end
+  end
+
+  // The initialization walk runs alone, and clears the queues behind it
+  logic init_ok;
+
+  always_comb begin
+    init_ok = !init_done && held_r == '0 && !u_dut.upd_valid_r && !u_dut.upd_move_r
+        && !u_dut.upd_flush_r && !out_valid && !u_dut.refill_valid_r && !u_dut.peek_valid_r
+        && !frozen_valid && !act_valid;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      init_ok = init_ok && length_r[queue] == '0;
+      if (queue < int'(u_dut.init_addr_r)) begin
+        init_ok = init_ok && enq_state[queue] == '0 && deq_count[queue] == '0
+            && u_dut.u_enq_count_peek.g_array.mem_r[queue] == '0
+            && u_dut.u_deq_count_enq.g_array.mem_r[queue] == '0
+            && head_word[queue][0] == '0 && head_word[queue][1] == '0;
+      end
+    end
+  end
+
+  // Copies of every descriptor in the pool's RAM, its read, its prefetch or
+  // its lazy fill, as in the free list's own harness
+  localparam int PREFETCH = 4;
+  localparam int POOL_W = $clog2(NUM_DESCS + 1);
+
+  logic [3:0] pool_copies[NUM_DESCS];
+  logic pool_ok;
+
+  always_comb begin
+    pool_ok = 1'b1;
+    for (int value = 0; value < NUM_DESCS; value++) begin
+      pool_copies[value] = '0;
+      for (int index = 0; index < NUM_DESCS; index++) begin
+        if (POOL_W'(INDEX_W'(INDEX_W'(index) - u_dut.u_desc_free.rd_ptr_r))
+            < u_dut.u_desc_free.ram_count_r) begin
+          pool_ok = pool_ok && 32'(u_dut.u_desc_free.u_ram.g_array.mem_r[index]) < NUM_DESCS;
+          if (u_dut.u_desc_free.u_ram.g_array.mem_r[index] == DESC_W'(value)) begin
+            pool_copies[value] = pool_copies[value] + 1'b1;
+          end
+        end
+      end
+      if (u_dut.u_desc_free.read_r && u_dut.u_desc_free.u_ram.g_array.rdata_r == DESC_W'(value)) begin
+        pool_copies[value] = pool_copies[value] + 1'b1;
+      end
+      for (int index = 0; index < PREFETCH; index++) begin
+        if (3'(2'(2'(index) - u_dut.u_desc_free.u_prefetch.rd_ptr_r))
+            < u_dut.u_desc_free.u_prefetch.count_r) begin
+          pool_ok = pool_ok && 32'(u_dut.u_desc_free.u_prefetch.mem_r[index]) < NUM_DESCS;
+          if (u_dut.u_desc_free.u_prefetch.mem_r[index] == DESC_W'(value)) begin
+            pool_copies[value] = pool_copies[value] + 1'b1;
+          end
+        end
+      end
+      if (u_dut.u_desc_free.fresh_valid && POOL_W'(value) >= u_dut.u_desc_free.fill_index_r) begin
+        pool_copies[value] = pool_copies[value] + 1'b1;
+      end
+      pool_ok = pool_ok && pool_copies[value] == (held_r[value] ? 4'd0 : 4'd1);
+    end
+    pool_ok = pool_ok && (!u_dut.u_desc_free.read_r
+        || 32'(u_dut.u_desc_free.u_ram.g_array.rdata_r) < NUM_DESCS)
+        && u_dut.u_desc_free.wr_ptr_r
+        == INDEX_W'(u_dut.u_desc_free.rd_ptr_r + INDEX_W'(u_dut.u_desc_free.ram_count_r))
+        && u_dut.u_desc_free.ram_count_r <= NUM_DESCS
+        && u_dut.u_desc_free.u_prefetch.wr_ptr_r
+        == 2'(u_dut.u_desc_free.u_prefetch.rd_ptr_r + 2'(u_dut.u_desc_free.u_prefetch.count_r))
+        && 32'(u_dut.u_desc_free.u_prefetch.count_r) + 32'(u_dut.u_desc_free.read_r) <= PREFETCH
+        && u_dut.u_desc_free.fill_index_r <= NUM_DESCS
+        && 32'(u_dut.u_desc_free.count_r) == 32'(u_dut.u_desc_free.ram_count_r)
+        + 32'(u_dut.u_desc_free.read_r) + 32'(u_dut.u_desc_free.u_prefetch.count_r)
+        + (u_dut.u_desc_free.fresh_valid ? NUM_DESCS - 32'(u_dut.u_desc_free.fill_index_r) : 0);
+  end
+
   always_comb begin
     if (rst_n_r) begin
       // A descriptor is allocated only while no list holds it
@@ -286,6 +534,23 @@ module queue_lists_formal
       // Lists, tails and counters agree with the shadow between updates
       a_lists : assert (!quiet || lists_ok);
       a_counter_copies : assert (!quiet || copies_ok);
+    end
+  end
+
+  // Invariants that make the proof inductive, left out of the bounded one
+  // to save its solver time
+  if (INDUCTION) begin : g_induction
+    always_comb begin
+      if (rst_n_r) begin
+        a_counts_in_flight : assert (u_dut.init_r || counts_ok);
+        a_lists_in_flight : assert (u_dut.init_r || pipe_ok);
+        a_tails_in_flight : assert (u_dut.init_r || tails_ok);
+        a_shadow_held : assert (shadow_ok);
+        a_pool_copies : assert (pool_ok);
+        a_flush_walk : assert (u_dut.init_r || flush_ok);
+        a_activations : assert (u_dut.init_r || acts_ok);
+        a_init_walk : assert (!u_dut.init_r || init_ok);
+      end
     end
   end
 
