@@ -279,7 +279,6 @@ module queue_lists_formal
   // applied: the enqueue update, the pop output stage and the refill write.
   // These and the free list's invariants below make the proof inductive.
   logic       upd_sub;
-  logic       out_here;
   desc_cnt_t  count_now [NUM_QUEUES];
   desc_cnt_t  deq_now   [NUM_QUEUES];
   slot_cnt_t  length_now[NUM_QUEUES];
@@ -547,8 +546,8 @@ module queue_lists_formal
         a_tails_in_flight : assert (u_dut.init_r || tails_ok);
         a_shadow_held : assert (shadow_ok);
         a_pool_copies : assert (pool_ok);
-        a_flush_walk : assert (u_dut.init_r || flush_ok);
-        a_activations : assert (u_dut.init_r || acts_ok);
+        a_flush_walk : assert (flush_ok);
+        a_activations : assert (acts_ok);
         a_init_walk : assert (!u_dut.init_r || init_ok);
       end
     end
