@@ -11,19 +11,16 @@ Failing tests
 These tests stay registered in ``dv/tests.mk`` as known failures, so ``make
 test`` reports them with their reason and ``make ci`` counts them apart.
 
-* ``top_shape_load`` (``make test TESTS=top_shape_load``, simulator) fails,
-  so review row R8 is not shown to be met. Its 1,024 queues at 0.19 Gb/s on
-  16 ports carry 289.56 Mpps over 300,000 cycles against the 289.52 that
-  their rates add up to, and every port carries 12.157 to 12.165 Gb/s of its
-  12.5, but the queues read 189.55 to 189.92 Mb/s and 757 of them are more
-  than 0.05 % below their rate.
-* The queues of ``top_shape_load`` are empty at nearly every decision. A
-  packet that reaches its queue more than one refill of the burst (1,503
-  cycles) after the last charge finds the bucket full, and the refill above
-  the burst is lost. In a run with counters on a copy of the design, 214,314
-  of 215,338 charges emptied their queue, the activation FIFO was full in
-  20 % of the cycles and the ingress was held in 32 %, so the load does not
-  build the backlog that the test means to keep.
+* The proof of the descriptor lists with flushes and deletes
+  (``formal.queue_lists.barriers`` in ``make formal``, bounded) fails at
+  step 16 and is registered as a known failure. A queue that a flush emptied
+  stays in its class list, and when the scheduler pops it in the cycle that
+  accepts the queue's next packet, the peek reports the packet present but
+  the pop takes an older descriptor held in the update stages, so the packet
+  is lost and another descriptor leaves twice. This is a result of the unit
+  with the harness's model of the scheduler, and no simulation has reported
+  the case. The RTL is unchanged, so a loss of data under a flush is not
+  ruled out.
 * The reference model tells apart multicast copies alike in ingress port,
   priority, cells and headroom bit by the queue release that follows each
   last beat by exactly 2 cycles (Gunma-TM interface, Releases), and reports
@@ -156,13 +153,19 @@ Multicast, admission and commands
 Verification
 ------------
 
-* The proofs of the descriptor lists, of cell conservation and of the class
-  lists are bounded (14, 13, 16 and 20 steps, ``make formal``), not
-  unbounded, because no inductive invariant has been written for the
-  pipelines of the queue manager, the cell buffer or the decision pipeline.
-  k-induction fails for the first two and did not end in 25 minutes for the
-  class lists at four queues, and PDR did not close within about ten minutes
-  on the first two.
+* The descriptor lists are proved unbounded only without flushes and
+  deletes (task ``lists``, two queues and four descriptors, k-induction at
+  four steps). The same proof at four queues and eight descriptors (task
+  ``wide``) passes in 421 s and runs only by hand.
+* The proofs of cell conservation, of the class lists and of the service
+  bound are bounded (13, 16, 20 and 26 steps, ``make formal``), not
+  unbounded. Invariants for the cell buffer's free lists, packet chains and
+  reference counts left the solver without an answer after 10 minutes,
+  k-induction fails for the service bound and did not end in 25 minutes for
+  the class lists at four queues, and PDR did not close on the service task
+  (14 minutes) or on the task ``rotate`` (19 minutes, thirteenth frame).
+  These depths cover only short traffic, and no list of three queues
+  rotates within them.
 * At four queues the depth of the class lists' proof reaches no append
   behind a list of two queues, and a planted fault in that link write went
   uncaught. At two queues the proof reaches one rotation of such a list and
@@ -235,6 +238,10 @@ Mutants
 Synthesis, layout and equivalence
 ---------------------------------
 
+* The two lanes of the activation path have not been synthesized. They add
+  a second node memory (4,096 x 7 bits), two 4,096-to-1 reads of the
+  membership and pending flags, and queue-number compares between the lanes
+  ahead of the append, so their timing at 425 MHz is not shown.
 * The full build met 425 MHz after synthesis (``make synth``, worst
   +176.9 ps, no failing endpoint) on an earlier RTL. The flight shortcut of
   emptied queues, the foreseen open cycle, the soon window counted from the
