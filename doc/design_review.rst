@@ -107,8 +107,7 @@ part it needs is named.
        bursts of one insert per cycle). Queues at full load: top-level test
        ``shape_load`` (1,024 queues shaped to 0.19 Gb/s over every port,
        under shaped classes and ports, about 290 M packets per second, every
-       queue's rate within 0.05 %), which is a known failure, so this case
-       is not shown to be met.
+       queue's rate within 0.05 %).
    * - R9
      - A packet committed just before a pause waits behind a slow port's
        beat buffer and starts long after the 12-cycle bound.
