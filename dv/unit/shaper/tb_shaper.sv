@@ -115,6 +115,9 @@ module tb_shaper
   int      edges_checked;
   int      recips_checked;
   longint  longest_wait;
+  int      focus_node;
+  int      young_at_set;
+  int      settings_in_flight;
 
   initial begin
     clk = 1'b0;
@@ -161,6 +164,7 @@ module tb_shaper
     model_old[b] = model_all[b];
     young[b].delete();
     past_closing[b] = 0;
+    late_run[b] = 0;
     hold_until[b] = when + 2 * LAG;
     last_charge[b] = when;
   endfunction
@@ -301,6 +305,7 @@ module tb_shaper
     @(posedge clk);
     while (!set_ready) @(posedge clk);
     set_valid <= 1'b0;
+    young_at_set = young[b].size();
     model_set(b, shaped, rate, burst, cycle);
     @(posedge clk);
   endtask
@@ -369,7 +374,9 @@ module tb_shaper
 
   // Random charges from nodes the pick could serve. The pick reads the flags
   // of the cycle before the charge, as the decision pipeline does, so a charge
-  // that closes a bucket is followed by at most one more.
+  // that closes a bucket is followed by at most one more. No charge is made at
+  // the edge where a setting is seen complete, because the model starts the
+  // new bucket at that edge and the two blocks run there in no fixed order.
   int  active_nodes[$];
   int  quiet_node;
 
@@ -401,11 +408,11 @@ module tb_shaper
         young[b].push_back('{when: cycle, bytes: bytes});
         last_charge[b] = cycle;
       end
-    end else if (rst_n && traffic_on && active_nodes.size() != 0
+    end else if (rst_n && traffic_on && active_nodes.size() != 0 && !(set_valid && set_ready)
         && $urandom_range(0, 99) < charge_percent) begin
       int node;
       int port;
-      node = active_nodes[$urandom_range(0, active_nodes.size() - 1)];
+      node = focus_node >= 0 ? focus_node : active_nodes[$urandom_range(0, active_nodes.size() - 1)];
       port = node / NUM_CLASSES;
       if (node != quiet_node && eir_ok[node] && port_ok[port]) begin
         int length;
@@ -473,9 +480,11 @@ module tb_shaper
     charge_percent = 0;
     direct_valid = 1'b0;
     edges_checked = 0;
+    settings_in_flight = 0;
     recips_checked = 0;
     queue_ready_percent = 100;
     quiet_node = -1;
+    focus_node = -1;
     cycle = 0;
     rst_n = 1'b0;
     cfg = '0;
@@ -604,9 +613,8 @@ module tb_shaper
       check_level(NUM_NODES + quiet_node);
       quiet_node = -1;
       if (round % 8 == 7) begin
-        // Change one bucket during traffic. Its node is held quiet around
-        // the setting, because the specification does not say whether a
-        // charge still in the pipeline meets the old bucket or the new one.
+        // Change one bucket during traffic, its node held quiet around the
+        // setting. Settings that meet charges in flight come further down.
         int b;
         b = active_nodes[$urandom_range(0, active_nodes.size() - 1)];
         quiet_node = b;
@@ -636,6 +644,35 @@ module tb_shaper
     end
     traffic_on = 1'b0;
     idle(200);
+
+    // Settings that meet charges of their own bucket in flight. A decision
+    // before the completion is charged to the old bucket or not at all, and
+    // the setting fills the bucket, so the model starts the new bucket full at
+    // the completion and drops the charges it had not taken. Only one node of
+    // ports 4 to 7 is charged, so that the lane holds passes of the set bucket
+    // alone, and its first setting has a burst that stays open throughout.
+    for (int trial = 0; trial < 36; trial++) begin
+      int node;
+      int b;
+      node = (4 + trial % 4) * NUM_CLASSES + $urandom_range(0, NUM_CLASSES - 1);
+      b = trial % 3 == 0 ? node : trial % 3 == 1 ? NUM_NODES + node
+          : 2 * NUM_NODES + node / NUM_CLASSES;
+      set_bucket(b, 1'b1, random_rate(), $urandom_range(1000000, 4000000));
+      focus_node = node;
+      charge_percent = $urandom_range(30, 100);
+      traffic_on = 1'b1;
+      idle($urandom_range(1, 60));
+      set_bucket(b, $urandom_range(0, 3) != 0, random_rate(), $urandom_range(1, 200000));
+      if (young_at_set != 0) settings_in_flight++;
+      idle($urandom_range(20, 300));
+      traffic_on = 1'b0;
+      idle(LAG + 4);
+      check_level(b);
+      set_bucket(b, 1'b0, 0, 0);
+    end
+    focus_node = -1;
+    $display("MEASURED shaper settings with charges of their own bucket in flight: %0d of 36",
+             settings_in_flight);
 
     // Exact open cycle: one charge to a full port bucket on an idle engine.
     // The charge is registered at the engine's input, marks its bucket in the
@@ -713,7 +750,7 @@ module tb_shaper
     $display("MEASURED shaper level reads: %0d", reads_done);
     $display("MEASURED shaper cycles: %0d of the watchdog's %0d", cycle, watchdog_cycles);
     if (errors == 0 && checks > 100000 && reads_done > 2 * rounds + 10 && edges_checked > 10
-        && closing_charges > 0
+        && closing_charges > 0 && settings_in_flight >= 18
         && recips_checked == 300) begin
       $display("TEST PASSED");
     end else begin
