@@ -98,11 +98,14 @@ Shaping
   since.
 * The shaper unit testbench once failed on seed 4 with 48 rounds, outside
   the registered runs, with a level read of one excess-rate bucket 84 bytes
-  (one charge) below the model. The suspected cause is a charge still in the
-  pipeline when a ``SET_SHAPER`` of its bucket completed, which the
-  specification does not settle, so the testbench holds the node quiet around
-  a setting. The failing run could not be repeated, because the testbench now
-  draws its random numbers differently.
+  (one charge) below the model, and the run could not be repeated because
+  the testbench now draws its random numbers differently. Its suspected
+  cause, a charge still in the pipeline when a ``SET_SHAPER`` of its bucket
+  completes, is now exercised in every run of the shaper tests (36 of 36
+  settings met a charge of their own bucket in flight) and passes.
+* In the shaper tests a class or port bucket reached the bound of 24 cycles
+  from a level of zero or more to its opening exactly (``shaper``), so a
+  seed beyond it would be a real failure.
 * ``PORT_PFC.SPEED`` is exact only at 425 MHz. At another clock the scaled
   and rounded value lets long pauses drift.
 
@@ -208,11 +211,6 @@ Verification
 Mutants
 -------
 
-* The mutant target (every row killed or proved equivalent, at most two
-  waived) is not met, because m455 survives. It makes the refill stages of
-  the class and port shaper lane answer a setting's query for every bucket
-  but its own, and no test makes a setting meet a pass of its own bucket
-  (``make mutants``, listed in ``dv/mutants/unkilled.txt``).
 * m200, m202, m300, m301 and m439 are proved equivalent by eqy or
   SymbiYosys as their verdicts in ``make mutants`` (``dv/mutants/proofs.txt``).
   m200 and m202 are proved at 5 buckets, because at power-of-two sizes the
