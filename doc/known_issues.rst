@@ -208,6 +208,14 @@ Verification
   from a random value. In the simulator ``top_smoke`` starts from random
   register values and ``top_reset`` from unknown values.
 
+* Three modules still carry ports that only a check reads.
+  ``gtm_queue_sched_visit`` takes the membership flags (``i_listed``) only
+  for ``a_moved_only_members``, ``gtm_queue_sched_act`` drives
+  ``o_front_hold`` and ``o_front_node``, which no other block reads, and
+  ``gtm_queue_manager`` takes ``i_pop_qid`` only for ``a_no_pop_of_frozen_queue``
+  and ``a_pop_after_peek``. Their checks need internal state of the module,
+  so moving them to a bind file was left for later.
+
 Mutants
 -------
 
