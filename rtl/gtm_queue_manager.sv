@@ -484,7 +484,7 @@ module gtm_queue_manager
     if (peek_in_ram) begin
       peek_head = head_rdata[peek_sub].refilled ? head_rdata[peek_sub].head : first_rdata[peek_sub];
     end else begin
-      peek_head = hit_last ? last_new_r : upd_new_r;
+      peek_head = hit_last ? last_new_r : hit_upd ? upd_new_r : '{desc_head, i_enq.desc.length};
     end
   end
 
@@ -528,17 +528,32 @@ module gtm_queue_manager
     end
   end
 
+  // A flush can leave an empty queue listed, and a packet accepted in its pop
+  // cycle is then the head. The descriptor RAM misses that write, so the
+  // descriptor is kept here.
+  logic  out_new_r;
+  desc_t out_new_desc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_new_r <= 1'b0;
+    end else begin
+      out_new_r <= pop_fire && !peek_in_ram && !hit_last && !hit_upd;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (pop_fire) begin
       out_qid_r    <= peek_qid_r;
       out_sub_r    <= peek_sub;
       out_refill_r <= peek_refill;
       out_desc_r   <= peek_head.desc;
+      out_new_desc_r <= i_enq.desc;
     end
   end
 
   assign o_pop_desc_valid = out_valid_r && !out_flush_r;
-  assign o_pop_desc = desc_rdata;
+  assign o_pop_desc = out_new_r ? out_new_desc_r : desc_rdata;
 
   // Flush and delete barriers
   assign flush_push = out_valid_r && out_flush_r;
@@ -557,7 +572,7 @@ module gtm_queue_manager
       .i_discard_out      (out_flush_r),
       .i_discard_valid    (flush_push),
       .i_discard_qid      (out_qid_r),
-      .i_discard_desc     (desc_rdata),
+      .i_discard_desc     (o_pop_desc),
       .o_frozen_valid     (o_frozen_valid),
       .o_frozen_qid       (o_frozen_qid),
       .o_pick_hold        (o_pick_hold),
@@ -719,7 +734,7 @@ module gtm_queue_manager
   a_shadow_not_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_fire |-> shadow_count[queue_addr(
       peek_qid_r
-  )] >= 1);
+  )] + int'(hit_now) >= 1);
 
   // Shadow lists, kept at accept and at the pop's output stage. Every pop
   // must take its queue's oldest descriptor, a refill must find the one two

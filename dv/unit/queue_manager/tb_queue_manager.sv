@@ -160,6 +160,7 @@ module tb_queue_manager;
   longint script_peek_cycle;
   qid_t script_peek_qid;
   bit script_pop;
+  bit script_pop_on_enq;
 
   // Counters
   longint cycle;
@@ -216,6 +217,16 @@ module tb_queue_manager;
 
   // Model update and checks for the cycle that ends at this edge. An enqueue
   // is applied before a pop of the same cycle.
+  // A pop in the cycle of an enqueue to an empty queue takes that packet,
+  // and its activation still follows. The queue is then listed empty until
+  // a peek finds it so, as after a flush.
+  function automatic bit activation_owed(qid_t qid);
+    foreach (expected_act[index]) begin
+      if (expected_act[index].op == ACT_QUEUE && expected_act[index].qid == qid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic end_of_cycle();
     qid_t qid;
     peek_rec_t resolved;
@@ -338,7 +349,7 @@ module tb_queue_manager;
       if (resolved.pop && !peek_more || peek_present === 1'b0) begin
         in_sched[qid] = 1'b0;
         listed[qid] = 1'b0;
-        flushed[qid] = 1'b0;
+        flushed[qid] = activation_owed(qid);
       end else if ($urandom_range(0, 1) == 0) begin
         active.push_front(qid);
       end else begin
@@ -453,7 +464,10 @@ module tb_queue_manager;
     peek_resolve = peek_now;
     if (peek_resolve.valid) begin
       peek_resolve.frozen = frozen_next && peek_resolve.qid == frozen_qid_next;
-      if (peek_resolve.frozen || !will_hold(peek_resolve.qid)) peek_resolve.pop = 1'b0;
+      if (peek_resolve.frozen || !(will_hold(peek_resolve.qid) || script_pop_on_enq
+          && enq_offered(peek_resolve.qid))) begin
+        peek_resolve.pop = 1'b0;
+      end
     end
     pop_valid <= peek_resolve.valid && peek_resolve.pop;
     pop_qid   <= peek_resolve.valid && peek_resolve.pop ? peek_resolve.qid : qid_t'($urandom);
@@ -490,6 +504,14 @@ module tb_queue_manager;
   // fills is left for a later visit
   function automatic bit will_hold(qid_t qid);
     return model_queue[qid].size() != 0;
+  endfunction
+
+  // A packet for the queue is offered in the pop cycle, which the scheduler
+  // sees as present. Only the script pops on it, because in random traffic
+  // the enqueue can find ready low.
+  function automatic bit enq_offered(qid_t qid);
+    return enq_pending.size() != 0 && enq_pending[0].cycle <= cycle + 1
+        && enq_pending[0].item.op == ENQ_PACKET && enq_pending[0].item.qid == qid;
   endfunction
 
   task automatic drive_idle();
@@ -657,6 +679,47 @@ module tb_queue_manager;
     drain($sformatf("last pop, queue %0d, offset %0d, pop %0d", qid, offset, pop));
   endtask
 
+  // A flush empties a queue that stays listed, and the next peek of it meets
+  // an enqueue in its pop cycle. The scheduler pops on the presence that this
+  // enqueue gives, so the pop must take the new packet.
+  task automatic flush_then_pop(qid_t qid);
+    longint peek_cycle;
+    longint pops;
+    random_enq = 1'b0;
+    random_peek = 1'b0;
+    act_ready_percent = 100;
+    flush_ready_percent = 100;
+    enq_pending.push_back('{cycle: cycle + 1, item: make_packet(qid)});
+    while (!(active.size() == 1 && active[0] == qid)) begin
+      @(posedge clk);
+    end
+    enq_pending.push_back('{cycle: cycle + 1, item: make_flush(qid)});
+    while (enq_pending.size() != 0 || flush_pending) begin
+      @(posedge clk);
+    end
+    if (model_queue[qid].size() != 0 || !listed[qid]) begin
+      fail($sformatf("queue %0d is not left empty and listed by its flush", qid));
+    end
+
+    pops = pop_count;
+    peek_cycle = cycle + 4;
+    script_peek_qid = qid;
+    script_pop = 1'b1;
+    script_pop_on_enq = 1'b1;
+    script_peek_cycle = peek_cycle;
+    enq_pending.push_back('{cycle: peek_cycle + 1, item: make_packet(qid)});
+    while (cycle <= peek_cycle + 3) begin
+      @(posedge clk);
+    end
+    if (late_enq_cycle != peek_cycle + 1) begin
+      fail($sformatf("enqueue after the flush landed at offset %0d", late_enq_cycle - peek_cycle));
+    end
+    if (pop_count != pops + 1) fail("no pop of the packet enqueued in the pop cycle");
+    script_peek_cycle = -1;
+    script_pop_on_enq = 1'b0;
+    drain($sformatf("pop after a flush, queue %0d", qid));
+  endtask
+
   // Reset in mid-traffic: everything queued is discarded, and an enqueue
   // offered from the first cycle after reset waits for initialization
   task automatic reset_in_traffic(int cycles);
@@ -808,6 +871,7 @@ module tb_queue_manager;
     errors = 0;
     serial = 0;
     script_peek_cycle = -1;
+    script_pop_on_enq = 1'b0;
     flush_percent = 0;
     flush_ready_percent = 100;
     egress_full = 1'b0;
@@ -843,6 +907,7 @@ module tb_queue_manager;
         directed_last_pop(qid_t'(100 + offset), offset, pop[0]);
       end
     end
+    flush_then_pop(qid_t'(120));
 
     // Few queues: same-queue hazards in every relative cycle
     random_phase("one queue", 1, 20_000, 50, 90, 80, 70, 0);
