@@ -198,8 +198,8 @@ FORMAL_PROOFS := free_fifo:walk free_fifo:lazy free_fifo:empty cell_refs stats_r
 FORMAL_TIMEOUT ?= 1800
 FORMAL_CHECKS := $(subst :,.,$(FORMAL_PROOFS:%=formal.%))
 
-# Reason for a proof that is known to fail, by its check name
-formal.queue_lists.barriers_KNOWN := a pop in the cycle that accepts the only packet of a queue left in its class list by a flush takes a stale descriptor, see the known issues
+# A proof that is known to fail sets formal.NAME_KNOWN to its reason, where
+# NAME is its check name (queue_lists.barriers, for example)
 
 $(RESULTS)/formal.%: FORCE
 	@dv/check.sh $@ -s $(FORMAL_TIMEOUT) $(if $(formal.$*_KNOWN),-k '$(formal.$*_KNOWN)') -- \

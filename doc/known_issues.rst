@@ -11,16 +11,6 @@ Failing tests
 These tests stay registered in ``dv/tests.mk`` as known failures, so ``make
 test`` reports them with their reason and ``make ci`` counts them apart.
 
-* The proof of the descriptor lists with flushes and deletes
-  (``formal.queue_lists.barriers`` in ``make formal``, bounded) fails at
-  step 16 and is registered as a known failure. A queue that a flush emptied
-  stays in its class list, and when the scheduler pops it in the cycle that
-  accepts the queue's next packet, the peek reports the packet present but
-  the pop takes an older descriptor held in the update stages, so the packet
-  is lost and another descriptor leaves twice. This is a result of the unit
-  with the harness's model of the scheduler, and no simulation has reported
-  the case. The RTL is unchanged, so a loss of data under a flush is not
-  ruled out.
 * The reference model tells apart multicast copies alike in ingress port,
   priority, cells and headroom bit by the queue release that follows each
   last beat by exactly 2 cycles (Gunma-TM interface, Releases), and reports
@@ -112,6 +102,14 @@ Shaping
 Scheduling and the egress
 -------------------------
 
+* After a flush, a pop in the cycle of an enqueue to the emptied queue
+  takes the new packet, but the queue manager still sends that packet's
+  activation, so the scheduler lists the empty queue until one peek drops
+  it, which costs a decision slot.
+* The queue manager's head for a flushed queue peeked while a packet is
+  accepted in its pop cycle is checked by the unit test ``queue_manager``
+  and the bounded proof ``formal.queue_lists.barriers`` (17 steps), not by a
+  directed top-level test.
 * A class is never picked in two consecutive cycles, so the scheduler idles
   for a cycle when the only class with work was picked in the cycle before.
   In ``top_b2b64`` this costs about one decision in 40,000 while the backlog
