@@ -465,7 +465,7 @@ top_move_visits_TOP := tb
 top_move_visits_FILES := dv/tb/tb.f
 top_move_visits_C := $(GM_C)
 top_move_visits_ARGS := +TEST=move_visits
-top_move_visits_SIMS := sim
+top_move_visits_SIMS := verilator sim
 
 # Activations, moves, flushes and deletes of a shaped queue in every cycle
 # around its return from the wheel and from flight, and a move behind an
