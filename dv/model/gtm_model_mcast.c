@@ -33,6 +33,7 @@ struct copy {
   int left_port;
   int awaiting;
   long long left_cycle;
+  long long released_cycle;
 };
 
 struct mpacket {
@@ -56,6 +57,7 @@ struct mpacket {
   int done;
   int shared_released;
   int last_qid;
+  long long last_release;
   int uncertain;
   int shared_owed;
   long long done_order;
@@ -419,9 +421,11 @@ int gm_mcast_adm(long long cycle, long long adm)
 }
 
 /* The last copy done is the one whose queue release comes last */
-static void note_done(struct mpacket *packet, int port)
+static void note_done(struct mpacket *packet, int port, long long released)
 {
+  packet->copies[port].released_cycle = released;
   packet->last_qid = packet->copies[port].qid;
+  packet->last_release = released;
   if (packet->done == packet->admitted) {
     packet->done_order = mc.done_packets++;
     if (packet->shared_owed) {
@@ -431,10 +435,13 @@ static void note_done(struct mpacket *packet, int port)
   }
 }
 
-/* A shared release that no done packet explains. A discard of its queue was
-   then taken as that of an older alike copy still leaving, while it was the
-   last copy of a younger packet that the flush took. The discard is handed
-   to the younger copy, and the older one waits to leave again. */
+/* A shared release that no done packet explains. A discard was then taken
+   as that of an older alike copy still leaving, while the flush took the
+   one copy left of a younger packet. That copy was the last one done when
+   it is in the release's queue. Otherwise the discard came before the
+   younger packet's last queue release, which named the release's queue.
+   The discard is handed to the younger copy, and the older one waits to
+   leave again. */
 static int hand_discard_over(int qid, int iport, int prio, int cells, int headroom)
 {
   int index, older, member;
@@ -450,8 +457,9 @@ static int hand_discard_over(int qid, int iport, int prio, int cells, int headro
     for (member = 0; member < PORTS; member++)
       if (packet->copies[member].admitted && !packet->copies[member].released)
         copy = &packet->copies[member];
-    if (copy == NULL || copy->qid != qid || copy->received ||
-        !gm_cmds_flushable(qid, packet->sent_cycle))
+    if (copy == NULL || copy->received || !gm_cmds_flushable(copy->qid, packet->sent_cycle))
+      continue;
+    if (copy->qid != qid && (packet->done == 0 || packet->last_qid != qid))
       continue;
     for (older = mc.first_open; older < index; older++) {
       struct mpacket *other = &mc.packets[older];
@@ -463,20 +471,26 @@ static int hand_discard_over(int qid, int iport, int prio, int cells, int headro
       for (member = 0; member < PORTS; member++) {
         struct copy *taken = &other->copies[member];
 
-        if (!taken->admitted || !taken->flushed || taken->received || taken->qid != qid)
+        if (!taken->admitted || !taken->flushed || taken->received || taken->qid != copy->qid)
+          continue;
+        if (copy->qid != qid && taken->released_cycle >= packet->last_release)
           continue;
         taken->flushed = 0;
         taken->released = 0;
         other->done--;
         other->uncertain = 1;
-        fifo_insert(qid, older * PORTS + member);
+        fifo_insert(copy->qid, older * PORTS + member);
         copy->released = 1;
         copy->flushed = 1;
+        copy->released_cycle = taken->released_cycle;
         packet->done++;
         packet->uncertain = 1;
-        packet->last_qid = qid;
+        if (copy->qid == qid) {
+          packet->last_qid = qid;
+          packet->last_release = copy->released_cycle;
+        }
         packet->done_order = mc.done_packets++;
-        fifo_remove(qid, copy);
+        fifo_remove(copy->qid, copy);
         mc.discards_handed++;
         return 1;
       }
@@ -688,7 +702,7 @@ static int egress_release(long long cycle, struct mpacket *packet, struct copy *
   packet->done++;
   mc.egress_releases++;
   gmc_give(cycle, qid, iport, prio, cells, headroom, 1, 0);
-  note_done(packet, (int)(copy - packet->copies));
+  note_done(packet, (int)(copy - packet->copies), cycle);
   return 0;
 }
 
@@ -751,7 +765,7 @@ int gm_mcast_rel(long long cycle, int rel)
       packet->done++;
       gmc_give(cycle, qid, iport, prio, cells, headroom, 1, shared);
       note_flushed(cycle, packet, port);
-      note_done(packet, port);
+      note_done(packet, port, cycle);
       if (shared)
         packet->shared_released = 1;
       return 0;
@@ -844,7 +858,7 @@ static int hand_release_on(long long cycle, struct mpacket *packet, struct copy 
       younger->released = 1;
       other->done++;
       note_flushed(cycle, other, port);
-      note_done(other, port);
+      note_done(other, port, copy->released_cycle);
       return 1;
     }
   }
