@@ -20,9 +20,11 @@ test`` reports them with their reason and ``make ci`` counts them apart.
   copy to the one copy left of a younger packet. That copy is in the
   release's queue, or the discard came before the younger packet's last
   queue release and that release named the queue. When a departure is
-  handed to another copy, the queue-order marks of the first guess are not
-  undone, so a false order error is possible in principle. None was seen in
-  ``top_mcast_cmds_any``, which passes.
+  handed to another copy, the older copies that the first guess marked as
+  overtaken on the port are cleared again, but those it took as discarded
+  ahead of it stay so, and a false order error is still possible in
+  principle. None was seen in ``top_mcast_cmds_any`` or
+  ``top_mcast_cmds_any_seed2``, which pass.
 * The model does not check the 2-cycle lag of unicast releases, which it
   matches by their counts alone. A copy of the design that delayed every
   egress release by one cycle still passed ``top_smoke``, while

@@ -28,7 +28,7 @@ struct copy {
   int received;
   int skipped;
   int flushed;
-  unsigned overtaken_ports;
+  int overtaken[PORTS];
   long long decided;
   int left_port;
   int awaiting;
@@ -590,7 +590,7 @@ static void leave_queue(long long cycle, const struct mpacket *packet, const str
     long long older_sent = mc.packets[entry / PORTS].sent_cycle;
 
     if (gm_cmds_may_overtake(copy->qid, older_sent, packet->sent_cycle, port)) {
-      waiting->overtaken_ports |= 1u << port;
+      waiting->overtaken[port]++;
       fifo->entries[kept++] = entry;
       continue;
     }
@@ -605,6 +605,24 @@ static void leave_queue(long long cycle, const struct mpacket *packet, const str
 }
 
 static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy);
+
+/* A departure handed to another copy takes back the marks it left on the
+   older copies of the first guess's queue */
+static void forget_overtakes(const struct mpacket *packet, const struct copy *left)
+{
+  struct queue_fifo *fifo = &mc.fifos[left->qid & 0xFFF];
+  int position = fifo_position(left), older;
+
+  for (older = 0; older < position; older++) {
+    int entry = fifo->entries[older];
+    struct copy *waiting = entry_copy(entry);
+
+    if (waiting->overtaken[left->left_port] > 0 &&
+        gm_cmds_may_overtake(left->qid, mc.packets[entry / PORTS].sent_cycle, packet->sent_cycle,
+                             left->left_port))
+      waiting->overtaken[left->left_port]--;
+  }
+}
 
 /* The copy whose egress release is due in the cycle, if any. A copy whose
    release did not come exactly EGRESS_RELEASE_LAG cycles after its last
@@ -675,8 +693,10 @@ static int egress_release(long long cycle, struct mpacket *packet, struct copy *
   }
   if (copy != left) {
     left->received = 0;
-    if (!left->flushed)
+    if (!left->flushed) {
       fifo_insert(left->qid, (int)(packet - mc.packets) * PORTS + (int)(left - packet->copies));
+      forget_overtakes(packet, left);
+    }
     copy->received = 1;
     copy->left_port = left->left_port;
     copy->left_cycle = left->left_cycle;
@@ -804,7 +824,7 @@ static int departure_errors(const struct mpacket *packet, const struct copy *cop
 {
   const struct queue_fifo *fifo = &mc.fifos[copy->qid & 0xFFF];
   int position = fifo_position(copy), older;
-  int errors = copy->skipped + (copy->overtaken_ports >> port & 1);
+  int errors = copy->skipped + (copy->overtaken[port] != 0);
 
   for (older = 0; older < position; older++) {
     long long older_sent = mc.packets[fifo->entries[older] / PORTS].sent_cycle;
@@ -918,7 +938,7 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
               seq, port, copy->qid);
   gm_stats_sent(cycle, copy->qid, packet->length);
 
-  if (copy->overtaken_ports >> port & 1)
+  if (copy->overtaken[port] != 0)
     gmc_error(cycle, "copy of multicast seq %d left by port %d after a younger copy of queue %d on "
               "that port", seq, port, copy->qid);
 
