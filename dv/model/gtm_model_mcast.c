@@ -28,11 +28,12 @@ struct copy {
   int received;
   int skipped;
   int flushed;
-  unsigned overtaken_ports;
+  int overtaken[PORTS];
   long long decided;
   int left_port;
   int awaiting;
   long long left_cycle;
+  long long released_cycle;
 };
 
 struct mpacket {
@@ -56,6 +57,7 @@ struct mpacket {
   int done;
   int shared_released;
   int last_qid;
+  long long last_release;
   int uncertain;
   int shared_owed;
   long long done_order;
@@ -419,9 +421,11 @@ int gm_mcast_adm(long long cycle, long long adm)
 }
 
 /* The last copy done is the one whose queue release comes last */
-static void note_done(struct mpacket *packet, int port)
+static void note_done(struct mpacket *packet, int port, long long released)
 {
+  packet->copies[port].released_cycle = released;
   packet->last_qid = packet->copies[port].qid;
+  packet->last_release = released;
   if (packet->done == packet->admitted) {
     packet->done_order = mc.done_packets++;
     if (packet->shared_owed) {
@@ -431,10 +435,13 @@ static void note_done(struct mpacket *packet, int port)
   }
 }
 
-/* A shared release that no done packet explains. A discard of its queue was
-   then taken as that of an older alike copy still leaving, while it was the
-   last copy of a younger packet that the flush took. The discard is handed
-   to the younger copy, and the older one waits to leave again. */
+/* A shared release that no done packet explains. A discard was then taken
+   as that of an older alike copy still leaving, while the flush took the
+   one copy left of a younger packet. That copy was the last one done when
+   it is in the release's queue. Otherwise the discard came before the
+   younger packet's last queue release, which named the release's queue.
+   The discard is handed to the younger copy, and the older one waits to
+   leave again. */
 static int hand_discard_over(int qid, int iport, int prio, int cells, int headroom)
 {
   int index, older, member;
@@ -450,8 +457,9 @@ static int hand_discard_over(int qid, int iport, int prio, int cells, int headro
     for (member = 0; member < PORTS; member++)
       if (packet->copies[member].admitted && !packet->copies[member].released)
         copy = &packet->copies[member];
-    if (copy == NULL || copy->qid != qid || copy->received ||
-        !gm_cmds_flushable(qid, packet->sent_cycle))
+    if (copy == NULL || copy->received || !gm_cmds_flushable(copy->qid, packet->sent_cycle))
+      continue;
+    if (copy->qid != qid && (packet->done == 0 || packet->last_qid != qid))
       continue;
     for (older = mc.first_open; older < index; older++) {
       struct mpacket *other = &mc.packets[older];
@@ -463,20 +471,26 @@ static int hand_discard_over(int qid, int iport, int prio, int cells, int headro
       for (member = 0; member < PORTS; member++) {
         struct copy *taken = &other->copies[member];
 
-        if (!taken->admitted || !taken->flushed || taken->received || taken->qid != qid)
+        if (!taken->admitted || !taken->flushed || taken->received || taken->qid != copy->qid)
+          continue;
+        if (copy->qid != qid && taken->released_cycle >= packet->last_release)
           continue;
         taken->flushed = 0;
         taken->released = 0;
         other->done--;
         other->uncertain = 1;
-        fifo_insert(qid, older * PORTS + member);
+        fifo_insert(copy->qid, older * PORTS + member);
         copy->released = 1;
         copy->flushed = 1;
+        copy->released_cycle = taken->released_cycle;
         packet->done++;
         packet->uncertain = 1;
-        packet->last_qid = qid;
+        if (copy->qid == qid) {
+          packet->last_qid = qid;
+          packet->last_release = copy->released_cycle;
+        }
         packet->done_order = mc.done_packets++;
-        fifo_remove(qid, copy);
+        fifo_remove(copy->qid, copy);
         mc.discards_handed++;
         return 1;
       }
@@ -576,7 +590,7 @@ static void leave_queue(long long cycle, const struct mpacket *packet, const str
     long long older_sent = mc.packets[entry / PORTS].sent_cycle;
 
     if (gm_cmds_may_overtake(copy->qid, older_sent, packet->sent_cycle, port)) {
-      waiting->overtaken_ports |= 1u << port;
+      waiting->overtaken[port]++;
       fifo->entries[kept++] = entry;
       continue;
     }
@@ -591,6 +605,24 @@ static void leave_queue(long long cycle, const struct mpacket *packet, const str
 }
 
 static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy);
+
+/* A departure handed to another copy takes back the marks it left on the
+   older copies of the first guess's queue */
+static void forget_overtakes(const struct mpacket *packet, const struct copy *left)
+{
+  struct queue_fifo *fifo = &mc.fifos[left->qid & 0xFFF];
+  int position = fifo_position(left), older;
+
+  for (older = 0; older < position; older++) {
+    int entry = fifo->entries[older];
+    struct copy *waiting = entry_copy(entry);
+
+    if (waiting->overtaken[left->left_port] > 0 &&
+        gm_cmds_may_overtake(left->qid, mc.packets[entry / PORTS].sent_cycle, packet->sent_cycle,
+                             left->left_port))
+      waiting->overtaken[left->left_port]--;
+  }
+}
 
 /* The copy whose egress release is due in the cycle, if any. A copy whose
    release did not come exactly EGRESS_RELEASE_LAG cycles after its last
@@ -661,8 +693,10 @@ static int egress_release(long long cycle, struct mpacket *packet, struct copy *
   }
   if (copy != left) {
     left->received = 0;
-    if (!left->flushed)
+    if (!left->flushed) {
       fifo_insert(left->qid, (int)(packet - mc.packets) * PORTS + (int)(left - packet->copies));
+      forget_overtakes(packet, left);
+    }
     copy->received = 1;
     copy->left_port = left->left_port;
     copy->left_cycle = left->left_cycle;
@@ -688,7 +722,7 @@ static int egress_release(long long cycle, struct mpacket *packet, struct copy *
   packet->done++;
   mc.egress_releases++;
   gmc_give(cycle, qid, iport, prio, cells, headroom, 1, 0);
-  note_done(packet, (int)(copy - packet->copies));
+  note_done(packet, (int)(copy - packet->copies), cycle);
   return 0;
 }
 
@@ -751,7 +785,7 @@ int gm_mcast_rel(long long cycle, int rel)
       packet->done++;
       gmc_give(cycle, qid, iport, prio, cells, headroom, 1, shared);
       note_flushed(cycle, packet, port);
-      note_done(packet, port);
+      note_done(packet, port, cycle);
       if (shared)
         packet->shared_released = 1;
       return 0;
@@ -790,7 +824,7 @@ static int departure_errors(const struct mpacket *packet, const struct copy *cop
 {
   const struct queue_fifo *fifo = &mc.fifos[copy->qid & 0xFFF];
   int position = fifo_position(copy), older;
-  int errors = copy->skipped + (copy->overtaken_ports >> port & 1);
+  int errors = copy->skipped + (copy->overtaken[port] != 0);
 
   for (older = 0; older < position; older++) {
     long long older_sent = mc.packets[fifo->entries[older] / PORTS].sent_cycle;
@@ -844,7 +878,7 @@ static int hand_release_on(long long cycle, struct mpacket *packet, struct copy 
       younger->released = 1;
       other->done++;
       note_flushed(cycle, other, port);
-      note_done(other, port);
+      note_done(other, port, copy->released_cycle);
       return 1;
     }
   }
@@ -904,7 +938,7 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
               seq, port, copy->qid);
   gm_stats_sent(cycle, copy->qid, packet->length);
 
-  if (copy->overtaken_ports >> port & 1)
+  if (copy->overtaken[port] != 0)
     gmc_error(cycle, "copy of multicast seq %d left by port %d after a younger copy of queue %d on "
               "that port", seq, port, copy->qid);
 
