@@ -11,6 +11,18 @@ Failing tests
 These tests stay registered in ``dv/tests.mk`` as known failures, so ``make
 test`` reports them with their reason and ``make ci`` counts them apart.
 
+* ``top_flush_full`` and ``top_shape_port`` (Verilator) fail on the check
+  that every queue holding packets is in a class list, in flight or in the
+  wheel (``a_queue_with_packets_scheduled``, which fails a queue found
+  outside all three at two visits a walk of 4,096 cycles apart). Queues 114
+  and 146 are the first such queues, each holding one packet, and with the
+  check let run on, nine queues of ``top_flush_full`` and one of
+  ``top_shape_port`` are found so, every packet still leaves and both tests
+  pass their own checks. The cause is not traced. The likely one is an
+  activation held at the single append port behind rotations, which
+  ``top_shape_meet`` measured at 1,355 cycles, so the first pop after an
+  activation is not bounded as Queues and scheduling states while every
+  class rotates at each pop.
 * The reference model tells apart multicast copies alike in ingress port,
   priority, cells and headroom bit by the queue release that follows each
   last beat by exactly 2 cycles (Gunma-TM interface, Releases), and reports
