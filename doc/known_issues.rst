@@ -16,8 +16,9 @@ test`` reports them with their reason and ``make ci`` counts them apart.
   wheel (``a_queue_with_packets_scheduled``, which fails a queue found
   outside all three at two visits a walk of 4,096 cycles apart). Queues 114
   and 146 are the first such queues, each holding one packet, and with the
-  check let run on, nine queues of ``top_flush_full`` and one of
-  ``top_shape_port`` are found so, every packet still leaves and both tests
+  check let run on (their Verilator model run by hand with
+  ``+verilator+error+limit+100000``), nine queues of ``top_flush_full`` and
+  one of ``top_shape_port`` are found so, every packet still leaves and both tests
   pass their own checks. The cause is not traced. The likely one is an
   activation held at the single append port behind rotations, which
   ``top_shape_meet`` measured at 1,355 cycles, so the first pop after an
