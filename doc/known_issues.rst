@@ -329,9 +329,13 @@ CI
 --
 
 * ``bash .ci/run`` misses its time targets (30 minutes on 8 cores, 90 with
-  ``CI_JOBS=2`` on two cores). A run on a clean clone with an empty ``HOME``
-  on 8 cores, beside one synthesis run, took 64.5 minutes (469 minutes of one
-  core). The two-core run was not measured, and the processor time of one
-  top-level build (2,233 to 2,361 s) puts it well over three hours, beyond
-  the 120-minute limit of CI. The breakdown is given in Verification, CI
-  time.
+  ``CI_JOBS=2`` on two cores). A run on a clean clone with an empty
+  ``HOME`` on 8 cores, beside a few simulator runs of one other build, took
+  51.9 minutes and 328 minutes of one core. By kind: simulator runs with
+  their compiles 76.9, top-level Verilator builds 27.0, unit builds 26.9,
+  coverage runs 22.9, Verilator test runs 21.4, coverage builds 17.9,
+  proofs 17.3, lint and elaboration 1.1, and about 116 in the mutant rows,
+  which write no time of their own. The two-core run was not measured. Its
+  processor time alone puts it at 164 minutes or more, beyond the
+  120-minute limit of CI, so a machine of two cores cannot land a change
+  until the mutant rows and the simulator runs cost less.
