@@ -3,8 +3,9 @@
 // simulation and, when the synthesis flow defines GTM_MACROS, are tiled in
 // depth and width onto the PDK's register file macros of the shape that wastes
 // least. An entry of at most half a macro word shares the word with others and
-// is written under the macro's write mask. The read data is valid only in the
-// cycle after a read.
+// is written under the macro's write mask. An entry that fills macro words
+// badly is split into two columns, each tiled and packed on its own. The read
+// data is valid only in the cycle after a read.
 module gtm_ram_1r1w #(
     parameter  int DEPTH  = 256,
     parameter  int WIDTH  = 32,
@@ -53,40 +54,71 @@ module gtm_ram_1r1w #(
   // large tiles beat many small ones of the same density.
   localparam int MACRO_HALO = 2000;
 
-  // Entries per macro word, a power of two so that the slot is the low
-  // address bits
-  function automatic int macro_pack(int index);
+  // Entries of the given width per macro word, a power of two so that the
+  // slot is the low address bits
+  function automatic int macro_pack(int index, int width);
     int pack = 1;
-    while (pack * 2 * WIDTH <= macro_field(index, MACRO_WIDTH) && pack * 2 <= DEPTH) begin
+    while (pack * 2 * width <= macro_field(index, MACRO_WIDTH) && pack * 2 <= DEPTH) begin
       pack = pack * 2;
     end
     return pack;
   endfunction
 
-  // Tile shape of least placed area, fewer tiles on a tie
-  function automatic int best_macro();
-    longint best_area = 0;
-    int best_tiles = 0;
+  function automatic int column_tiles(int index, int width);
+    int pack;
+    int rows;
+    int cols;
+    pack = macro_pack(index, width);
+    rows = ((DEPTH + pack - 1) / pack + macro_field(index, MACRO_DEPTH) - 1) /
+        macro_field(index, MACRO_DEPTH);
+    cols = (width * pack + macro_field(index, MACRO_WIDTH) - 1) / macro_field(index, MACRO_WIDTH);
+    return rows * cols;
+  endfunction
+
+  function automatic longint column_area(int index, int width);
+    int outline_x;
+    int outline_y;
+    outline_x = macro_field(index, MACRO_SIZE_X) + 2 * MACRO_HALO;
+    outline_y = macro_field(index, MACRO_SIZE_Y) + 2 * MACRO_HALO;
+    return longint'(column_tiles(index, width)) * longint'(outline_x) * longint'(outline_y);
+  endfunction
+
+  // Tile shape of least placed area for a column, fewer tiles on a tie
+  function automatic int best_macro(int width);
     int best = 0;
-    for (int index = 0; index < NUM_MACROS; index++) begin
-      int     tile_depth;
-      int     tile_width;
-      int     rows;
-      int     cols;
-      int     outline_x;
-      int     outline_y;
-      longint area;
-      tile_depth = macro_field(index, MACRO_DEPTH);
-      tile_width = macro_field(index, MACRO_WIDTH);
-      rows = ((DEPTH + macro_pack(index) - 1) / macro_pack(index) + tile_depth - 1) / tile_depth;
-      cols = (WIDTH * macro_pack(index) + tile_width - 1) / tile_width;
-      outline_x = macro_field(index, MACRO_SIZE_X) + 2 * MACRO_HALO;
-      outline_y = macro_field(index, MACRO_SIZE_Y) + 2 * MACRO_HALO;
-      area = longint'(rows * cols) * longint'(outline_x) * longint'(outline_y);
-      if (index == 0 || area < best_area || (area == best_area && rows * cols < best_tiles)) begin
-        best_area = area;
-        best_tiles = rows * cols;
+    for (int index = 1; index < NUM_MACROS; index++) begin
+      longint area = column_area(index, width);
+      longint best_area = column_area(best, width);
+      if (area < best_area ||
+          (area == best_area && column_tiles(index, width) < column_tiles(best, width))) begin
         best = index;
+      end
+    end
+    return best;
+  endfunction
+
+  // Width of the low column. An entry may be split into a low column of 1 to
+  // 32 bits or of whole 64-bit words and a high column of the rest, when the
+  // two columns on their own best shapes take less area than one.
+  function automatic int low_width();
+    int     best = WIDTH;
+    longint best_area = column_area(best_macro(WIDTH), WIDTH);
+    int     best_tiles = column_tiles(best_macro(WIDTH), WIDTH);
+    for (int step = 0; step <= 6; step++) begin
+      int     low;
+      int     high;
+      longint area;
+      int     tiles;
+      low = step < 6 ? 1 << step : WIDTH / 64 * 64;
+      high = WIDTH - low;
+      if (low > 0 && high > 0) begin
+        area = column_area(best_macro(low), low) + column_area(best_macro(high), high);
+        tiles = column_tiles(best_macro(low), low) + column_tiles(best_macro(high), high);
+        if (area < best_area || (area == best_area && tiles < best_tiles)) begin
+          best = low;
+          best_area = area;
+          best_tiles = tiles;
+        end
       end
     end
     return best;
@@ -97,165 +129,177 @@ module gtm_ram_1r1w #(
   end
 
   if (USE_MACROS) begin : g_macro
-    localparam int MACRO = best_macro();
-    localparam int TILE_DEPTH = macro_field(MACRO, MACRO_DEPTH);
-    localparam int TILE_WIDTH = macro_field(MACRO, MACRO_WIDTH);
-    localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int PACK = macro_pack(MACRO);
-    localparam int SLOT_W = PACK > 1 ? $clog2(PACK) : 1;
-    localparam int WORD_W = WIDTH * PACK;
-    localparam int WORDS = (DEPTH + PACK - 1) / PACK;
-    localparam int WORD_ADDR_W = ADDR_W - (PACK > 1 ? SLOT_W : 0);
-    localparam int ROWS = (WORDS + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int COLS = (WORD_W + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
-    localparam int WIDE_W = COLS * TILE_WIDTH;
+    localparam int LOW_W = low_width();
+    localparam int NUM_COLUMNS = LOW_W < WIDTH ? 2 : 1;
 
-    logic [WORD_ADDR_W-1:0] word_raddr;
-    logic [WORD_ADDR_W-1:0] word_waddr;
-    logic [SLOT_W-1:0] read_slot;
-    logic [SLOT_W-1:0] write_slot;
-    logic [SLOT_W-1:0] read_slot_r;
-    logic [TILE_ADDR_W-1:0] tile_raddr;
-    logic [TILE_ADDR_W-1:0] tile_waddr;
-    logic [ROW_W-1:0] read_row;
-    logic [ROW_W-1:0] write_row;
-    logic [ROW_W-1:0] read_row_r;
-    logic [WIDE_W-1:0] wdata_wide;
-    logic [WIDE_W-1:0] wmask_wide;
-    logic [WIDE_W-1:0] rdata_wide[2**ROW_W];
+    for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_column
+      localparam int OFFSET = column == 0 ? 0 : LOW_W;
+      localparam int COLUMN_W = column == 0 ? LOW_W : WIDTH - LOW_W;
+      localparam int MACRO = best_macro(COLUMN_W);
+      localparam int TILE_DEPTH = macro_field(MACRO, MACRO_DEPTH);
+      localparam int TILE_WIDTH = macro_field(MACRO, MACRO_WIDTH);
+      localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+      localparam int PACK = macro_pack(MACRO, COLUMN_W);
+      localparam int SLOT_W = PACK > 1 ? $clog2(PACK) : 1;
+      localparam int WORD_W = COLUMN_W * PACK;
+      localparam int WORDS = (DEPTH + PACK - 1) / PACK;
+      localparam int WORD_ADDR_W = ADDR_W - (PACK > 1 ? SLOT_W : 0);
+      localparam int ROWS = (WORDS + TILE_DEPTH - 1) / TILE_DEPTH;
+      localparam int COLS = (WORD_W + TILE_WIDTH - 1) / TILE_WIDTH;
+      localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+      localparam int WIDE_W = COLS * TILE_WIDTH;
 
-    // Address split into word and slot
-    if (PACK > 1) begin : g_packed
-      assign word_raddr = i_raddr[ADDR_W-1:SLOT_W];
-      assign word_waddr = i_waddr[ADDR_W-1:SLOT_W];
-      assign read_slot  = i_raddr[SLOT_W-1:0];
-      assign write_slot = i_waddr[SLOT_W-1:0];
-    end else begin : g_unpacked
-      assign word_raddr = i_raddr;
-      assign word_waddr = i_waddr;
-      assign read_slot  = '0;
-      assign write_slot = '0;
-    end
+      logic [COLUMN_W-1:0] column_wdata;
+      logic [COLUMN_W-1:0] column_rdata;
+      logic [WORD_ADDR_W-1:0] word_raddr;
+      logic [WORD_ADDR_W-1:0] word_waddr;
+      logic [SLOT_W-1:0] read_slot;
+      logic [SLOT_W-1:0] write_slot;
+      logic [SLOT_W-1:0] read_slot_r;
+      logic [TILE_ADDR_W-1:0] tile_raddr;
+      logic [TILE_ADDR_W-1:0] tile_waddr;
+      logic [ROW_W-1:0] read_row;
+      logic [ROW_W-1:0] write_row;
+      logic [ROW_W-1:0] read_row_r;
+      logic [WIDE_W-1:0] wdata_wide;
+      logic [WIDE_W-1:0] wmask_wide;
+      logic [WIDE_W-1:0] rdata_wide[2**ROW_W];
 
-    // Word address split into tile row and tile address
-    if (ROWS > 1) begin : g_rows
-      assign tile_raddr = word_raddr[TILE_ADDR_W-1:0];
-      assign tile_waddr = word_waddr[TILE_ADDR_W-1:0];
-      assign read_row   = word_raddr[WORD_ADDR_W-1:TILE_ADDR_W];
-      assign write_row  = word_waddr[WORD_ADDR_W-1:TILE_ADDR_W];
-    end else begin : g_one_row
-      assign tile_raddr = TILE_ADDR_W'(word_raddr);
-      assign tile_waddr = TILE_ADDR_W'(word_waddr);
-      assign read_row   = '0;
-      assign write_row  = '0;
-    end
+      assign column_wdata = i_wdata[OFFSET+:COLUMN_W];
+      assign o_rdata[OFFSET+:COLUMN_W] = column_rdata;
 
-    // The write data goes to every slot and the mask picks one
-    always_comb begin
-      wdata_wide = '0;
-      wmask_wide = '0;
-      for (int slot = 0; slot < PACK; slot++) begin
-        wdata_wide[slot*WIDTH+:WIDTH] = i_wdata;
-        wmask_wide[slot*WIDTH+:WIDTH] = {WIDTH{write_slot == SLOT_W'(slot)}};
+      // Address split into word and slot
+      if (PACK > 1) begin : g_packed
+        assign word_raddr = i_raddr[ADDR_W-1:SLOT_W];
+        assign word_waddr = i_waddr[ADDR_W-1:SLOT_W];
+        assign read_slot  = i_raddr[SLOT_W-1:0];
+        assign write_slot = i_waddr[SLOT_W-1:0];
+      end else begin : g_unpacked
+        assign word_raddr = i_raddr;
+        assign word_waddr = i_waddr;
+        assign read_slot  = '0;
+        assign write_slot = '0;
       end
-    end
 
-    // Tiles
-    for (genvar tile_row = 0; tile_row < 2 ** ROW_W; tile_row++) begin : g_row
-      localparam logic [ROW_W-1:0] ROW_INDEX = ROW_W'(tile_row);
+      // Word address split into tile row and tile address
+      if (ROWS > 1) begin : g_rows
+        assign tile_raddr = word_raddr[TILE_ADDR_W-1:0];
+        assign tile_waddr = word_waddr[TILE_ADDR_W-1:0];
+        assign read_row   = word_raddr[WORD_ADDR_W-1:TILE_ADDR_W];
+        assign write_row  = word_waddr[WORD_ADDR_W-1:TILE_ADDR_W];
+      end else begin : g_one_row
+        assign tile_raddr = TILE_ADDR_W'(word_raddr);
+        assign tile_waddr = TILE_ADDR_W'(word_waddr);
+        assign read_row   = '0;
+        assign write_row  = '0;
+      end
 
-      if (tile_row >= ROWS) begin : g_absent
-        assign rdata_wide[tile_row] = '0;
-      end else begin : g_present
-        logic row_re;
-        logic row_we;
-
-        assign row_re = i_re && read_row == ROW_INDEX;
-        assign row_we = i_we && write_row == ROW_INDEX;
-
-        for (genvar col = 0; col < COLS; col++) begin : g_col
-          logic [TILE_WIDTH-1:0] tile_wdata;
-          logic [TILE_WIDTH-1:0] tile_wmask;
-          logic [TILE_WIDTH-1:0] tile_rdata;
-
-          assign tile_wdata = wdata_wide[col*TILE_WIDTH+:TILE_WIDTH];
-          assign tile_wmask = wmask_wide[col*TILE_WIDTH+:TILE_WIDTH];
-          assign rdata_wide[tile_row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
-
-          case (MACRO)
-            0: begin : g_128x64
-              fakeregfile_128x64 u_macro (
-                  .rclk     (i_clk),
-                  .wclk     (i_clk),
-                  .ren_in   (row_re),
-                  .raddr_in (tile_raddr),
-                  .rdata_out(tile_rdata),
-                  .wen_in   (row_we),
-                  .waddr_in (tile_waddr),
-                  .wdata_in (tile_wdata),
-                  .wmask_in (tile_wmask)
-              );
-            end
-            1: begin : g_64x64
-              fakeregfile_64x64 u_macro (
-                  .rclk     (i_clk),
-                  .wclk     (i_clk),
-                  .ren_in   (row_re),
-                  .raddr_in (tile_raddr),
-                  .rdata_out(tile_rdata),
-                  .wen_in   (row_we),
-                  .waddr_in (tile_waddr),
-                  .wdata_in (tile_wdata),
-                  .wmask_in (tile_wmask)
-              );
-            end
-            2: begin : g_32x46
-              fakeregfile_32x46 u_macro (
-                  .rclk     (i_clk),
-                  .wclk     (i_clk),
-                  .ren_in   (row_re),
-                  .raddr_in (tile_raddr),
-                  .rdata_out(tile_rdata),
-                  .wen_in   (row_we),
-                  .waddr_in (tile_waddr),
-                  .wdata_in (tile_wdata),
-                  .wmask_in (tile_wmask)
-              );
-            end
-          endcase
+      // The write data goes to every slot and the mask picks one
+      always_comb begin
+        wdata_wide = '0;
+        wmask_wide = '0;
+        for (int slot = 0; slot < PACK; slot++) begin
+          wdata_wide[slot*COLUMN_W+:COLUMN_W] = column_wdata;
+          wmask_wide[slot*COLUMN_W+:COLUMN_W] = {COLUMN_W{write_slot == SLOT_W'(slot)}};
         end
       end
-    end
 
-    // Read row and slot, registered with the read
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        read_row_r  <= read_row;
-        read_slot_r <= read_slot;
+      // Tiles
+      for (genvar tile_row = 0; tile_row < 2 ** ROW_W; tile_row++) begin : g_row
+        localparam logic [ROW_W-1:0] ROW_INDEX = ROW_W'(tile_row);
+
+        if (tile_row >= ROWS) begin : g_absent
+          assign rdata_wide[tile_row] = '0;
+        end else begin : g_present
+          logic row_re;
+          logic row_we;
+
+          assign row_re = i_re && read_row == ROW_INDEX;
+          assign row_we = i_we && write_row == ROW_INDEX;
+
+          for (genvar col = 0; col < COLS; col++) begin : g_col
+            logic [TILE_WIDTH-1:0] tile_wdata;
+            logic [TILE_WIDTH-1:0] tile_wmask;
+            logic [TILE_WIDTH-1:0] tile_rdata;
+
+            assign tile_wdata = wdata_wide[col*TILE_WIDTH+:TILE_WIDTH];
+            assign tile_wmask = wmask_wide[col*TILE_WIDTH+:TILE_WIDTH];
+            assign rdata_wide[tile_row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
+
+            case (MACRO)
+              0: begin : g_128x64
+                fakeregfile_128x64 u_macro (
+                    .rclk     (i_clk),
+                    .wclk     (i_clk),
+                    .ren_in   (row_re),
+                    .raddr_in (tile_raddr),
+                    .rdata_out(tile_rdata),
+                    .wen_in   (row_we),
+                    .waddr_in (tile_waddr),
+                    .wdata_in (tile_wdata),
+                    .wmask_in (tile_wmask)
+                );
+              end
+              1: begin : g_64x64
+                fakeregfile_64x64 u_macro (
+                    .rclk     (i_clk),
+                    .wclk     (i_clk),
+                    .ren_in   (row_re),
+                    .raddr_in (tile_raddr),
+                    .rdata_out(tile_rdata),
+                    .wen_in   (row_we),
+                    .waddr_in (tile_waddr),
+                    .wdata_in (tile_wdata),
+                    .wmask_in (tile_wmask)
+                );
+              end
+              2: begin : g_32x46
+                fakeregfile_32x46 u_macro (
+                    .rclk     (i_clk),
+                    .wclk     (i_clk),
+                    .ren_in   (row_re),
+                    .raddr_in (tile_raddr),
+                    .rdata_out(tile_rdata),
+                    .wen_in   (row_we),
+                    .waddr_in (tile_waddr),
+                    .wdata_in (tile_wdata),
+                    .wmask_in (tile_wmask)
+                );
+              end
+            endcase
+          end
+        end
       end
-    end
 
-    logic [WIDE_W-1:0] rdata_row;
+      // Read row and slot, registered with the read
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          read_row_r  <= read_row;
+          read_slot_r <= read_slot;
+        end
+      end
 
-    assign rdata_row = rdata_wide[read_row_r];
+      logic [WIDE_W-1:0] rdata_row;
 
-    if (PACK > 1) begin : g_read_slot
-      logic [PACK-1:0][WIDTH-1:0] rdata_slots;
+      assign rdata_row = rdata_wide[read_row_r];
 
-      assign rdata_slots = rdata_row[WORD_W-1:0];
-      assign o_rdata = rdata_slots[read_slot_r];
-    end else begin : g_read_word
-      logic unused_slot;
+      if (PACK > 1) begin : g_read_slot
+        logic [PACK-1:0][COLUMN_W-1:0] rdata_slots;
 
-      assign o_rdata = rdata_row[WIDTH-1:0];
-      assign unused_slot = read_slot_r;
-    end
+        assign rdata_slots  = rdata_row[WORD_W-1:0];
+        assign column_rdata = rdata_slots[read_slot_r];
+      end else begin : g_read_word
+        logic unused_slot;
 
-    if (WIDE_W > WORD_W) begin : g_pad
-      logic [WIDE_W-WORD_W-1:0] unused_rdata;
+        assign column_rdata = rdata_row[COLUMN_W-1:0];
+        assign unused_slot  = read_slot_r;
+      end
 
-      assign unused_rdata = rdata_row[WIDE_W-1:WORD_W];
+      if (WIDE_W > WORD_W) begin : g_pad
+        logic [WIDE_W-WORD_W-1:0] unused_rdata;
+
+        assign unused_rdata = rdata_row[WIDE_W-1:WORD_W];
+      end
     end
 
   end else begin : g_array

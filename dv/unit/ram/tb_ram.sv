@@ -2,7 +2,7 @@
 // with and without GTM_MACROS to compare the tiled and the behavioural builds.
 module tb_ram;
 
-  localparam int CYCLES = 30000;
+  localparam int CYCLES = 50000;
   localparam int MIN_CHECKS = 1000;
   localparam int MIN_COLLISIONS = 100;
 
@@ -12,11 +12,32 @@ module tb_ram;
   localparam int SP_WIDTH[NUM_SP] = '{256, 12, 256, 70, 34, 21, 25, 28, 512, 48};
   localparam int SP_MACRO[NUM_SP] = '{0, 1, 2, 3, 4, 5, 6, 7, 7, -1};
 
-  // One-read one-write shapes, likewise. The narrow ones share macro words.
-  localparam int NUM_RF = 7;
-  localparam int RF_DEPTH[NUM_RF] = '{4096, 200, 64, 32, 100, 16384, 1000};
-  localparam int RF_WIDTH[NUM_RF] = '{12, 100, 128, 200, 30, 14, 9};
-  localparam int RF_MACRO[NUM_RF] = '{0, 0, 1, 2, -1, 0, 0};
+  // One-read one-write shapes, likewise, with the width of the low column and
+  // the macro of the high column where the entry is split (-1: one column).
+  // The narrow ones share macro words. The last ones are the sizes of the
+  // pending dequeues, queue deficits, queue shaper settings and buckets and
+  // descriptors in the full and the reduced build.
+  localparam int NUM_RF = 17;
+  localparam int RF_DEPTH[NUM_RF] = '{
+      4096, 200, 64, 32, 100, 16384, 1000, 4096, 300,
+      1024, 4096, 4096, 4096, 16384, 512, 512, 2048
+  };
+  localparam int RF_WIDTH[NUM_RF] = '{
+      12, 100, 128, 200, 30, 14, 9, 5, 70,
+      65, 17, 86, 83, 46, 86, 83, 46
+  };
+  localparam int RF_MACRO[NUM_RF] = '{
+      0, 0, 1, 2, -1, 0, 2, 1, 1,
+      2, 1, 0, 0, 0, 0, 0, 0
+  };
+  localparam int RF_LOW_W[NUM_RF] = '{
+      4, 100, 128, 200, 30, 14, 1, 1, 8,
+      1, 1, 32, 32, 16, 32, 32, 16
+  };
+  localparam int RF_HIGH_MACRO[NUM_RF] = '{
+      0, -1, -1, -1, -1, -1, 0, 0, 0,
+      0, 0, 0, 0, 0, 0, 0, 0
+  };
 
   logic clk;
   int cycle;
@@ -179,6 +200,9 @@ module tb_ram;
     int                checks;
     int                collisions;
     int                neighbours;
+    int                back_to_back;
+    logic              wrote_r;
+    logic [ADDR_W-1:0] last_waddr_r;
     logic              traffic_failed;
     logic              macro_failed;
 
@@ -214,6 +238,9 @@ module tb_ram;
       traffic_failed = 1'b0;
       collisions = 0;
       neighbours = 0;
+      back_to_back = 0;
+      wrote_r = 1'b0;
+      last_waddr_r = '0;
     end
 
     always @(posedge clk) begin
@@ -238,6 +265,11 @@ module tb_ram;
       if (re && we && raddr == (waddr ^ ADDR_W'(1)) && cycle > DEPTH) begin
         neighbours <= neighbours + 1;
       end
+      if (re && wrote_r && raddr == last_waddr_r && cycle > DEPTH) begin
+        back_to_back <= back_to_back + 1;
+      end
+      wrote_r <= we;
+      last_waddr_r <= waddr;
 
       // Fill every word first, then random traffic with frequent collisions
       if (cycle < DEPTH) begin
@@ -246,7 +278,12 @@ module tb_ram;
         waddr <= ADDR_W'(cycle);
       end else begin
         logic [ADDR_W-1:0] address;
-        address = ADDR_W'($urandom_range(0, DEPTH - 1));
+        // Some writes go to the entry written or read in the cycle before
+        case ($urandom_range(0, 9))
+          0:       address = waddr;
+          1:       address = raddr;
+          default: address = ADDR_W'($urandom_range(0, DEPTH - 1));
+        endcase
         re <= $urandom_range(0, 9) < 7;
         we <= $urandom_range(0, 9) < 6;
         waddr <= address;
@@ -260,28 +297,52 @@ module tb_ram;
       wdata <= random_data();
 
       if (cycle == CYCLES) begin
-        $display("1r1w %0dx%0d (macro %0d): %0d reads checked, %0d collisions, %0d next to a write",
-                 DEPTH, WIDTH, RF_MACRO[shape], checks, collisions, neighbours);
-        assert (checks >= MIN_CHECKS && collisions >= MIN_COLLISIONS && neighbours >= MIN_COLLISIONS)
+        $display("1r1w %0dx%0d (macro %0d, low %0d bits, high macro %0d): %0d reads checked, %0d collisions, %0d next to a write, %0d after a write",
+                 DEPTH, WIDTH, RF_MACRO[shape], RF_LOW_W[shape], RF_HIGH_MACRO[shape], checks,
+                 collisions, neighbours, back_to_back);
+        assert (checks >= MIN_CHECKS && collisions >= MIN_COLLISIONS &&
+                neighbours >= MIN_COLLISIONS && back_to_back >= MIN_COLLISIONS)
         else begin
           traffic_failed <= 1'b1;
-          $error("1r1w %0dx%0d: only %0d reads, %0d collisions and %0d neighbours checked", DEPTH,
-                 WIDTH, checks, collisions, neighbours);
+          $error("1r1w %0dx%0d: only %0d reads, %0d collisions, %0d neighbours and %0d reads after a write checked",
+                 DEPTH, WIDTH, checks, collisions, neighbours, back_to_back);
         end
       end
     end
 
 `ifdef GTM_MACROS
     if (RF_MACRO[shape] >= 0) begin : g_expect_macro
+      logic low_failed;
+      logic high_failed;
+
       initial begin
-        macro_failed = 1'b0;
-        assert (u_dut.g_macro.MACRO == RF_MACRO[shape])
+        low_failed = 1'b0;
+        assert (u_dut.g_macro.LOW_W == RF_LOW_W[shape] &&
+                u_dut.g_macro.NUM_COLUMNS == (RF_HIGH_MACRO[shape] >= 0 ? 2 : 1) &&
+                u_dut.g_macro.g_column[0].MACRO == RF_MACRO[shape])
         else begin
-          macro_failed = 1'b1;
-          $error("1r1w %0dx%0d: macro %0d, expected %0d", DEPTH, WIDTH, u_dut.g_macro.MACRO,
-                 RF_MACRO[shape]);
+          low_failed = 1'b1;
+          $error("1r1w %0dx%0d: low column of %0d bits on macro %0d, expected %0d bits on %0d",
+                 DEPTH, WIDTH, u_dut.g_macro.LOW_W, u_dut.g_macro.g_column[0].MACRO,
+                 RF_LOW_W[shape], RF_MACRO[shape]);
         end
       end
+
+      if (RF_HIGH_MACRO[shape] >= 0) begin : g_expect_high
+        initial begin
+          high_failed = 1'b0;
+          assert (u_dut.g_macro.g_column[1].MACRO == RF_HIGH_MACRO[shape])
+          else begin
+            high_failed = 1'b1;
+            $error("1r1w %0dx%0d: high column on macro %0d, expected %0d", DEPTH, WIDTH,
+                   u_dut.g_macro.g_column[1].MACRO, RF_HIGH_MACRO[shape]);
+          end
+        end
+      end else begin : g_one_column
+        assign high_failed = 1'b0;
+      end
+
+      assign macro_failed = low_failed || high_failed;
     end else begin : g_no_macro
       assign macro_failed = 1'b0;
     end
