@@ -13,265 +13,286 @@ Memories
 Every RAM sits behind one of two wrappers (``gtm_ram_sp`` and
 ``gtm_ram_1r1w``), which map an array of more than 4,096 bits to the PDK's
 macros and leave smaller arrays to synthesis. The single-port macros are
-``fakeram7`` and the one-read one-write macros are ``fakeregfile``, and
-neither has a write mask of its own.
+``fakeram7`` and have no write mask. The one-read one-write macros are
+``fakeregfile``, whose write mask lets several entries share a word.
 
 For each RAM the wrapper picks the macro shape that takes the least placed
-area with its halo. A one-read one-write RAM whose entry fills at most half
-a macro word shares each word among several entries under the write mask.
-Each RAM takes whole macros in depth and in width, so an entry a little
-wider than a macro word (the egress pending dequeues take 65 bits, two
-64-bit columns) or entries of which only one fits a word (the queue
-shaper's 82 and 86 bits, the descriptors' 46) leave much of each macro
-unused.
+area, with a 2 um halo on every side of each macro. A one-read one-write RAM
+can also be split by bits into two columns, which are tiled on their own
+best shapes. The low column is 1, 2, 4, 8, 16 or 32 bits wide or holds whole
+64-bit words, and the high column holds the rest of the entry. The wrapper
+splits the RAM when the two columns take less area than one. A column whose
+entry fills at most half a macro word packs a power of two of entries into
+each word, with the low address bits as the slot, and a write changes only
+its own entry under the mask. Both columns are read and written in the same
+cycle, so the wrapper keeps its ports and read latency, and a read of an
+entry written in the same cycle still returns the old data.
 
-The table gives the result for the full build, counted by the wrappers'
-rule from each RAM's size. The rule matched the synthesized macros RAM by
-RAM on the reduced build (``make pnr``), and its total of 1,209 macros for
-the full build is the count that ``make synth`` reported.
+For example, the egress pending dequeues (1,024 entries of 65 bits) keep one
+bit of each entry in a single ``fakeregfile_32x46``, 32 entries to a word,
+and the other 64 bits in eight ``fakeregfile_128x64``. That is 9 macros,
+where two 64-bit columns took 16. The queue deficits (17 bits) likewise
+become a 1-bit column and a 16-bit column packed four to a word.
+
+A single-port RAM is neither split nor packed. Without a write mask a packed
+word needs a read before every write, and a single port cannot do that read
+in the cycle of the user's write. No single-port RAM of the design takes
+less area split than whole.
+
+The table gives the full build. ``dv/macros/ram_table.py`` writes it from the
+RTL as Verilator elaborates it with the macros, so it counts the macros that
+the wrappers instantiate, and takes each macro's outline from its LEF. The
+count has not yet been confirmed by synthesis of this RTL (``make synth``).
+The same script gives 165 macros and 165,988 um2 for the reduced build.
 
 .. list-table::
    :header-rows: 1
 
    * - RAM
      - Entries x bits
-     - Macro
-     - Entries per word
+     - Columns
      - Macros
+     - Placed area (um2)
      - Bits used
    * - Cell data, four banks (``u_data``)
      - 4 x 4,096 x 1,024
-     - ``fakeram7_256x256``
-     - 1
-     - 256 (4 x 16 x 4)
+     - 1,024 bits on 64 x ``fakeram7_256x256``
+     - 256 (4 x 64)
+     - 839,168
      - 100 %
    * - Descriptors (``u_desc``)
      - 16,384 x 46
-     - ``fakeregfile_128x64``
-     - 1
-     - 128 (128 x 1)
-     - 72 %
+     - 16 bits on 32 x ``fakeregfile_128x64`` (4 per word), 30 bits on 64 x ``fakeregfile_128x64`` (2 per word)
+     - 96
+     - 44,615
+     - 96 %
    * - Descriptor links (``u_link``)
      - 16,384 x 28
-     - ``fakeregfile_128x64``
-     - 2
-     - 64 (64 x 1)
+     - 28 bits on 64 x ``fakeregfile_128x64`` (2 per word)
+     - 64
+     - 29,743
      - 88 %
-   * - Queue shaper settings (``u_params_ram``)
-     - 4,096 x 86
-     - ``fakeregfile_128x64``
-     - 1
-     - 64 (32 x 2)
-     - 67 %
-   * - Queue shaper buckets (``u_bucket_ram``)
-     - 4,096 x 82
-     - ``fakeregfile_128x64``
-     - 1
-     - 64 (32 x 2)
-     - 64 %
-   * - Wheel level-one links (``u_link1``)
-     - 8,192 x 46
-     - ``fakeregfile_128x64``
-     - 1
-     - 64 (64 x 1)
-     - 72 %
-   * - Transmit counters (``u_tx``)
-     - 4,096 x 128
-     - ``fakeregfile_128x64``
-     - 1
-     - 64 (32 x 2)
-     - 100 %
    * - Drop and mark counters (``u_drop_mark``)
      - 4,096 x 128
-     - ``fakeregfile_128x64``
-     - 1
-     - 64 (32 x 2)
+     - 128 bits on 64 x ``fakeregfile_128x64``
+     - 64
+     - 29,743
      - 100 %
+   * - Transmit counters (``u_tx``)
+     - 4,096 x 128
+     - 128 bits on 64 x ``fakeregfile_128x64``
+     - 64
+     - 29,743
+     - 100 %
+   * - Queue shaper buckets (``u_bucket_ram``)
+     - 4,096 x 83
+     - 32 bits on 16 x ``fakeregfile_128x64`` (2 per word), 51 bits on 32 x ``fakeregfile_128x64``
+     - 48
+     - 22,307
+     - 86 %
+   * - Queue shaper settings (``u_params_ram``)
+     - 4,096 x 86
+     - 32 bits on 16 x ``fakeregfile_128x64`` (2 per word), 54 bits on 32 x ``fakeregfile_128x64``
+     - 48
+     - 22,307
+     - 90 %
+   * - Wheel level-one links (``u_link1``)
+     - 8,192 x 46
+     - 16 bits on 16 x ``fakeregfile_128x64`` (4 per word), 30 bits on 32 x ``fakeregfile_128x64`` (2 per word)
+     - 48
+     - 22,307
+     - 96 %
    * - Cell links (``u_link``)
      - 16,384 x 14
-     - ``fakeregfile_128x64``
-     - 4
-     - 32 (32 x 1)
+     - 14 bits on 32 x ``fakeregfile_128x64`` (4 per word)
+     - 32
+     - 14,872
      - 88 %
-   * - Free cell lists, four banks (``u_free``)
-     - 4 x 4,096 x 12
-     - ``fakeregfile_128x64``
-     - 4
-     - 32 (4 x 8 x 1)
-     - 75 %
-   * - Engine free cell lists, four banks (``u_engine_free``)
-     - 4 x 4,096 x 12
-     - ``fakeregfile_128x64``
-     - 4
-     - 32 (4 x 8 x 1)
-     - 75 %
-   * - Free descriptor list (``u_desc_free``)
-     - 16,384 x 14
-     - ``fakeregfile_128x64``
-     - 4
-     - 32 (32 x 1)
-     - 88 %
-   * - Enqueue state (``u_enq_state``)
-     - 4,096 x 43
-     - ``fakeregfile_128x64``
-     - 1
-     - 32 (32 x 1)
-     - 67 %
    * - First descriptors, two halves (``u_first``)
      - 2 x 4,096 x 28
-     - ``fakeregfile_128x64``
-     - 2
-     - 32 (2 x 16 x 1)
+     - 28 bits on 16 x ``fakeregfile_128x64`` (2 per word)
+     - 32 (2 x 16)
+     - 14,872
      - 88 %
    * - Queue heads, two halves (``u_head``)
      - 2 x 4,096 x 29
-     - ``fakeregfile_128x64``
-     - 2
-     - 32 (2 x 16 x 1)
+     - 29 bits on 16 x ``fakeregfile_128x64`` (2 per word)
+     - 32 (2 x 16)
+     - 14,872
      - 91 %
+   * - Free descriptor list (``u_desc_free``)
+     - 16,384 x 14
+     - 14 bits on 32 x ``fakeregfile_128x64`` (4 per word)
+     - 32
+     - 14,872
+     - 88 %
    * - Wheel expired lists (``u_expired``)
      - 8,192 x 28
-     - ``fakeregfile_128x64``
-     - 2
-     - 32 (32 x 1)
+     - 28 bits on 32 x ``fakeregfile_128x64`` (2 per word)
+     - 32
+     - 14,872
      - 88 %
+   * - Engine free cell lists, four banks (``u_engine_free``)
+     - 4 x 4,096 x 12
+     - 4 bits on 2 x ``fakeregfile_128x64`` (16 per word), 8 bits on 4 x ``fakeregfile_128x64`` (8 per word)
+     - 24 (4 x 6)
+     - 11,154
+     - 100 %
+   * - Free cell lists, four banks (``u_free``)
+     - 4 x 4,096 x 12
+     - 4 bits on 2 x ``fakeregfile_128x64`` (16 per word), 8 bits on 4 x ``fakeregfile_128x64`` (8 per word)
+     - 24 (4 x 6)
+     - 11,154
+     - 100 %
+   * - Enqueue state (``u_enq_state``)
+     - 4,096 x 43
+     - 16 bits on 8 x ``fakeregfile_128x64`` (4 per word), 27 bits on 16 x ``fakeregfile_128x64`` (2 per word)
+     - 24
+     - 11,154
+     - 90 %
    * - Egress beats (``u_beat_ram``)
      - 128 x 1,088
-     - ``fakeregfile_128x64``
-     - 1
-     - 17 (1 x 17)
+     - 1,088 bits on 17 x ``fakeregfile_128x64``
+     - 17
+     - 7,901
      - 100 %
-   * - Cell reference counts (``u_left_ram``)
-     - 16,384 x 5
-     - ``fakeregfile_128x64``
-     - 8
-     - 16 (16 x 1)
-     - 62 %
-   * - Queue settings (``u_setting_ram``)
-     - 4,096 x 23
-     - ``fakeregfile_128x64``
-     - 2
-     - 16 (16 x 1)
-     - 72 %
-   * - Queue deficits (``u_deficit_ram``)
-     - 4,096 x 17
-     - ``fakeregfile_128x64``
-     - 2
-     - 16 (16 x 1)
-     - 53 %
    * - Wheel level-zero links (insert) (``u_link0_insert``)
      - 8,192 x 14
-     - ``fakeregfile_128x64``
-     - 4
-     - 16 (16 x 1)
+     - 14 bits on 16 x ``fakeregfile_128x64`` (4 per word)
+     - 16
+     - 7,436
      - 88 %
    * - Wheel level-zero links (migrate) (``u_link0_migrate``)
      - 8,192 x 14
-     - ``fakeregfile_128x64``
-     - 4
-     - 16 (16 x 1)
+     - 14 bits on 16 x ``fakeregfile_128x64`` (4 per word)
+     - 16
+     - 7,436
      - 88 %
+   * - Queue settings (``u_setting_ram``)
+     - 4,096 x 23
+     - 8 bits on 4 x ``fakeregfile_128x64`` (8 per word), 15 bits on 8 x ``fakeregfile_128x64`` (4 per word)
+     - 12
+     - 5,577
+     - 96 %
+   * - Cell reference counts, four banks (``u_left_ram``)
+     - 4 x 4,096 x 5
+     - 1 bit on 1 x ``fakeregfile_64x64`` (64 per word), 4 bits on 2 x ``fakeregfile_128x64`` (16 per word)
+     - 12 (4 x 3)
+     - 5,300
+     - 100 %
+   * - Queue deficits (``u_deficit_ram``)
+     - 4,096 x 17
+     - 1 bit on 1 x ``fakeregfile_64x64`` (64 per word), 16 bits on 8 x ``fakeregfile_128x64`` (4 per word)
+     - 9
+     - 4,113
+     - 100 %
    * - Egress pending dequeues (``u_pend_ram``)
      - 1,024 x 65
-     - ``fakeregfile_128x64``
-     - 1
-     - 16 (8 x 2)
-     - 51 %
-   * - Admission release counts (``u_rel_own_ram``)
+     - 1 bit on 1 x ``fakeregfile_32x46`` (32 per word), 64 bits on 8 x ``fakeregfile_128x64``
+     - 9
+     - 3,928
+     - 99 %
+   * - Admission counts (``u_adm_ram``)
      - 4,096 x 15
-     - ``fakeregfile_128x64``
-     - 4
-     - 8 (8 x 1)
+     - 15 bits on 8 x ``fakeregfile_128x64`` (4 per word)
+     - 8
+     - 3,718
      - 94 %
    * - Admission release decrements (``u_rel_dec_ram``)
      - 4,096 x 15
-     - ``fakeregfile_128x64``
-     - 4
-     - 8 (8 x 1)
+     - 15 bits on 8 x ``fakeregfile_128x64`` (4 per word)
+     - 8
+     - 3,718
      - 94 %
-   * - Admission counts (``u_adm_ram``)
+   * - Admission release counts (``u_rel_own_ram``)
      - 4,096 x 15
-     - ``fakeregfile_128x64``
-     - 4
-     - 8 (8 x 1)
+     - 15 bits on 8 x ``fakeregfile_128x64`` (4 per word)
+     - 8
+     - 3,718
      - 94 %
    * - Dequeue counts (enqueue side) (``u_deq_count_enq``)
      - 4,096 x 15
-     - ``fakeregfile_128x64``
-     - 4
-     - 8 (8 x 1)
-     - 94 %
-   * - Enqueue counts (peek side) (``u_enq_count_peek``)
-     - 4,096 x 15
-     - ``fakeregfile_128x64``
-     - 4
-     - 8 (8 x 1)
+     - 15 bits on 8 x ``fakeregfile_128x64`` (4 per word)
+     - 8
+     - 3,718
      - 94 %
    * - Dequeue counts (peek side) (``u_deq_count_peek``)
      - 4,096 x 15
-     - ``fakeregfile_128x64``
-     - 4
-     - 8 (8 x 1)
+     - 15 bits on 8 x ``fakeregfile_128x64`` (4 per word)
+     - 8
+     - 3,718
+     - 94 %
+   * - Enqueue counts (peek side) (``u_enq_count_peek``)
+     - 4,096 x 15
+     - 15 bits on 8 x ``fakeregfile_128x64`` (4 per word)
+     - 8
+     - 3,718
      - 94 %
    * - Queue list links (``u_link_ram``)
      - 4,096 x 12
-     - ``fakeregfile_128x64``
-     - 4
-     - 8 (8 x 1)
-     - 75 %
-   * - Queue nodes (``u_node_ram``)
+     - 4 bits on 2 x ``fakeregfile_128x64`` (16 per word), 8 bits on 4 x ``fakeregfile_128x64`` (8 per word)
+     - 6
+     - 2,788
+     - 100 %
+   * - Queue nodes, activation lane (``u_node_ram``)
      - 4,096 x 7
-     - ``fakeregfile_128x64``
-     - 8
-     - 4 (4 x 1)
+     - 7 bits on 4 x ``fakeregfile_128x64`` (8 per word)
+     - 4
+     - 1,859
+     - 88 %
+   * - Queue nodes, return lane (``u_ret_node_ram``)
+     - 4,096 x 7
+     - 7 bits on 4 x ``fakeregfile_128x64`` (8 per word)
+     - 4
+     - 1,859
      - 88 %
    * - Command node map (single port) (``u_node_ram``)
      - 4,096 x 7
-     - ``fakeram7_2048x39``
-     - 1
-     - 2 (2 x 1)
+     - 7 bits on 2 x ``fakeram7_2048x39``
+     - 2
+     - 8,301
      - 18 %
-   * - Class CIR settings (``u_setting_ram``)
-     - 128 x 118
-     - ``fakeregfile_128x64``
-     - 1
-     - 2 (1 x 2)
-     - 92 %
-   * - Class EIR settings (``u_setting_ram``)
-     - 128 x 118
-     - ``fakeregfile_128x64``
-     - 1
-     - 2 (1 x 2)
-     - 92 %
    * - Multicast groups (``u_group_ram``)
      - 1,024 x 16
-     - ``fakeregfile_128x64``
-     - 4
-     - 2 (2 x 1)
+     - 16 bits on 2 x ``fakeregfile_128x64`` (4 per word)
+     - 2
+     - 929
      - 100 %
    * - Admission queue states (``u_qstate_ram``)
      - 4,096 x 4
-     - ``fakeregfile_128x64``
-     - 16
-     - 2 (2 x 1)
+     - 4 bits on 2 x ``fakeregfile_128x64`` (16 per word)
+     - 2
+     - 929
      - 100 %
+   * - Class CIR settings (``u_setting_ram``)
+     - 128 x 118
+     - 118 bits on 2 x ``fakeregfile_128x64``
+     - 2
+     - 929
+     - 92 %
+   * - Class EIR settings (``u_setting_ram``)
+     - 128 x 118
+     - 118 bits on 2 x ``fakeregfile_128x64``
+     - 2
+     - 929
+     - 92 %
    * - Class CIR levels (``u_level_ram``)
      - 128 x 51
-     - ``fakeregfile_128x64``
+     - 51 bits on 1 x ``fakeregfile_128x64``
      - 1
-     - 1 (1 x 1)
+     - 465
      - 80 %
    * - Class EIR levels (``u_level_ram``)
      - 128 x 51
-     - ``fakeregfile_128x64``
+     - 51 bits on 1 x ``fakeregfile_128x64``
      - 1
-     - 1 (1 x 1)
+     - 465
      - 80 %
    * - All
      -
      -
-     -
-     - 1,209
+     - 1,085
+     - 1,231,205
      -
 
 Timing of the queue stage
