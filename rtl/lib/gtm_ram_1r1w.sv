@@ -85,13 +85,18 @@ module gtm_ram_1r1w #(
 
   // Tile shape of least placed area for a column, fewer tiles on a tie
   function automatic int best_macro(int width);
-    int best = 0;
+    int     best = 0;
+    longint best_area = column_area(0, width);
+    int     best_tiles = column_tiles(0, width);
     for (int index = 1; index < NUM_MACROS; index++) begin
-      longint area = column_area(index, width);
-      longint best_area = column_area(best, width);
-      if (area < best_area ||
-          (area == best_area && column_tiles(index, width) < column_tiles(best, width))) begin
+      longint area;
+      int     tiles;
+      area  = column_area(index, width);
+      tiles = column_tiles(index, width);
+      if (area < best_area || (area == best_area && tiles < best_tiles)) begin
         best = index;
+        best_area = area;
+        best_tiles = tiles;
       end
     end
     return best;
