@@ -24,14 +24,17 @@ best shapes. The low column is 1, 2, 4, 8, 16 or 32 bits wide or holds whole
 splits the RAM when the two columns take less area than one. A column whose
 entry fills at most half a macro word packs a power of two of entries into
 each word, with the low address bits as the slot, and a write changes only
-its own entry under the mask. Both columns are read and written in the same
+its own entry under the mask. The slot is selected by a multiplexer on the
+read data after the macro, so a column with many entries to a word adds
+logic levels to the read path (six for the 64 entries to a word of the
+deficits' 1-bit column). Both columns are read and written in the same
 cycle, so the wrapper keeps its ports and read latency, and a read of an
 entry written in the same cycle still returns the old data.
 
 For example, the egress pending dequeues (1,024 entries of 65 bits) keep one
 bit of each entry in a single ``fakeregfile_32x46``, 32 entries to a word,
-and the other 64 bits in eight ``fakeregfile_128x64``. That is 9 macros,
-where two 64-bit columns took 16. The queue deficits (17 bits) likewise
+and the other 64 bits in eight ``fakeregfile_128x64``. That is 9 macros
+against 16 for two 64-bit columns. The queue deficits (17 bits) likewise
 become a 1-bit column and a 16-bit column packed four to a word.
 
 A single-port RAM is neither split nor packed. Without a write mask a packed
