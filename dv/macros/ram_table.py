@@ -66,9 +66,9 @@ def fail(message):
 
 def elaborate(file_list, folder):
     output = os.path.join(folder, "design.json")
-    command = ["verilator", "--json-only", "--json-only-output", output, "-Wno-fatal",
-               "-Wno-lint", "-Wno-style", "--top-module", TOP, "+define+GTM_MACROS",
-               "-f", file_list] + MODELS
+    command = ["verilator", "--json-only", "--json-only-output", output, "--Mdir", folder,
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", TOP,
+               "+define+GTM_MACROS", "-f", file_list] + MODELS
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
         fail(f"elaboration failed:\n{result.stderr}")
