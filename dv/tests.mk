@@ -247,6 +247,14 @@ top_service_C := $(GM_C)
 top_service_ARGS := +TEST=service
 top_service_SIMS := sim
 
+# A lone queue whose activations are on their way to the class list at two
+# visits of the check of scheduled queues, a whole walk apart
+TESTS += top_members
+top_members_TOP := tb
+top_members_FILES := dv/tb/tb.f
+top_members_C := $(GM_C)
+top_members_ARGS := +TEST=members
+
 # Top level on the build without flow control, WRED and multicast, and on the
 # reduced build
 TOP_BUILD_TESTS := smoke_lite random_lite smoke_reduced random_reduced

@@ -35,6 +35,7 @@
 `GTM_TB_TEST("fair_queues", test_fair(1'b0))
 `GTM_TB_TEST("fair_classes", test_fair(1'b1))
 `GTM_TB_TEST("service", test_service())
+`GTM_TB_TEST("members", test_members())
 
 // Flow control and shaping
 `GTM_TB_FLOW_TEST("pfc_stop", 0, test_pfc_stop())

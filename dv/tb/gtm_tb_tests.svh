@@ -852,6 +852,82 @@ task automatic test_service();
   end
 endtask
 
+// Packets to a lone queue, one at a time, each offered so that its
+// activation is still on its way to the class list when the check of
+// scheduled queues visits the queue, at two visits a whole walk apart. The
+// queue is listed and served between the visits, so the check must pass.
+// The visits are read from the check's own walk.
+int members_qid = -1;
+bit members_seen;
+int members_first;
+int members_last;
+int members_visits;
+int members_hits;
+
+`ifndef GTM_NETLIST
+always @(posedge clk)
+  if (members_qid >= 0) begin
+    automatic bit away_from_lists = dut.u_members_check.i_enq_count[members_qid]
+        != dut.u_members_check.i_deq_count[members_qid]
+        && !dut.u_members_check.i_listed[members_qid] && !dut.u_members_check.i_away[members_qid];
+    if (away_from_lists) begin
+      if (!members_seen) members_first = int'(dut.u_members_check.walk_r);
+      members_last = int'(dut.u_members_check.walk_r);
+      members_seen = 1'b1;
+    end
+    if (int'(dut.u_members_check.walk_r) == members_qid) begin
+      members_visits++;
+      if (away_from_lists) members_hits++;
+    end
+  end
+`endif
+
+task automatic test_members();
+  localparam int QID = 77;
+  localparam int PORT = 3;
+  localparam int WALK = NUM_QUEUES;
+  int start;
+  int shift;
+  int visits;
+  longint sent;
+
+`ifdef GTM_NETLIST
+  fail("the test reads the check of scheduled queues, which the netlist has not");
+`else
+  enable_ports(1 << PORT);
+  create_queue(QID, PORT, 0);
+  cmd_collect(0);
+
+  // Where in the walk a packet offered at a known step is on its way
+  phase = "way of an activation";
+  start = (int'(dut.u_members_check.walk_r) + 100) % WALK;
+  members_qid = QID;
+  while (int'(dut.u_members_check.walk_r) != start) @(posedge clk);
+  sent = queue_bytes[QID];
+  offer(make_packet(QID, 1, 0, 64, FAULT_NONE));
+  while (queue_bytes[QID] < sent + 64) @(posedge clk);
+  if (!members_seen) fail($sformatf("queue %0d was never seen on its way to its list", QID));
+  $display("queue %0d offered at step %0d was on its way from step %0d to %0d", QID, start,
+           members_first, members_last);
+
+  // Offer each packet so that the middle of that way meets the visit
+  shift = ((members_first + members_last) / 2 - start + WALK) % WALK;
+  phase = "activations met by the walk";
+  members_hits = 0;
+  repeat (2) begin
+    visits = members_visits;
+    while (int'(dut.u_members_check.walk_r) != (QID - shift + WALK) % WALK) @(posedge clk);
+    sent = queue_bytes[QID];
+    offer(make_packet(QID, 1, 0, 64, FAULT_NONE));
+    while (queue_bytes[QID] < sent + 64 || members_visits == visits) @(posedge clk);
+  end
+  members_qid = -1;
+  measured($sformatf("%0d of 2 visits of the check found queue %0d on its way to its list", members_hits, QID));
+  if (members_hits != 2)
+    tb_error($sformatf("only %0d of 2 visits found queue %0d on its way to its list", members_hits, QID));
+`endif
+endtask
+
 // Selection
 initial begin
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
