@@ -300,7 +300,6 @@ $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_mcast_ARGS += +packets=3000
-top_flush_full_KNOWN := a queue holds one packet outside every class list, flight and wheel for a whole walk of 4096 cycles, so the check that every queue with packets is scheduled fires, while every packet leaves later, see the known issues
 top_cmds_random_ARGS += +packets=3000
 top_mcast_cmds_random_ARGS += +packets=3000
 top_mcast_cmds_random_SIMS := sim
@@ -332,7 +331,6 @@ $(foreach test,$(SHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
-top_shape_port_KNOWN := a queue holds one packet outside every class list, flight and wheel for a whole walk of 4096 cycles, so the check that every queue with packets is scheduled fires, while every packet leaves later, see the known issues
 top_shape_idle_ARGS += +watchdog=1500000
 top_shape_idle_SIMS := sim
 top_shape_idle_time16_FILES := dv/tb/tb_time16.f
