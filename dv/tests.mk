@@ -247,6 +247,14 @@ top_service_C := $(GM_C)
 top_service_ARGS := +TEST=service
 top_service_SIMS := sim
 
+# A lone queue whose activations are on their way to the class list at two
+# visits of the check of scheduled queues, a whole walk apart
+TESTS += top_members
+top_members_TOP := tb
+top_members_FILES := dv/tb/tb.f
+top_members_C := $(GM_C)
+top_members_ARGS := +TEST=members
+
 # Top level on the build without flow control, WRED and multicast, and on the
 # reduced build
 TOP_BUILD_TESTS := smoke_lite random_lite smoke_reduced random_reduced
@@ -292,7 +300,6 @@ $(foreach test,$(FEATURE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 top_mcast_ARGS += +packets=3000
-top_flush_full_KNOWN := a queue holds one packet outside every class list, flight and wheel for a whole walk of 4096 cycles, so the check that every queue with packets is scheduled fires, while every packet leaves later, see the known issues
 top_cmds_random_ARGS += +packets=3000
 top_mcast_cmds_random_ARGS += +packets=3000
 top_mcast_cmds_random_SIMS := sim
@@ -324,7 +331,6 @@ $(foreach test,$(SHAPE_TOP_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
-top_shape_port_KNOWN := a queue holds one packet outside every class list, flight and wheel for a whole walk of 4096 cycles, so the check that every queue with packets is scheduled fires, while every packet leaves later, see the known issues
 top_shape_idle_ARGS += +watchdog=1500000
 top_shape_idle_SIMS := sim
 top_shape_idle_time16_FILES := dv/tb/tb_time16.f
