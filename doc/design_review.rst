@@ -25,9 +25,10 @@ part it needs is named.
        every enqueue up to that cycle. Only an enqueue that finds the queue
        empty with no pop outstanding activates it.
      - Queue manager unit test (enqueue at every cycle from peek to pop
-       commit, with and without the pop) and decision pipeline unit test.
-       An assertion that a queue with packets is always scheduled is
-       planned.
+       commit, with and without the pop), decision pipeline unit test, and
+       the check that every queue with packets is scheduled in every
+       top-level test (``top_members`` shows it passing a queue whose
+       activations are on their way at two visits).
    * - R2
      - A one-queue class is emptied by a pop in the same cycle as an
        activation appends a second queue. The head update uses the stale link

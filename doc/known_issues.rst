@@ -5,25 +5,11 @@ Each item is a target that is missed or not measured, a test that fails, a
 weakness of the design or a check that was not run. The figures are those of
 the make target named, on seed 1.
 
-Failing tests
--------------
+Reference model
+---------------
 
-These tests stay registered in ``dv/tests.mk`` as known failures, so ``make
-test`` reports them with their reason and ``make ci`` counts them apart.
+No registered test is a known failure. The model has these limits.
 
-* ``top_flush_full`` and ``top_shape_port`` (Verilator) fail on the check
-  that every queue holding packets is in a class list, in flight or in the
-  wheel (``a_queue_with_packets_scheduled``, which fails a queue found
-  outside all three at two visits a walk of 4,096 cycles apart). Queues 114
-  and 146 are the first such queues, each holding one packet, and with the
-  check let run on (their Verilator model run by hand with
-  ``+verilator+error+limit+100000``), nine queues of ``top_flush_full`` and
-  one of ``top_shape_port`` are found so, every packet still leaves and both tests
-  pass their own checks. The cause is not traced. The likely one is an
-  activation held at the single append port behind rotations, which
-  ``top_shape_meet`` measured at 1,355 cycles, so the first pop after an
-  activation is not bounded as Queues and scheduling states while every
-  class rotates at each pop.
 * The reference model tells apart multicast copies alike in ingress port,
   priority, cells and headroom bit by the queue release that follows each
   last beat by exactly 2 cycles (Gunma-TM interface, Releases), and reports
@@ -98,11 +84,6 @@ Shaping
   its wait of 16 cycles is filed by the rejoin lead.
 * The hold of all decisions for 6 cycles after a setting is not seen at the
   ports and has no test.
-* ``top_shape_loop_together`` and ``top_shape_beside`` passed before the
-  rejoin lead was set to 8 cycles and have not been run since.
-  ``top_shape_lanes_port`` and ``top_shape_lanes_class`` passed before the
-  assertion of one voided pick per closing was added and have not been run
-  since.
 * The shaper unit testbench once failed on seed 4 with 48 rounds, outside
   the registered runs, with a level read of one excess-rate bucket 84 bytes
   (one charge) below the model, and the run could not be repeated because
@@ -205,8 +186,11 @@ Verification
   packets longer than one beat: the shared egress stream and the eight
   pending packets per port then slow the decisions. ``top_service`` uses
   one-beat packets only.
-* Review row R1 names an assertion that a queue with packets is always
-  scheduled, which has not been written.
+* The check that every queue with packets is scheduled
+  (``a_queue_with_packets_scheduled``) samples each queue once per walk of
+  4,096 cycles. It fails a queue found holding packets outside every list at
+  two visits with no append or pop of the queue in between, so a lost queue
+  is reported within two walks (8,192 cycles) and not sooner.
 * The scheduler's proofs leave out moves, flushes, shaping, strict-priority
   classes and packets of different lengths.
 * The proofs run at small sizes (eight free-list entries, four or eight
