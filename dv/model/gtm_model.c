@@ -25,7 +25,9 @@ enum {
   WRITE_RING = 64,
   SETTING_DELAY = 3,
   PRINT_LIMIT = 40,
-  LIST_LIMIT = 5
+  LIST_LIMIT = 5,
+  EGRESS_RELEASE_LAG = 2,
+  DEPARTURE_RING = 8
 };
 
 enum {
@@ -79,6 +81,7 @@ struct packet {
   int flushed;
   int skipped;
   int overtaken_ports;
+  int release_missed;
 };
 
 struct flow {
@@ -181,6 +184,13 @@ struct model {
   int errors;
   int window_open;
   long long window_cycle;
+
+  /* Unicast departures whose egress release is still to come */
+  long long departure_cycle[DEPARTURE_RING];
+  int departure_index[DEPARTURE_RING];
+  int departures;
+  int egress_releases;
+  int discards_handed;
 };
 
 static struct model gm;
@@ -621,6 +631,7 @@ void gm_reset(long long cycle)
   }
   gm.next_request = gm.packet_count;
   gm.open_packets = 0;
+  gm.departures = 0;
 
   reset_config();
   gm.write_head = 0;
@@ -882,6 +893,122 @@ int gm_adm(long long cycle, long long adm)
   return verdict == gm.expected;
 }
 
+static int alike(const struct packet *packet, int iport, int prio, int cells, int headroom)
+{
+  return packet->iport == iport && packet->prio == prio && packet->cells == cells &&
+         packet->headroom == headroom;
+}
+
+/* The unicast packet whose egress release is due in the cycle, taken off
+   the list when take is set, or -1. A departure whose release did not come
+   exactly EGRESS_RELEASE_LAG cycles after its last beat is reported, and a
+   later release may still take it. */
+static int departure_due(long long cycle, int take)
+{
+  int due = -1, kept = 0, i;
+
+  for (i = 0; i < gm.departures; i++) {
+    long long left = gm.departure_cycle[i];
+    int index = gm.departure_index[i];
+
+    if (left + EGRESS_RELEASE_LAG == cycle && take) {
+      due = index;
+      continue;
+    }
+    if (left + EGRESS_RELEASE_LAG < cycle) {
+      gm.packets[index].release_missed = 1;
+      error(cycle, "seq %d (queue %d) left in cycle %lld and had no release %d cycles later",
+            gm.packets[index].seq, gm.packets[index].qid, left, EGRESS_RELEASE_LAG);
+      continue;
+    }
+    gm.departure_cycle[kept] = left;
+    gm.departure_index[kept++] = index;
+  }
+  gm.departures = kept;
+  return due;
+}
+
+static void note_departure(long long cycle, int index)
+{
+  departure_due(cycle, 0);
+  if (gm.departures > 0 && gm.departure_cycle[gm.departures - 1] == cycle) {
+    error(cycle, "seq %d ended in the cycle of the last beat of seq %d", gm.packets[index].seq,
+          gm.packets[gm.departure_index[gm.departures - 1]].seq);
+    gm.packets[index].release_missed = 1;
+    return;
+  }
+  if (gm.departures == DEPARTURE_RING) {
+    error(cycle, "more than %d departures wait for their release", DEPARTURE_RING);
+    gm.packets[index].release_missed = 1;
+    return;
+  }
+  gm.departure_cycle[gm.departures] = cycle;
+  gm.departure_index[gm.departures++] = index;
+}
+
+/* A discard that the counts gave to a packet that then left belongs to an
+   alike packet of its queue that has not left */
+static void hand_discard(long long cycle, struct packet *packet)
+{
+  struct queue *queue = &gm.queues[packet->qid];
+  struct packet *other;
+  int index, found = -1;
+
+  for (index = queue->unreleased; index >= 0; index = gm.packets[index].next_unreleased) {
+    const struct packet *candidate = &gm.packets[index];
+
+    if (!candidate->received && alike(candidate, packet->iport, packet->prio, packet->cells,
+                                      packet->headroom))
+      found = index;
+  }
+  if (found < 0) {
+    error(cycle, "seq %d (queue %d) left after a discard release was taken for it, and no alike "
+          "packet of its queue is left to take that release", packet->seq, packet->qid);
+    return;
+  }
+  other = &gm.packets[found];
+  gm.open_packets -= is_open(other);
+  other->released = 1;
+  unlink_packet(&queue->unreleased, found, 0);
+  note_flushed(cycle, found);
+  gm.open_packets += is_open(other);
+  packet->released = 0;
+  gm.discards_handed++;
+}
+
+/* The release in the cycle due belongs to the packet that left. Returns 1
+   when it does, and 0 after reporting a release that is not that packet's. */
+static int egress_release(long long cycle, int index, int rel)
+{
+  struct packet *packet = &gm.packets[index];
+  struct queue *queue = &gm.queues[packet->qid];
+  int shared = rel & 1;
+  int queue_share = (rel >> 1) & 1;
+  int headroom = (rel >> 2) & 1;
+  int cells = (rel >> 3) & 0x7F;
+  int prio = (rel >> 10) & 7;
+  int iport = (rel >> 13) & 0xF;
+  int qid = (rel >> 17) & 0xFFF;
+
+  if (!shared || !queue_share || qid != packet->qid ||
+      !alike(packet, iport, prio, cells, headroom)) {
+    error(cycle, "seq %d (queue %d, port %d, priority %d, %d cells, headroom %d) left %d cycles "
+          "before a release with rel_shared %d and rel_queue %d of queue %d, port %d, priority "
+          "%d, %d cells, headroom %d", packet->seq, packet->qid, packet->iport, packet->prio,
+          packet->cells, packet->headroom, EGRESS_RELEASE_LAG, shared, queue_share, qid, iport,
+          prio, cells, headroom);
+    packet->release_missed = 1;
+    return 0;
+  }
+  gm.open_packets -= is_open(packet);
+  packet->released = 1;
+  gm.open_packets += is_open(packet);
+  unlink_packet(&queue->unreleased, index, 0);
+  gm.egress_releases++;
+  gmc_give(cycle, qid, iport, prio, cells, headroom, 1, 1);
+  return 1;
+}
+
 int gm_rel(long long cycle, int rel)
 {
   int shared = rel & 1;
@@ -896,6 +1023,9 @@ int gm_rel(long long cycle, int rel)
   int index, found = -1;
 
   apply_due_settings(cycle);
+  index = departure_due(cycle, 1);
+  if (index >= 0 && egress_release(cycle, index, rel))
+    return gm.errors - errors;
   index = gm_mcast_rel(cycle, rel);
   if (index >= 0)
     return index;
@@ -903,12 +1033,13 @@ int gm_rel(long long cycle, int rel)
     error(cycle, "unicast release for queue %d has rel_shared %d and rel_queue %d", qid, shared,
           queue_share);
 
-  /* The unreleased list is newest first, so take the last match */
+  /* Any other release is a discard of a packet that has not left. The
+     unreleased list is newest first, so take the last match. */
   for (index = queue->unreleased; index >= 0; index = gm.packets[index].next_unreleased) {
     const struct packet *packet = &gm.packets[index];
 
-    if (packet->iport == iport && packet->prio == prio && packet->cells == cells &&
-        packet->headroom == headroom)
+    if ((!packet->received || packet->release_missed) &&
+        alike(packet, iport, prio, cells, headroom))
       found = index;
   }
   if (found < 0) {
@@ -1024,12 +1155,15 @@ void gm_pkt_recv(long long cycle, int port, int seq, int qid, int length, int da
     gm.flushed--;
     gm_stats_flushed(cycle, packet->qid, -1);
   }
+  if (packet->state == PKT_ADMITTED && !packet->framing_error && packet->released)
+    hand_discard(cycle, packet);
   gm.open_packets += is_open(packet);
   if (packet->state != PKT_ADMITTED || packet->framing_error) {
     error(cycle, "seq %d (queue %d) left the egress but was %s", seq, packet->qid,
           packet->framing_error ? "malformed" : "never admitted");
     return;
   }
+  note_departure(cycle, (int)(packet - gm.packets));
   if (qid != packet->qid || length != packet->length)
     error(cycle, "seq %d left with queue %d and length %d, sent with queue %d and length %d", seq,
           qid, length, packet->qid, packet->length);
@@ -1069,6 +1203,7 @@ int gm_check_idle(long long cycle, int free_cells)
   int port, prio, pool, qid;
 
   apply_due_settings(cycle);
+  departure_due(cycle, 0);
   if (gm.total != 0 || gm.descriptors != 0)
     error(cycle, "idle with T = %d and D = %d", gm.total, gm.descriptors);
   for (pool = 0; pool < NUM_POOLS; pool++)
@@ -1092,6 +1227,7 @@ int gm_final(long long cycle)
   int errors = gm.errors;
   int waiting = 0, stuck = 0, unreleased = 0, i;
 
+  departure_due(cycle, 0);
   for (i = 0; i < gm.packet_count; i++) {
     const struct packet *packet = &gm.packets[i];
 
@@ -1122,6 +1258,8 @@ void gm_report(void)
   for (code = ADM_DROP_DISABLED; code < NUM_CODES; code++)
     if (gm.dropped[code] != 0)
       printf("gm: dropped for %s: %d\n", code_name(code), gm.dropped[code]);
+  printf("gm: unicast egress releases %d cycles after the last beat %d, discards handed on %d\n",
+         EGRESS_RELEASE_LAG, gm.egress_releases, gm.discards_handed);
   printf("gm: verdict mismatches %d, errors %d\n", gm.mismatches, gm.errors);
   fflush(stdout);
 }

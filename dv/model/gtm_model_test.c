@@ -215,22 +215,58 @@ int gm_selftest(void)
   for (i = 0; i < 4; i++)
     packet(3 + (i & 1), 1, 0, 200 + i, 0, 0);
   errors = gm_errors();
-  gm_pkt_recv(now++, 4, seq0, 3, 200, 1);
-  gm_pkt_recv(now++, 4, seq0 + 1, 4, 201, 1);
-  expect(gm_errors() == errors, "first packets of each queue");
+  gm_pkt_recv(now, 4, seq0, 3, 200, 1);
+  gm_pkt_recv(now + 1, 4, seq0 + 1, 4, 201, 1);
+  gm_rel(now + 2, rel_record(3, 1, 0, 2, 0));
+  gm_rel(now + 3, rel_record(4, 1, 0, 2, 0));
+  now += 4;
+  expect(gm_errors() == errors, "first packets of each queue, released 2 cycles after they left");
   gm_pkt_recv(now++, 4, seq0 + 1, 4, 201, 1);
   expect(gm_errors() == errors + 1, "a packet leaving twice");
-  expect(gm_outstanding() == 4, "four packets not released");
-  for (i = 0; i < 4; i++)
-    gm_rel(now++, rel_record(3 + (i & 1), 1, 0, 2, 0));
-  gm_pkt_recv(now++, 3, seq0 + 3, 4, 203, 1);
+  expect(gm_outstanding() == 2, "two packets not left");
+  gm_pkt_recv(now, 3, seq0 + 3, 4, 203, 1);
+  gm_rel(now + 2, rel_record(4, 1, 0, 2, 0));
+  now += 3;
   expect(gm_errors() == errors + 2, "a packet on the wrong port");
   errors = gm_errors();
-  expect(gm_final(now) == 1, "seq0 + 2 never left");
-  gm_pkt_recv(now++, 4, seq0 + 2, 3, 202, 1);
+  expect(gm_final(now) == 2, "seq0 + 2 never left and was never released");
+  gm_pkt_recv(now, 4, seq0 + 2, 3, 202, 1);
+  gm_rel(now + 2, rel_record(3, 1, 0, 2, 0));
+  now += 3;
   expect(gm_final(now) == 0 && gm_check_idle(now, CELLS) == 0, "idle and every packet accounted");
   expect(gm_outstanding() == 0, "nothing outstanding at the end");
   expect(gm_check_idle(now, CELLS - 1) == 1, "a lost cell is reported");
+
+  /* Egress releases of unicast packets */
+  gm_init(QUEUES, CELLS);
+  create(3, 4, 0, 1500, 0, 1);
+  seq0 = next_seq;
+  packet(3, 1, 0, 200, 0, 0);
+  packet(3, 1, 0, 200, 0, 0);
+  packet(3, 2, 0, 200, 0, 0);
+  errors = gm_errors();
+  gm_pkt_recv(now, 4, seq0, 3, 200, 1);
+  gm_rel(now + 3, rel_record(3, 1, 0, 2, 0));
+  now += 4;
+  expect(gm_errors() == errors + 1, "a release one cycle late is reported");
+  errors = gm_errors();
+  gm_pkt_recv(now, 4, seq0 + 1, 3, 200, 1);
+  gm_rel(now + 2, rel_record(3, 2, 0, 2, 0));
+  now += 3;
+  expect(gm_errors() > errors, "the release 2 cycles after a last beat must be that packet's");
+  gm_init(QUEUES, CELLS);
+  create(3, 4, 0, 1500, 0, 1);
+  seq0 = next_seq;
+  packet(3, 1, 0, 200, 0, 0);
+  gm_pkt_sent(now++, next_seq++, tuser(3, 1, 0, 200), 1);
+  gm_adm(now++, adm_record(3, 1, 0, 2, 0, 0));
+  errors = gm_errors();
+  gm_rel(now++, rel_record(3, 1, 0, 2, 0));
+  gm_pkt_recv(now, 4, seq0, 3, 200, 1);
+  gm_rel(now + 2, rel_record(3, 1, 0, 2, 0));
+  now += 3;
+  expect(gm_errors() == errors && gm_final(now) == 0 && gm_check_idle(now, CELLS) == 0,
+         "a discard taken for a packet that then leaves goes to the alike malformed one");
 
   /* Fairness */
   gm_init(QUEUES, CELLS);
