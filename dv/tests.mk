@@ -502,3 +502,12 @@ top_mcast_cmds_any_seed2_C := $(GM_C)
 top_mcast_cmds_any_seed2_ARGS := +TEST=mcast_cmds_random +any_node +packets=3000
 top_mcast_cmds_any_seed2_SEED := 2
 top_mcast_cmds_any_seed2_SIMS := sim
+
+# Flush pace under a full egress, flushes meeting an arrival in every cycle,
+# and the decisions that queue bucket settings hold back
+TIMING_TESTS := flush_pace flush_arrivals set_hold
+TESTS += $(TIMING_TESTS:%=top_%)
+$(foreach test,$(TIMING_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=$(test)))

@@ -67,6 +67,7 @@
 `GTM_TB_FLOW_TEST("shape_voids", 1, test_shape_voids())
 `GTM_TB_FLOW_TEST("shape_set_many", 1, test_shape_set_many())
 `GTM_TB_FLOW_TEST("shape_meet", 1, test_shape_meet())
+`GTM_TB_FLOW_TEST("set_hold", 1, test_set_hold())
 
 // Multicast, WRED, statistics and commands
 `GTM_TB_TEST("mcast", test_mcast())
@@ -88,6 +89,8 @@
 `GTM_TB_TEST("move_edges", test_move_edges())
 `GTM_TB_TEST("move_visits", test_move_visits())
 `GTM_TB_TEST("cmds_edges", test_cmds_edges())
+`GTM_TB_TEST("flush_pace", test_flush_pace())
+`GTM_TB_TEST("flush_arrivals", test_flush_arrivals())
 
 `undef GTM_TB_FLOW_TEST
 `undef GTM_TB_TEST
