@@ -30,16 +30,19 @@ function automatic longint first_beats_all();
   return total;
 endfunction
 
-// Flush of a backlog of 64-byte packets on a stalled port while the other
-// ports end a packet in every cycle. The flush releases then wait for
+// Flush of a backlog of 64-byte packets that holds most of the buffer, on a
+// stalled port, while the other ports end a packet in every cycle. The other
+// traffic has a pool of its own, so that it still finds room. The flush releases then wait for
 // cycles that the egress leaves free, and take one by holding the egress
 // once one has waited 10 cycles, so the releases of the flushed queue must
 // come at most 12 cycles apart.
 task automatic test_flush_pace();
   localparam int FLUSH_QID = 60;
+  localparam int FLUSH_PRIO = 1;
+  localparam int OTHER_CELLS = 2048;
   localparam int RELEASE_SPACING = 12;
-  int backlog = 1500;
-  int other_backlog = 4000;
+  int backlog = 12000;
+  int other_backlog = 1500;
   longint cycles;
   longint start_cycle;
   longint start_ends;
@@ -53,6 +56,9 @@ task automatic test_flush_pace();
 
   void'($value$plusargs("backlog=%d", backlog));
   require_cmds();
+  reg_write(reg_prio(FLUSH_PRIO, PRIO_MAP), 1 | 'h100);
+  reg_write(reg_pool_size(1), NUM_CELLS - OTHER_CELLS);
+  reg_write(reg_pool_size(0), OTHER_CELLS);
   set_ready_all(READY_NEVER);
   enable_ports('1);
   create_queue(FLUSH_QID, 0, 1);
@@ -63,7 +69,7 @@ task automatic test_flush_pace();
   cmd_collect(0);
 
   phase = "backlogs";
-  send_burst(FLUSH_QID, 0, 1, backlog, 64);
+  send_burst(FLUSH_QID, 0, FLUSH_PRIO, backlog, 64);
   for (int index = 0; index < other_backlog; index++)
     offer(make_packet(random_queue(), random_range(RNG_TEST, 0, NUM_PORTS - 1), 0, 64, FAULT_NONE));
   wait_ingress_idle();
@@ -121,12 +127,17 @@ task automatic test_flush_pace();
   set_ready(0, READY_ALWAYS);
 endtask
 
-// Flushes of a queue that takes a new packet in every cycle. Its port is
-// always ready, so pops of the queue meet the flushes and the enqueues that
-// follow them at every offset, and the model checks each packet's fate.
+// Flushes of a queue that takes a new packet in every cycle from a little
+// before the flush until a little after its completion. Its port is always
+// ready, so pops of the queue meet the flushes and the enqueues that follow
+// them at many offsets, and the model checks each packet's fate. The queue
+// drains between rounds, because under arrivals in every cycle it grows by
+// half a packet per cycle and each flush would take longer than the last.
+bit arrivals_on;
+
 task automatic test_flush_arrivals();
   localparam int FLUSH_QID = 70;
-  int flushes = 60;
+  int flushes = 200;
   int flushes_with_discards = 0;
   int discards;
   int first_failures;
@@ -142,25 +153,32 @@ task automatic test_flush_arrivals();
   fork
     begin
       while (!stop_traffic)
-        offer(make_packet(FLUSH_QID, random_range(RNG_TEST, 0, NUM_PORTS - 1), 0,
-                          random_range(RNG_TEST, 64, 128), FAULT_NONE));
+        if (arrivals_on)
+          offer(make_packet(FLUSH_QID, random_range(RNG_TEST, 0, NUM_PORTS - 1), 0,
+                            random_range(RNG_TEST, 64, 128), FAULT_NONE));
+        else
+          @(posedge clk);
     end
     begin
-      wait_cycles(200);
       for (int index = 0; index < flushes; index++) begin
-        // Short waits catch the queue just emptied, long ones with a backlog
-        wait_cycles(index % 3 == 0 ? random_range(RNG_TEST, 0, 8) : random_range(RNG_TEST, 9, 400));
+        arrivals_on = 1'b1;
+        // Short leads catch the queue just activated, long ones with a backlog
+        wait_cycles(index % 3 == 0 ? random_range(RNG_TEST, 0, 8) : random_range(RNG_TEST, 9, 60));
         discards = gm_flushed();
         flush_queue(FLUSH_QID);
         cmd_collect(0);
+        wait_cycles(random_range(RNG_TEST, 0, 20));
+        arrivals_on = 1'b0;
         if (gm_flushed() > discards) flushes_with_discards++;
+        wait_ingress_idle();
+        while (gm_queue_cells(FLUSH_QID) != 0) @(posedge clk);
       end
       stop_traffic = 1'b1;
     end
   join
   stop_traffic = 1'b0;
 
-  measured($sformatf("%0d flushes of a queue with a packet arriving in every cycle, %0d of them discarding, %0d packets sent, %0d discarded",
+  measured($sformatf("%0d flushes of a queue with a packet arriving in every cycle around each, %0d of them discarding, %0d packets sent, %0d discarded",
                      flushes, flushes_with_discards, gm_sent(), gm_flushed()));
   if (cmd_failures != first_failures) tb_error($sformatf("%0d flushes failed", cmd_failures - first_failures));
   if (flushes_with_discards < flushes / 2)
