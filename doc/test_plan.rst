@@ -3,9 +3,9 @@ Test plan
 
 The tests that run are listed with their checks in Verification and in
 ``dv/tests.mk``, and every finding of the Design review names the registered
-tests that cover it. This page maps the rules of queue shaping and the
-service bound to the tests that check them, and lists the cases that still
-wait for a test.
+tests that cover it. This page maps the rules of queue shaping, the service
+bound, and the timing of releases and flushes to the tests that check them,
+and lists the cases that still wait for a test.
 
 Shaping rules and their tests
 -----------------------------
@@ -94,12 +94,14 @@ issues).
    * - ``SET_SHAPER`` of a queue fills its bucket, every decision after the
        completion is charged to it, and a queue that waits (held, in flight
        or in the wheel) comes back at once
-     - ``shape_set``, ``shape_wait_cmds``, ``shape_set_twice``
+     - ``shape_set``, ``shape_wait_cmds``, ``shape_set_twice``,
+       ``set_hold``
      - The first departure within 100 cycles of the completion (decision
        and the delay to the first beat) in ``shape_set`` and
        ``shape_set_twice``, and every later departure within the new
-       bucket. The hold of all decisions for 6 cycles is not seen
-       at the ports and has no test.
+       bucket. The ports cannot date a decision, so ``set_hold`` checks the
+       hold of all decisions for 6 cycles over a window instead (see
+       Releases and flushes).
    * - A setting that meets a queue in the wheel while its stale entry
        still waits is held, and brings the queue back within 66,048 cycles
        of its completion
@@ -164,6 +166,64 @@ pop.
        the first beat is compared with that of a lone packet on the idle
        block, taking the way in to be the same.
 
+Releases and flushes
+--------------------
+
+Gunma-TM interface, Releases, and Commands (Flush, delete and move) give
+the cycle of every egress release and the share of the egress that a flush
+may take. The reference model checks the releases in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 30 38
+
+   * - Rule
+     - Tests
+     - What is checked, and what is not
+   * - The release of a packet or copy that leaves is reported exactly 2
+       cycles after its last beat, and a release in any other cycle is a
+       discard or a shared release
+     - Every top-level test, ``model_selftest``
+     - The release in that cycle must have the queue and counts of the
+       packet that left, with both shares set for unicast and the queue
+       share alone for a copy. A release in another cycle may only take a
+       packet or copy that has not left. A copy of the design that reported
+       every release one cycle late failed ``smoke``.
+   * - While the egress ends a packet in every cycle, a flush takes at most
+       one egress cycle in 12, and admission takes one of its releases at
+       least every 12 cycles
+     - ``flush_pace``
+     - A lossless queue of 12,000 64-byte packets behind a stalled port,
+       flushed while the 15 other ports end a packet in every cycle
+       (measured before the flush). Consecutive releases of the queue at
+       most 12 cycles apart, one release per discarded packet, the flush
+       within 16 cycles per cell plus 200, and the egress at 1 - 1/12 -
+       1/16 packets per cycle or more during the flush. The releases came
+       exactly 12 cycles apart (``make test TESTS=top_flush_pace``), so the
+       release share and not the free engine set the pace.
+   * - A flush discards every packet ahead of it that has not been dequeued
+       and keeps every packet behind it, while pops and enqueues of the
+       queue meet the flush
+     - ``flush_arrivals``
+     - 200 flushes of a queue on an always-ready port, with a packet for
+       it in every cycle from 0 to 60 cycles before the push until 0 to 20
+       cycles after the completion. The model checks the fate, order and
+       release of every packet. Which cycle a flush reached the queue in is
+       not seen at the ports, so the case of a head peeked in the pop cycle
+       of an accepted packet is met by chance only.
+   * - A ``SET_SHAPER`` of a queue bucket holds all decisions for 6 cycles
+     - ``set_hold``
+     - Unshaped settings, one at a time, under back-to-back 64-byte
+       traffic, each pushed 12 cycles after the completion of the one
+       before was read. Every first beat follows its own decision and at
+       most 8 packets per port are pending, so a window may hold at most
+       its length, less 6 cycles per setting, plus 130 first beats. A
+       window without settings must carry more than that bound, so that a
+       design without the hold fails. Which cycles the hold takes is not
+       given, and no single decision in it is seen at the ports. The test
+       stops today at the check that every queue with packets is scheduled
+       (see the known issues).
+
 Cases waiting for a test
 ------------------------
 
@@ -173,12 +233,6 @@ Cases waiting for a test
    * - Case
      - Check
      - Finding
-   * - A flush of a queue that holds most of the buffer in 64-byte packets
-       behind a stalled port, while the other ports send 64-byte packets
-       and the egress ends a packet in every cycle
-     - The flush completes within 16 cycles per discarded cell plus 200,
-       with one release per discarded packet
-     - none
    * - A pick of a lone queue that finds its bucket still closed, at 25, 50
        and 100 Gb/s with longer next packets
      - The assertions above check every voided pick, but only
