@@ -517,4 +517,3 @@ $(foreach test,$(TIMING_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_$(test)_C := $(GM_C))\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
-top_set_hold_KNOWN := a queue holds one packet outside every class list, flight and wheel for a whole walk of 4096 cycles, so the check that every queue with packets is scheduled fires, while every packet leaves later, see the known issues
