@@ -24,10 +24,14 @@ No registered test is a known failure. The model has these limits.
   ahead of it stay so, and a false order error is still possible in
   principle. None was seen in ``top_mcast_cmds_any`` or
   ``top_mcast_cmds_any_seed2``, which pass.
-* The model does not check the 2-cycle lag of unicast releases, which it
-  matches by their counts alone. A copy of the design that delayed every
-  egress release by one cycle still passed ``top_smoke``, while
-  ``top_mcast_flush`` caught it.
+* The model takes a unicast release outside the cycle 2 after a last beat
+  as a discard of the oldest alike packet of its queue that has not left.
+  When that packet leaves later, the discard moves to a younger alike
+  packet, and the packet that left is not checked against the order of its
+  queue.
+* The release delay that ``top_smoke`` was shown to catch was a register on
+  the release event port, which delays every release, not the egress
+  releases alone.
 
 Shaping
 -------
@@ -82,8 +86,12 @@ Shaping
 * The case of ``top_shape_loop`` with a wait of 9 cycles (``+rejoin_lead``)
   lies within the soon window, so its lone queue never meets the wheel. Only
   its wait of 16 cycles is filed by the rejoin lead.
-* The hold of all decisions for 6 cycles after a setting is not seen at the
-  ports and has no test.
+* ``top_set_hold`` checks the 6-cycle hold of a ``SET_SHAPER`` only as a
+  count over a window: first beats at most the window less 6 cycles per
+  setting plus 130 pending packets. The specification does not place the 6
+  cycles in time, so no single held decision is seen at the ports, and the
+  count assumes each hold falls between the push and 12 cycles after the
+  completion is read.
 * The shaper unit testbench once failed on seed 4 with 48 rounds, outside
   the registered runs, with a level read of one excess-rate bucket 84 bytes
   (one charge) below the model, and the run could not be repeated because
@@ -105,9 +113,11 @@ Scheduling and the egress
   activation, so the scheduler lists the empty queue until one peek drops
   it, which costs a decision slot.
 * The queue manager's head for a flushed queue peeked while a packet is
-  accepted in its pop cycle is checked by the unit test ``queue_manager``
-  and the bounded proof ``formal.queue_lists.barriers`` (17 steps), not by a
-  directed top-level test.
+  accepted in its pop cycle is checked by the unit test ``queue_manager``,
+  the bounded proof ``formal.queue_lists.barriers`` (17 steps) and
+  ``top_flush_arrivals`` (200 flushes with an arrival in every cycle). The
+  ports do not show when a flush meets a pop, so the top-level test meets
+  that case by chance only.
 * A class is never picked in two consecutive cycles, so the scheduler idles
   for a cycle when the only class with work was picked in the cycle before.
   In ``top_b2b64`` this costs about one decision in 40,000 while the backlog
@@ -143,9 +153,9 @@ Multicast, admission and commands
   lossless multicast fan-out relies on XOFF from the lossless descriptor
   count to stay lossless.
 * The releases of a flush take one egress cycle in 12 when the egress ends a
-  packet in every cycle. No top-level test flushes a backlog of 64-byte
-  packets, where the release share rather than the free engine sets the pace
-  (``queue_manager`` measures that alone).
+  packet in every cycle. ``top_flush_pace`` flushes 12,000 64-byte packets
+  while the egress ends a packet in every cycle. The releases came exactly
+  12 cycles apart and the egress carried 0.9167 packets per cycle.
 * While every decision is a drop or a mark, a flush discards one packet every
   7 cycles, the time it takes to count it (``top_flush_drops``).
 
