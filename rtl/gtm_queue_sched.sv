@@ -397,11 +397,6 @@ module gtm_queue_sched
       .i_append_blocked (append_blocked),
       .o_front_hold_nxt (front_hold_nxt),
       .o_front_node_nxt (front_node_nxt),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The registered front hold is read by the lane's own checks only
-      .o_front_hold     (),
-      .o_front_node     (),
-      /* verilator lint_on PINCONNECTEMPTY */
       .o_move_pop       (move_pop),
       .o_move_node      (move_node),
       .o_move_done      (o_move_done)

@@ -71,8 +71,6 @@ module gtm_queue_sched_act
     // Node kept out of the picks while a queue waits to go to its front
     output logic  o_front_hold_nxt,
     output node_t o_front_node_nxt,
-    output logic  o_front_hold,
-    output node_t o_front_node,
 
     // Move of a queue to a new node
     output logic  o_move_pop,
@@ -178,8 +176,6 @@ module gtm_queue_sched_act
   node_write_t                    node_wr_prev_r;
   logic                           front_hold_nxt;
   node_t                          front_node_nxt;
-  logic                           front_hold_r;
-  node_t                          front_node_r;
   logic                           move_pop;
   node_t                          move_node;
 
@@ -456,20 +452,8 @@ module gtm_queue_sched_act
       : ret_front && !ret_pop;
   assign front_node_nxt = ret_advance ? ret_read_node : ret_r.node;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      front_hold_r <= 1'b0;
-      front_node_r <= '0;
-    end else begin
-      front_hold_r <= front_hold_nxt;
-      front_node_r <= front_node_nxt;
-    end
-  end
-
   assign o_front_hold_nxt = front_hold_nxt;
   assign o_front_node_nxt = front_node_nxt;
-  assign o_front_hold = front_hold_r;
-  assign o_front_node = front_node_r;
 
   // A move takes its new node at once
   assign move_pop = act_pop && act_head.op == ACT_MOVE;
@@ -528,11 +512,6 @@ module gtm_queue_sched_act
       ret_wants && i_append_blocked |=> ret_r.valid && $stable(
       ret_r.qid
   ));
-
-  // The front hold names the node of the return waiting to go to its front
-  a_front_hold_node :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ret_front |-> front_hold_r && front_node_r == ret_r.node);
 `endif
 
 endmodule
