@@ -172,7 +172,6 @@ module gtm_queue_sched
   logic                    upd_opening;
 
   // Membership
-  logic   [NUM_QUEUES-1:0] listed;
   logic                    qcfg_listed;
   logic                    act_listed;
   logic                    act_read_valid;
@@ -428,8 +427,7 @@ module gtm_queue_sched
       .i_pick_valid   (i_pick_valid),
       .o_visit_offer  (visit_offer),
       .o_visit_force  (visit_force),
-      .o_visit_node   (visit_node),
-      .i_listed       (listed)
+      .o_visit_node   (visit_node)
   );
 
   gtm_queue_sched_away #(
@@ -457,7 +455,6 @@ module gtm_queue_sched
       .i_ret_read_addr    (ret_read_addr),
       .o_ret_read_listed  (ret_read_listed),
       .o_ret_read_pending (ret_read_pending),
-      .o_listed           (listed),
       .i_upd_away         (upd_away),
       .i_upd_void_leave   (upd_void_leave),
       .i_upd_park         (upd_park),

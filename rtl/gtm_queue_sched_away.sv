@@ -37,7 +37,6 @@ module gtm_queue_sched_away
     input  logic [   QADDR_W-1:0] i_ret_read_addr,
     output logic                  o_ret_read_listed,
     output logic                  o_ret_read_pending,
-    output logic [NUM_QUEUES-1:0] o_listed,
 
     // Queue sent out by the update
     input  logic                   i_upd_away,
@@ -228,7 +227,6 @@ module gtm_queue_sched_away
     end
   end
 
-  assign o_listed = append_tog_r ^ leave_tog_r;
   assign o_qcfg_listed = append_tog_r[i_qcfg_addr] ^ leave_tog_r[i_qcfg_addr];
   assign o_act_listed = append_tog_r[i_act_addr] ^ leave_tog_r[i_act_addr];
   assign o_act_read_listed = append_tog_r[i_act_read_addr] ^ leave_tog_r[i_act_read_addr];
@@ -524,7 +522,7 @@ module gtm_queue_sched_away
 
 `ifndef SYNTHESIS
   a_listed_not_away :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_listed & away_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((append_tog_r ^ leave_tog_r) & away_r) == '0);
 
   a_wheel_only_away :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wheel_r & ~away_r) == '0);

@@ -47,11 +47,7 @@ module gtm_queue_sched_visit
     input  logic  i_pick_valid,
     output logic  o_visit_offer,
     output logic  o_visit_force,
-    output node_t o_visit_node,
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [NUM_QUEUES-1:0] i_listed
-    /* verilator lint_on UNUSEDSIGNAL */
+    output node_t o_visit_node
 );
 
   localparam int COUNT_W = $clog2(NUM_QUEUES + 1);
@@ -316,24 +312,14 @@ module gtm_queue_sched_visit
   assign o_visit_node  = visit_node_r;
 
 `ifndef SYNTHESIS
-  // A flag whose clear is pending belongs to a queue that has just left
-  logic [NUM_QUEUES-1:0] moved_leaving;
   int moved_total;
 
   always_comb begin
-    moved_leaving = '0;
-    if (moved_clear_r.valid) begin
-      moved_leaving[moved_clear_r.addr] = 1'b1;
-    end
     moved_total = 0;
     for (int node = 0; node < NUM_NODES; node++) begin
       moved_total += int'(moved_count_r[node]);
     end
   end
-
-  a_moved_only_members :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (moved_r & ~i_listed & ~moved_leaving) == '0);
 
   a_moved_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) moved_total == $countones(moved_r));

@@ -89,7 +89,7 @@ bind gtm_queue_sched gtm_queue_sched_checks #(
     .i_front_hold_nxt(front_hold_nxt),
     .i_front_node_nxt(front_node_nxt),
     .i_backlog       (o_backlog),
-    .i_member        (listed),
+    .i_member        (u_away.append_tog_r ^ u_away.leave_tog_r),
     .i_upd_valid     (u_loop.upd_valid_r),
     .i_upd_qid       (upd_qid),
     .i_live          (u_setting.live_r),

@@ -76,7 +76,7 @@ bind gtm_queue_sched gtm_queue_sched_lists #(
     .i_head        (u_loop.head_r),
     .i_tail        (u_loop.tail_r),
     .i_count       (u_loop.count_r),
-    .i_member      (listed),
+    .i_member      (u_away.append_tog_r ^ u_away.leave_tog_r),
     .i_away        (u_away.away_r),
     .i_wheel       (u_away.wheel_r),
     .i_link        (u_loop.u_link_ram.g_array.mem_r),

@@ -2473,7 +2473,9 @@ task automatic meet_wait_bytes(int qid, longint bytes);
     if (cycle - start > 20000) begin
 `ifndef GTM_NETLIST
       $display("queue %0d: listed %0d away %0d wheel %0d pending %0d cells %0d", qid,
-               dut.u_sched.u_queue_sched.listed[qid], dut.u_sched.u_queue_sched.u_away.away_r[qid],
+               dut.u_sched.u_queue_sched.u_away.append_tog_r[qid]
+                   ^ dut.u_sched.u_queue_sched.u_away.leave_tog_r[qid],
+               dut.u_sched.u_queue_sched.u_away.away_r[qid],
                dut.u_sched.u_queue_sched.u_away.wheel_r[qid], dut.u_sched.u_queue_sched.u_away.pending_r[qid],
                gm_queue_cells(qid));
 `endif
