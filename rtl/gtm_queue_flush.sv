@@ -17,7 +17,6 @@ module gtm_queue_flush
     // Held slot: the dequeue count of the peek, and the discard it commits
     input  logic [DESC_CNT_W-1:0] i_deq_count,
     output logic                  o_hold,
-    output logic                  o_peek,
     output logic                  o_discard,
 
     // Discarded packet leaving the pop stage
@@ -244,7 +243,6 @@ module gtm_queue_flush
   // Discard of the held slot, while the head is still ahead of the barrier
   assign flush_discard = flush_peek_r && i_deq_count != flush_until_r;
   assign o_hold = flush_hold_r;
-  assign o_peek = flush_peek_r;
   assign o_discard = flush_discard;
 
   // Read by the checks below alone

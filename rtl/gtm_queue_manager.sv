@@ -34,7 +34,6 @@ module gtm_queue_manager
     output logic  o_peek_more,
     output logic  o_peek_present,
     input  logic  i_pop_valid,
-    input  qid_t  i_pop_qid,
     output logic  o_pop_desc_valid,
     output desc_t o_pop_desc,
 
@@ -185,7 +184,6 @@ module gtm_queue_manager
 
   // Flush
   logic                          flush_hold;
-  logic                          flush_peek;
   logic                          flush_discard;
   logic                          flush_push;
   logic                          out_flush_r;
@@ -566,7 +564,6 @@ module gtm_queue_manager
       .i_barrier_until    (upd_state.count),
       .i_deq_count        (deq_count_peek_rdata),
       .o_hold             (flush_hold),
-      .o_peek             (flush_peek),
       .o_discard          (flush_discard),
       .i_discard_out      (out_flush_r),
       .i_discard_valid    (flush_push),
@@ -626,7 +623,7 @@ module gtm_queue_manager
   // Read by the checks below alone, and the tag by nothing here
   logic unused_signals;
 
-  assign unused_signals = ^{i_enq.tag, i_pop_qid, desc_free_count, act_full, peek_valid_r};
+  assign unused_signals = ^{i_enq.tag, desc_free_count, act_full, peek_valid_r};
 
 `ifndef SYNTHESIS
   // Stream and scheduler rules
@@ -635,10 +632,6 @@ module gtm_queue_manager
 
   a_one_flush_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_flush |-> !o_frozen_valid);
-
-  a_no_pop_of_frozen_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop_valid |-> !(o_frozen_valid && i_pop_qid == o_frozen_qid) && !flush_peek);
 
   a_discard_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_discard |-> peek_present);
@@ -665,10 +658,6 @@ module gtm_queue_manager
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_peek_valid && peek_valid_r && !(o_frozen_valid && i_peek_qid == o_frozen_qid)
       |-> i_peek_qid != peek_qid_r);
-
-  a_pop_after_peek :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop_valid |-> peek_valid_r && i_pop_qid == peek_qid_r);
 
   a_pop_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> peek_present);

@@ -493,7 +493,6 @@ module gtm_top
   len_t  peek_len;
   logic  peek_more;
   logic  pop_valid;
-  qid_t  pop_qid;
   logic  pop_desc_valid;
   desc_t pop_desc;
   logic  peek_present;
@@ -519,7 +518,6 @@ module gtm_top
       .o_peek_more(peek_more),
       .o_peek_present(peek_present),
       .i_pop_valid(pop_valid),
-      .i_pop_qid(pop_qid),
       .o_pop_desc_valid(pop_desc_valid),
       .o_pop_desc(pop_desc),
       .o_frozen_valid(frozen_valid),
@@ -572,7 +570,11 @@ module gtm_top
       .i_peek_more(peek_more),
       .i_peek_present(peek_present),
       .o_pop_valid(pop_valid),
-      .o_pop_qid(pop_qid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The queue manager pops the queue it peeked a cycle before, so only the
+      // checks read the popped queue
+      .o_pop_qid(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .i_pop_desc_valid(pop_desc_valid),
       .i_pop_desc(pop_desc),
       .i_frozen_valid(frozen_valid),

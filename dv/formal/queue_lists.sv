@@ -14,7 +14,6 @@ module queue_lists_formal
     input logic i_peek_valid,
     input qid_t i_peek_qid,
     input logic i_pop_valid,
-    input qid_t i_pop_qid,
     input logic i_flush_chain_ready,
     input logic i_flush_rel_ready,
     input logic i_flush_copy_ready,
@@ -94,7 +93,6 @@ module queue_lists_formal
       .o_peek_more        (peek_more),
       .o_peek_present     (peek_present),
       .i_pop_valid        (i_pop_valid),
-      .i_pop_qid          (i_pop_qid),
       .o_pop_desc_valid   (pop_desc_valid),
       .o_pop_desc         (pop_desc),
       .o_frozen_valid     (frozen_valid),
@@ -165,8 +163,8 @@ module queue_lists_formal
           && active_r[QUEUE_W'(i_peek_qid)]));
       assume (!(i_peek_valid && u_dut.peek_valid_r && !(frozen_valid && i_peek_qid == frozen_qid)
           && i_peek_qid == u_dut.peek_qid_r));
-      assume (!i_pop_valid || (u_dut.peek_valid_r && i_pop_qid == u_dut.peek_qid_r
-          && peek_present && !(frozen_valid && i_pop_qid == frozen_qid) && !u_dut.flush_peek));
+      assume (!i_pop_valid || (u_dut.peek_valid_r && peek_present
+          && !(frozen_valid && u_dut.peek_qid_r == frozen_qid) && !u_dut.u_flush.flush_peek_r));
     end
   end
 

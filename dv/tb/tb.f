@@ -4,5 +4,7 @@ dv/bind/gtm_queue_sched_checks.sv
 dv/bind/gtm_queue_sched_act_checks.sv
 dv/bind/gtm_queue_sched_moved.sv
 dv/bind/gtm_queue_shaper_checks.sv
+dv/bind/gtm_queue_pops.sv
+dv/bind/gtm_queue_pops_top.sv
 dv/bind/gtm_queue_members.sv
 dv/tb/tb.sv

@@ -70,7 +70,6 @@ module tb_queue_manager;
       .o_peek_more     (peek_more),
       .o_peek_present  (peek_present),
       .i_pop_valid     (pop_valid),
-      .i_pop_qid       (pop_qid),
       .o_pop_desc_valid(pop_desc_valid),
       .o_pop_desc      (pop_desc),
       .o_frozen_valid  (frozen_valid),
@@ -92,6 +91,19 @@ module tb_queue_manager;
       .o_flush_egr_hold(flush_egr_hold),
       .o_flush_rel_first(flush_rel_first),
       .o_init_done     (init_done)
+  );
+
+  // Pops against the peek and the flush
+  gtm_queue_pops u_pops_check (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_pop_valid   (pop_valid),
+      .i_pop_qid     (pop_qid),
+      .i_frozen_valid(frozen_valid),
+      .i_frozen_qid  (frozen_qid),
+      .i_flush_peek  (dut.u_flush.flush_peek_r),
+      .i_peek_valid  (dut.peek_valid_r),
+      .i_peek_qid    (dut.peek_qid_r)
   );
 
   // Model: queued descriptors, scheduler membership, expected activations.
