@@ -615,9 +615,7 @@ module gtm_admission
   assign o_verdict = o_occ_adm.verdict;
 
   // Count updates: last cycle's decision adds, this cycle's release subtracts
-  gtm_admission_counts #(
-      .NUM_CELLS(NUM_CELLS)
-  ) u_counts (
+  gtm_admission_counts u_counts (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_w_adds       (w_adds),
@@ -627,7 +625,6 @@ module gtm_admission
       .i_w_cells      (w_cells_r),
       .i_w_pair       (w_pair_r),
       .i_w_pool       (w_pool_r),
-      .i_rel_shared   (rel_shared),
       .i_rel_queue    (rel_queue),
       .i_rel_pair     (rel_pair),
       .i_rel_lossless (i_cfg.prio[rel_r.prio].lossless),

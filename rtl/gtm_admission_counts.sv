@@ -5,9 +5,7 @@
 // them and the release applied in the same cycle subtracts.
 module gtm_admission_counts
   import gtm_pkg::*;
-#(
-    parameter int NUM_CELLS = 16384
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -21,7 +19,6 @@ module gtm_admission_counts
     input logic [       POOL_W-1:0]  i_w_pool,
 
     // Release being applied, with the lossless flag of its priority
-    input logic                      i_rel_shared,
     input logic                      i_rel_queue,
     input logic [PORT_W+PRIO_W-1:0]  i_rel_pair,
     input logic                      i_rel_lossless,
@@ -60,7 +57,6 @@ module gtm_admission_counts
   count_t              w_cells_r;
   pair_t               w_pair_r;
   logic   [POOL_W-1:0] w_pool_r;
-  logic                rel_shared;
   logic                rel_queue;
   pair_t               rel_pair;
   logic   [POOL_W-1:0] rel_pool_r;
@@ -75,7 +71,6 @@ module gtm_admission_counts
   assign w_cells_r     = i_w_cells;
   assign w_pair_r      = i_w_pair;
   assign w_pool_r      = i_w_pool;
-  assign rel_shared    = i_rel_shared;
   assign rel_queue     = i_rel_queue;
   assign rel_pair      = i_rel_pair;
   assign rel_pool_r    = i_rel_pool;
@@ -229,19 +224,6 @@ module gtm_admission_counts
   end
 
   // Counts never go negative
-  a_share_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
-      int'(share_r[rel_pair]) + (same_pair ? int'(w_share_add) : 0) >= int'(rel_share_sub));
-
-  a_head_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
-      int'(head_r[rel_pair]) + (same_pair ? int'(w_head_add) : 0) >= int'(rel_head_sub));
-
-  a_pool_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_shared |->
-      int'(pool_r[rel_pool_r]) + (w_pool_r == rel_pool_r ? int'(w_share_add) : 0)
-      >= int'(rel_share_sub));
-
   a_total_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(total_r) + int'(w_total_add) >= int'(rel_total_sub));
@@ -251,12 +233,6 @@ module gtm_admission_counts
       int'(desc_r) + int'(w_adds) >= int'(rel_queue));
 
   // Totals
-  a_total_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_r) <= NUM_CELLS);
-
-  a_desc_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(desc_r) <= NUM_CELLS);
-
   a_head_sum_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(head_sum_r) == head_total);
 

@@ -6,5 +6,6 @@ dv/bind/gtm_queue_sched_moved.sv
 dv/bind/gtm_queue_shaper_checks.sv
 dv/bind/gtm_queue_pops.sv
 dv/bind/gtm_queue_pops_top.sv
+dv/bind/gtm_admission_releases.sv
 dv/bind/gtm_queue_members.sv
 dv/tb/tb.sv

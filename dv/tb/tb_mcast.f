@@ -5,4 +5,5 @@ dv/bind/gtm_queue_sched_moved.sv
 dv/bind/gtm_queue_shaper_checks.sv
 dv/bind/gtm_queue_pops.sv
 dv/bind/gtm_queue_pops_top.sv
+dv/bind/gtm_admission_releases.sv
 dv/tb/tb_mcast.sv

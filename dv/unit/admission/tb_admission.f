@@ -6,3 +6,4 @@ rtl/gtm_admission_counts.sv
 rtl/gtm_admission_margins.sv
 rtl/gtm_admission.sv
 dv/unit/admission/tb_admission.sv
+dv/bind/gtm_admission_releases.sv
