@@ -522,7 +522,8 @@ module gtm_queue_sched_away
 
 `ifndef SYNTHESIS
   a_listed_not_away :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((append_tog_r ^ leave_tog_r) & away_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((append_tog_r ^ leave_tog_r) & away_r) == '0);
 
   a_wheel_only_away :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wheel_r & ~away_r) == '0);

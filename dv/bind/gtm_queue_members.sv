@@ -53,6 +53,7 @@ bind gtm_top gtm_queue_members #(
     .i_init_busy(u_queue_manager.init_r || u_sched.u_queue_sched.init_busy_r),
     .i_enq_count(u_queue_manager.u_enq_count_peek.g_array.mem_r),
     .i_deq_count(u_queue_manager.u_deq_count_peek.g_array.mem_r),
-    .i_listed   (u_sched.u_queue_sched.u_away.append_tog_r ^ u_sched.u_queue_sched.u_away.leave_tog_r),
+    .i_listed   (u_sched.u_queue_sched.u_away.append_tog_r
+        ^ u_sched.u_queue_sched.u_away.leave_tog_r),
     .i_away     (u_sched.u_queue_sched.u_away.away_r)
 );
