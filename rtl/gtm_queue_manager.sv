@@ -153,7 +153,6 @@ module gtm_queue_manager
   // Peek stage
   logic                          peek_valid;
   qid_t                          peek_qid;
-  logic                          peek_valid_r;
   qid_t                          peek_qid_r;
   desc_cnt_t                     enq_count_peek_rdata;
   desc_cnt_t                     deq_count_peek_rdata;
@@ -457,14 +456,6 @@ module gtm_queue_manager
   assign peek_qid = flush_hold ? o_frozen_qid : i_peek_qid;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      peek_valid_r <= 1'b0;
-    end else begin
-      peek_valid_r <= peek_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (peek_valid) begin
       peek_qid_r <= peek_qid;
     end
@@ -623,7 +614,7 @@ module gtm_queue_manager
   // Read by the checks below alone, and the tag by nothing here
   logic unused_signals;
 
-  assign unused_signals = ^{i_enq.tag, desc_free_count, act_full, peek_valid_r};
+  assign unused_signals = ^{i_enq.tag, desc_free_count, act_full};
 
 `ifndef SYNTHESIS
   // Stream and scheduler rules
@@ -653,11 +644,6 @@ module gtm_queue_manager
 
   a_no_peek_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_peek_valid);
-
-  a_peek_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_peek_valid && peek_valid_r && !(o_frozen_valid && i_peek_qid == o_frozen_qid)
-      |-> i_peek_qid != peek_qid_r);
 
   a_pop_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> peek_present);

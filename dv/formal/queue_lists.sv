@@ -132,6 +132,17 @@ module queue_lists_formal
   assign enq_queue = QUEUE_W'(i_enq.qid);
   assign new_desc = index_t'(u_dut.desc_head);
 
+  // Peek of the cycle before, the scheduler's or the flush's own
+  logic peek_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      peek_valid_r <= 1'b0;
+    end else begin
+      peek_valid_r <= u_dut.peek_valid;
+    end
+  end
+
   // Queues in the scheduler's lists: from the activation it takes to the pop
   // that finds no more packets, or to a peek that finds none at all
   logic [NUM_QUEUES-1:0] active_r;
@@ -161,9 +172,9 @@ module queue_lists_formal
       assume (!enq_barrier || (BARRIERS && !frozen_valid && !u_dut.upd_flush_r));
       assume (!i_peek_valid || (init_done && !u_dut.flush_hold && 32'(i_peek_qid) < NUM_QUEUES
           && active_r[QUEUE_W'(i_peek_qid)]));
-      assume (!(i_peek_valid && u_dut.peek_valid_r && !(frozen_valid && i_peek_qid == frozen_qid)
+      assume (!(i_peek_valid && peek_valid_r && !(frozen_valid && i_peek_qid == frozen_qid)
           && i_peek_qid == u_dut.peek_qid_r));
-      assume (!i_pop_valid || (u_dut.peek_valid_r && peek_present
+      assume (!i_pop_valid || (peek_valid_r && peek_present
           && !(frozen_valid && u_dut.peek_qid_r == frozen_qid) && !u_dut.u_flush.flush_peek_r));
     end
   end
@@ -392,7 +403,7 @@ module queue_lists_formal
     flush_ok = (!(u_dut.upd_valid_r || u_dut.upd_move_r || u_dut.upd_flush_r)
         || 32'(u_dut.upd_qid_r) < NUM_QUEUES)
         && (!u_dut.last_valid_r || 32'(u_dut.last_qid_r) < NUM_QUEUES)
-        && (!u_dut.peek_valid_r || 32'(u_dut.peek_qid_r) < NUM_QUEUES)
+        && (!peek_valid_r || 32'(u_dut.peek_qid_r) < NUM_QUEUES)
         && (!out_valid || 32'(u_dut.out_qid_r) < NUM_QUEUES)
         && (!u_dut.refill_valid_r || 32'(u_dut.refill_qid_r) < NUM_QUEUES);
     if (u_dut.u_flush.flush_walk_r || u_dut.u_flush.flush_hold_r || u_dut.u_flush.flush_peek_r) begin
@@ -449,7 +460,7 @@ module queue_lists_formal
 
   always_comb begin
     init_ok = !init_done && held_r == '0 && !u_dut.upd_valid_r && !u_dut.upd_move_r
-        && !u_dut.upd_flush_r && !out_valid && !u_dut.refill_valid_r && !u_dut.peek_valid_r
+        && !u_dut.upd_flush_r && !out_valid && !u_dut.refill_valid_r && !peek_valid_r
         && !frozen_valid && !act_valid;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       init_ok = init_ok && length_r[queue] == '0;

@@ -93,17 +93,19 @@ module tb_queue_manager;
       .o_init_done     (init_done)
   );
 
-  // Pops against the peek and the flush
+  // Peeks and pops against the peek before and the flush
   gtm_queue_pops u_pops_check (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_pop_valid   (pop_valid),
-      .i_pop_qid     (pop_qid),
-      .i_frozen_valid(frozen_valid),
-      .i_frozen_qid  (frozen_qid),
-      .i_flush_peek  (dut.u_flush.flush_peek_r),
-      .i_peek_valid  (dut.peek_valid_r),
-      .i_peek_qid    (dut.peek_qid_r)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_peek_valid   (peek_valid),
+      .i_peek_qid     (peek_qid),
+      .i_slot_peek    (dut.peek_valid),
+      .i_last_peek_qid(dut.peek_qid_r),
+      .i_pop_valid    (pop_valid),
+      .i_pop_qid      (pop_qid),
+      .i_frozen_valid (frozen_valid),
+      .i_frozen_qid   (frozen_qid),
+      .i_flush_peek   (dut.u_flush.flush_peek_r)
   );
 
   // Model: queued descriptors, scheduler membership, expected activations.
@@ -559,7 +561,7 @@ module tb_queue_manager;
   always @(posedge clk) begin
     if (rst_n) begin
       if (pop_valid && dut.peek_stored == '0) cover_count[0]++;
-      if (dut.peek_valid_r && dut.hit_now) cover_count[1]++;
+      if (u_pops_check.last_peek_r && dut.hit_now) cover_count[1]++;
       if (dut.upd_valid_r && dut.last_valid_r && dut.last_qid_r == dut.upd_qid_r) cover_count[2]++;
       if (dut.out_valid_r && dut.out_refill_r &&
           dut.link_we_r && dut.link_waddr_r == dut.out_desc_r)
