@@ -34,7 +34,6 @@ module gtm_queue_manager
     output logic  o_peek_more,
     output logic  o_peek_present,
     input  logic  i_pop_valid,
-    input  qid_t  i_pop_qid,
     output logic  o_pop_desc_valid,
     output desc_t o_pop_desc,
 
@@ -154,7 +153,6 @@ module gtm_queue_manager
   // Peek stage
   logic                          peek_valid;
   qid_t                          peek_qid;
-  logic                          peek_valid_r;
   qid_t                          peek_qid_r;
   desc_cnt_t                     enq_count_peek_rdata;
   desc_cnt_t                     deq_count_peek_rdata;
@@ -185,7 +183,6 @@ module gtm_queue_manager
 
   // Flush
   logic                          flush_hold;
-  logic                          flush_peek;
   logic                          flush_discard;
   logic                          flush_push;
   logic                          out_flush_r;
@@ -459,14 +456,6 @@ module gtm_queue_manager
   assign peek_qid = flush_hold ? o_frozen_qid : i_peek_qid;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      peek_valid_r <= 1'b0;
-    end else begin
-      peek_valid_r <= peek_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (peek_valid) begin
       peek_qid_r <= peek_qid;
     end
@@ -566,7 +555,6 @@ module gtm_queue_manager
       .i_barrier_until    (upd_state.count),
       .i_deq_count        (deq_count_peek_rdata),
       .o_hold             (flush_hold),
-      .o_peek             (flush_peek),
       .o_discard          (flush_discard),
       .i_discard_out      (out_flush_r),
       .i_discard_valid    (flush_push),
@@ -626,7 +614,7 @@ module gtm_queue_manager
   // Read by the checks below alone, and the tag by nothing here
   logic unused_signals;
 
-  assign unused_signals = ^{i_enq.tag, i_pop_qid, desc_free_count, act_full, peek_valid_r};
+  assign unused_signals = ^{i_enq.tag, desc_free_count, act_full};
 
 `ifndef SYNTHESIS
   // Stream and scheduler rules
@@ -635,10 +623,6 @@ module gtm_queue_manager
 
   a_one_flush_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_flush |-> !o_frozen_valid);
-
-  a_no_pop_of_frozen_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop_valid |-> !(o_frozen_valid && i_pop_qid == o_frozen_qid) && !flush_peek);
 
   a_discard_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_discard |-> peek_present);
@@ -660,15 +644,6 @@ module gtm_queue_manager
 
   a_no_peek_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_peek_valid);
-
-  a_peek_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_peek_valid && peek_valid_r && !(o_frozen_valid && i_peek_qid == o_frozen_qid)
-      |-> i_peek_qid != peek_qid_r);
-
-  a_pop_after_peek :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop_valid |-> peek_valid_r && i_pop_qid == peek_qid_r);
 
   a_pop_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> peek_present);

@@ -172,7 +172,6 @@ module gtm_queue_sched
   logic                    upd_opening;
 
   // Membership
-  logic   [NUM_QUEUES-1:0] listed;
   logic                    qcfg_listed;
   logic                    act_listed;
   logic                    act_read_valid;
@@ -397,11 +396,6 @@ module gtm_queue_sched
       .i_append_blocked (append_blocked),
       .o_front_hold_nxt (front_hold_nxt),
       .o_front_node_nxt (front_node_nxt),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The registered front hold is read by the lane's own checks only
-      .o_front_hold     (),
-      .o_front_node     (),
-      /* verilator lint_on PINCONNECTEMPTY */
       .o_move_pop       (move_pop),
       .o_move_node      (move_node),
       .o_move_done      (o_move_done)
@@ -433,8 +427,7 @@ module gtm_queue_sched
       .i_pick_valid   (i_pick_valid),
       .o_visit_offer  (visit_offer),
       .o_visit_force  (visit_force),
-      .o_visit_node   (visit_node),
-      .i_listed       (listed)
+      .o_visit_node   (visit_node)
   );
 
   gtm_queue_sched_away #(
@@ -462,7 +455,6 @@ module gtm_queue_sched
       .i_ret_read_addr    (ret_read_addr),
       .o_ret_read_listed  (ret_read_listed),
       .o_ret_read_pending (ret_read_pending),
-      .o_listed           (listed),
       .i_upd_away         (upd_away),
       .i_upd_void_leave   (upd_void_leave),
       .i_upd_park         (upd_park),
