@@ -217,13 +217,16 @@ Verification
   from a random value. In the simulator ``top_smoke`` starts from random
   register values and ``top_reset`` from unknown values.
 
-* Three modules still carry ports that only a check reads.
-  ``gtm_queue_sched_visit`` takes the membership flags (``i_listed``) only
-  for ``a_moved_only_members``, ``gtm_queue_sched_act`` drives
-  ``o_front_hold`` and ``o_front_node``, which no other block reads, and
-  ``gtm_queue_manager`` takes ``i_pop_qid`` only for ``a_no_pop_of_frozen_queue``
-  and ``a_pop_after_peek``. Their checks need internal state of the module,
-  so moving them to a bind file was left for later.
+* ``gtm_sched`` keeps its ``o_pop_qid`` output for its unit testbench and
+  the ``sched_lists`` proof harness. ``gtm_top`` leaves it unconnected, and
+  there only the bound pop check reads it.
+* A few signals are still read only by checks: ``deq_valid_r`` and
+  ``deq_len_r`` of ``gtm_queue_sched_loop``, ``upd_addr`` of
+  ``gtm_queue_sched``, the ``o_look_valid`` output of
+  ``gtm_queue_shaper_look`` and the ``WIN_WAIT_W`` parameter of ``gtm_csr``.
+* The full, empty and count outputs of the shared FIFOs and of the free list
+  are read only by room checks or by nothing, several through unused-signal
+  sinks.
 
 Mutants
 -------
