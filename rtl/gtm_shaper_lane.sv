@@ -46,10 +46,13 @@ module gtm_shaper_lane
   // Whole bytes of a level, signed, from below -2^19 to the largest burst
   localparam int LEVEL_W = 27;
   localparam int DEBT_W = 20;
+  // Low bits of the counter that an open cycle keeps
+  localparam int OPEN_W = 16;
   localparam int SCRUB_SHIFT = TIME_W - 2 - IDX_W;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [TIME_W-1:0] time_t;
+  typedef logic [OPEN_W-1:0] open_t;
   typedef logic [PEND_W-1:0] pend_t;
   typedef logic signed [LEVEL_W-1:0] level_t;
 
@@ -96,7 +99,9 @@ module gtm_shaper_lane
   logic                                 result_valid;
   idx_t                                 result_idx;
   logic                                 result_read;
+  /* verilator lint_off UNUSEDSIGNAL */
   time_t                                result_when;
+  /* verilator lint_on UNUSEDSIGNAL */
   level_t                               result_level;
   level_t                               result_cap;
   pend_t                                result_pend;
@@ -105,7 +110,7 @@ module gtm_shaper_lane
   logic        [    SHAPER_RECIP_W-1:0] result_recip;
   logic                                 open_valid;
   idx_t                                 open_idx;
-  time_t                                open_time;
+  open_t                                open_time;
   logic                                 open_far;
   logic                                 open_due;
 
@@ -249,14 +254,15 @@ module gtm_shaper_lane
   gtm_shaper_open #(
       .NUM_BUCKETS(NUM_BUCKETS),
       .TIME_W     (TIME_W),
+      .OPEN_W     (OPEN_W),
       .DEBT_W     (DEBT_W)
   ) u_open (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_time         (i_time),
+      .i_time         (i_time[OPEN_W-1:0]),
       .i_result_valid (result_valid),
       .i_result_idx   (result_idx),
-      .i_result_when  (result_when),
+      .i_result_when  (result_when[OPEN_W-1:0]),
       .i_result_closed(result_closed),
       .i_result_debt  (result_debt),
       .i_result_recip (result_recip),
@@ -272,14 +278,14 @@ module gtm_shaper_lane
   // Bucket state and margins
   gtm_shaper_nodes #(
       .NUM_BUCKETS  (NUM_BUCKETS),
-      .TIME_W       (TIME_W),
+      .OPEN_W       (OPEN_W),
       .UNSHAPED_OPEN(UNSHAPED_OPEN),
       .PEND_W       (PEND_W),
       .LEVEL_W      (LEVEL_W)
   ) u_nodes (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_time           (i_time),
+      .i_time           (i_time[OPEN_W-1:0]),
       .i_charge_valid   (i_charge_valid),
       .i_charge_idx     (i_charge_idx),
       .i_charge_len     (i_charge_len),

@@ -3,12 +3,13 @@
 // has in flight, and every pass result sets the margin again to its capped
 // level less the charges still in flight. A bucket is open while its margin
 // is zero or more, or when nothing of it is in flight and the open cycle of
-// its newest result has come.
+// its newest result has come. Open cycles keep only the low OPEN_W bits of
+// the counter, so each bucket compares those alone.
 module gtm_shaper_nodes
   import gtm_pkg::*;
 #(
     parameter int NUM_BUCKETS = 128,
-    parameter int TIME_W = 32,
+    parameter int OPEN_W = 16,
     parameter bit UNSHAPED_OPEN = 1'b1,
     parameter int PEND_W = 18,
     parameter int LEVEL_W = 27,
@@ -16,7 +17,7 @@ module gtm_shaper_nodes
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic [TIME_W-1:0] i_time,
+    input logic [OPEN_W-1:0] i_time,
 
     // Charges, in the cycle after the decision
     input logic                           i_charge_valid,
@@ -51,7 +52,7 @@ module gtm_shaper_nodes
     input logic        [             PEND_W-1:0] i_result_pend,
     input logic                                  i_open_valid,
     input logic        [$clog2(NUM_BUCKETS)-1:0] i_open_idx,
-    input logic        [             TIME_W-1:0] i_open_time,
+    input logic        [             OPEN_W-1:0] i_open_time,
     input logic                                  i_open_far,
     input logic                                  i_open_due,
 
@@ -68,7 +69,7 @@ module gtm_shaper_nodes
   localparam int NARROW_W = MARGIN_W + 2;
 
   typedef logic [IDX_W-1:0] idx_t;
-  typedef logic [TIME_W-1:0] time_t;
+  typedef logic [OPEN_W-1:0] open_t;
   typedef logic [PEND_W-1:0] pend_t;
   typedef logic [INFLIGHT_W-1:0] inflight_t;
   typedef logic signed [MARGIN_W-1:0] margin_t;
@@ -84,7 +85,6 @@ module gtm_shaper_nodes
   logic      [    NUM_BUCKETS-1:0] timed_r;
   logic      [    NUM_BUCKETS-1:0] far_r;
   logic      [    NUM_BUCKETS-1:0] due_r;
-  time_t                           open_time_r             [NUM_BUCKETS];
   logic      [    NUM_BUCKETS-1:0] reached;
 
   // Pending bytes, one cycle behind the margin
@@ -135,10 +135,30 @@ module gtm_shaper_nodes
 
   // Open cycle reached, looked at from registered state only. An open cycle
   // lies ahead when written, unless it is marked due, so an equal compare
-  // finds it.
+  // finds it. Each bucket has its own register, written by passes only, so
+  // that no compare reads through an array.
   for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_reached
+    open_t open_time_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_open_valid && i_open_idx == idx_t'(bucket)) begin
+        open_time_r <= i_open_time;
+      end
+    end
+
     assign reached[bucket] = closed_r[bucket] && timed_r[bucket]
-        && (due_r[bucket] || i_time == open_time_r[bucket]);
+        && (due_r[bucket] || i_time == open_time_r);
+
+`ifndef SYNTHESIS
+    open_t ahead;
+
+    assign ahead = i_time - open_time_r;
+
+    // The equal compare finds every open cycle that the counter has passed
+    a_reached_when_passed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        closed_r[bucket] && timed_r[bucket] |-> reached[bucket] == !ahead[OPEN_W-1]);
+`endif
   end
 
   // Charge bytes: length plus the signed overhead, never below zero. The
@@ -308,13 +328,6 @@ module gtm_shaper_nodes
     end
   end
 
-  // Open cycles, written by passes only
-  always_ff @(posedge i_clk) begin
-    if (i_open_valid) begin
-      open_time_r[i_open_idx] <= i_open_time;
-    end
-  end
-
   assign o_shaped = shaped_r;
   assign o_configured = configured_r;
   assign o_fresh = fresh_r;
@@ -338,10 +351,6 @@ module gtm_shaper_nodes
   // Bytes in flight are the pending bytes, the charge on its way to them and
   // the passes in the pipeline, so nothing is in flight with bytes pending
   for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_bucket_check
-    time_t ahead;
-
-    assign ahead = i_time - open_time_r[bucket];
-
     a_pending_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         shaped_r[bucket] |-> inflight_r[bucket] >= inflight_t'(pend_r[bucket]));
@@ -353,11 +362,6 @@ module gtm_shaper_nodes
 
     a_margin_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) margin_r[bucket] >= margin_t'(-1));
-
-    // The equal compare finds every open cycle that the counter has passed
-    a_reached_when_passed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        closed_r[bucket] && timed_r[bucket] |-> reached[bucket] == !ahead[TIME_W-1]);
   end
 
   a_charge_known :

@@ -1,22 +1,25 @@
 // Open cycle of a closed bucket: the debt times the reciprocal of the rate,
 // rounded up so that a bucket never opens early, added to the cycle of its
 // pass. A newer result of the same bucket voids the computation, so every
-// open cycle written comes from the newest pass.
+// open cycle written comes from the newest pass. Only the low OPEN_W bits of
+// the open cycle are kept, and a longer wait is cut to a horizon of a quarter
+// of their range, at which the bucket gets a fresh pass.
 module gtm_shaper_open
   import gtm_pkg::*;
 #(
     parameter int NUM_BUCKETS = 128,
     parameter int TIME_W = 32,
+    parameter int OPEN_W = 16,
     parameter int DEBT_W = 20
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic [TIME_W-1:0] i_time,
+    input logic [OPEN_W-1:0] i_time,
 
     // Result of the refill
     input logic                           i_result_valid,
     input logic [$clog2(NUM_BUCKETS)-1:0] i_result_idx,
-    input logic [             TIME_W-1:0] i_result_when,
+    input logic [             OPEN_W-1:0] i_result_when,
     input logic                           i_result_closed,
     input logic [ DEBT_W+RATE_FRAC_W-1:0] i_result_debt,
     input logic [     SHAPER_RECIP_W-1:0] i_result_recip,
@@ -27,24 +30,24 @@ module gtm_shaper_open
 
     output logic                           o_open_valid,
     output logic [$clog2(NUM_BUCKETS)-1:0] o_open_idx,
-    output logic [             TIME_W-1:0] o_open_time,
+    output logic [             OPEN_W-1:0] o_open_time,
     output logic                           o_open_far,
     output logic                           o_open_due
 );
 
   localparam int IDX_W = $clog2(NUM_BUCKETS);
   localparam int WAIT_W = 34;
-  localparam int HORIZON_LOG2 = TIME_W - 2;
+  localparam int HORIZON_LOG2 = OPEN_W - 2;
   localparam int RECIP_SHIFT = 43;
   localparam int LAST = 1 + SHAPER_MUL_LATENCY;
 
   typedef logic [IDX_W-1:0] idx_t;
-  typedef logic [TIME_W-1:0] time_t;
+  typedef logic [OPEN_W-1:0] open_t;
 
   typedef struct packed {
     logic  valid;
     idx_t  idx;
-    time_t when;
+    open_t when;
   } op_t;
 
   op_t                            stage_r     [1:LAST];
@@ -52,7 +55,7 @@ module gtm_shaper_open
   logic  [DEBT_W+RATE_FRAC_W-1:0] debt_r;
   logic  [    SHAPER_RECIP_W-1:0] recip_r;
   logic  [            WAIT_W-1:0] wait_cycles;
-  time_t                          since_r;
+  open_t                          since_r;
 
   always_comb begin
     for (int stage = 1; stage <= LAST; stage++) begin
@@ -108,22 +111,22 @@ module gtm_shaper_open
 
   // A wait beyond the horizon is cut to it, and the bucket is refreshed there
   assign o_open_far = wait_cycles >= WAIT_W'(2 ** HORIZON_LOG2);
-  assign o_open_time = o_open_far ? stage_r[LAST].when + time_t'(2 ** HORIZON_LOG2)
-      : stage_r[LAST].when + time_t'(wait_cycles);
+  assign o_open_time = o_open_far ? stage_r[LAST].when + open_t'(2 ** HORIZON_LOG2)
+      : stage_r[LAST].when + open_t'(wait_cycles);
   assign o_open_valid = stage_r[LAST].valid && !kill[LAST];
   assign o_open_idx = stage_r[LAST].idx;
 
   // Due already in the cycle after the write-back: the wait is no longer than
   // the cycles since the pass's time
   always_ff @(posedge i_clk) begin
-    since_r <= i_time + time_t'(2) - stage_r[LAST-1].when;
+    since_r <= i_time + open_t'(2) - stage_r[LAST-1].when;
   end
 
   assign o_open_due = !o_open_far && wait_cycles <= WAIT_W'(since_r);
 
 `ifndef SYNTHESIS
   a_time_wide_enough :
-  assert property (@(posedge i_clk) TIME_W >= 16 && TIME_W <= 32);
+  assert property (@(posedge i_clk) TIME_W >= 16 && TIME_W <= 32 && OPEN_W >= 8 && OPEN_W <= TIME_W);
 `endif
 
 endmodule
