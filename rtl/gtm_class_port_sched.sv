@@ -101,7 +101,11 @@ module gtm_class_port_sched
   logic        [NUM_PORTS-1:0] last_weighted_port_r;
 
   // Class deficits
-  cdef_t                       cdef_r               [NUM_NODES];
+  logic        [NUM_NODES-1:0] cdef_known_r;
+  logic                        cdef_known_read_r;
+  logic                        cdef_forward_r;
+  cdef_t                       cdef_forward_value_r;
+  cdef_t                       cdef_rdata;
   logic        [NUM_NODES-1:0] cpos_r;
   logic        [NUM_NODES-1:0] cqpos_r;
   class_t                      wptr_r               [NUM_PORTS];
@@ -114,7 +118,6 @@ module gtm_class_port_sched
   logic        [NUM_PORTS-1:0] port_weighted;
   logic        [NUM_PORTS-1:0] port_refill;
   logic        [NUM_PORTS-1:0] port_serve;
-  cdef_t                       port_cdef            [NUM_PORTS];
   cdef_t                       port_quantum         [NUM_PORTS];
   logic        [NUM_PORTS-1:0] port_req;
   logic        [NUM_PORTS-1:0] port_committed;
@@ -129,7 +132,6 @@ module gtm_class_port_sched
   logic                        pick_weighted;
   logic                        pick_refill;
   logic        [NUM_NODES-1:0] pick_reserve_onehot;
-  cdef_t                       pick_cdef;
   cdef_t                       pick_quantum;
 
   // Update stage
@@ -139,7 +141,7 @@ module gtm_class_port_sched
   node_t                       upd_node_r;
   logic                        upd_strict_r;
   logic                        upd_committed_r;
-  cdef_t                       upd_cdef_r;
+  cdef_t                       upd_cdef;
   cdef_t                       upd_quantum_r;
   cdef_t                       upd_refill_amount_r;
   cdef_t                       upd_refill_ahead_r;
@@ -230,8 +232,7 @@ module gtm_class_port_sched
     // for a node mux behind the grant.
     assign port_serve[port] = !port_refill[port] || cqpos_r[node_of(port_t'(port), port_cls[port])];
 
-    // Deficit and quantum of the chosen class, muxed per port like the head
-    assign port_cdef[port] = cdef_r[node_of(port_t'(port), port_cls[port])];
+    // Quantum of the chosen class, muxed per port like the head
     assign port_quantum[port] = cdef_t'(i_cfg.node[node_of(port_t'(port), port_cls[port])].quantum);
   end
 
@@ -265,9 +266,6 @@ module gtm_class_port_sched
   end
   assign o_pick_port = pick_port;
 
-  // The deficit written back in this cycle may be the picked node's own
-  assign pick_cdef = cdef_wr_r.valid && cdef_wr_r.node == pick_node ? cdef_wr_r.value
-      : port_cdef[pick_port];
   assign pick_quantum = port_quantum[pick_port];
 
   // Update stage
@@ -295,10 +293,50 @@ module gtm_class_port_sched
   assign o_charge_len       = i_upd_len;
   assign o_charge_committed = upd_committed_r;
 
+  // Class deficits in RAM, read at the pick for its update. An entry never
+  // written since reset reads as zero, and the deficit written back in the
+  // pick's cycle may be the picked node's own, which the RAM would miss, so
+  // it is forwarded.
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_NODES),
+      .WIDTH(CDEF_W)
+  ) u_cdef_ram (
+      .i_clk  (i_clk),
+      .i_re   (pick_any),
+      .i_raddr(pick_node),
+      .o_rdata(cdef_rdata),
+      .i_we   (cdef_wr_r.valid),
+      .i_waddr(cdef_wr_r.node),
+      .i_wdata(cdef_wr_r.value)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cdef_known_r <= '0;
+    end else if (cdef_wr_r.valid) begin
+      cdef_known_r[cdef_wr_r.node] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cdef_known_read_r    <= cdef_known_r[pick_node];
+    cdef_forward_r       <= cdef_wr_r.valid && cdef_wr_r.node == pick_node;
+    cdef_forward_value_r <= cdef_wr_r.value;
+  end
+
+  always_comb begin
+    if (cdef_forward_r) begin
+      upd_cdef = cdef_forward_value_r;
+    end else if (cdef_known_read_r) begin
+      upd_cdef = cdef_rdata;
+    end else begin
+      upd_cdef = '0;
+    end
+  end
+
   // The quantum for the positive-after-refill flag is added ahead, so the
   // update holds two three-input adds side by side.
   always_ff @(posedge i_clk) begin
-    upd_cdef_r          <= pick_cdef;
     upd_quantum_r       <= pick_quantum;
     upd_refill_amount_r <= pick_refill ? pick_quantum : '0;
     upd_refill_ahead_r  <= pick_refill ? pick_quantum <<< 1 : pick_quantum;
@@ -307,8 +345,8 @@ module gtm_class_port_sched
   // Class deficit charge. The packet length and the queue stage's decision
   // arrive late, so the sums without them are formed first, the flags come
   // from comparing those sums with the length, and the decision only selects.
-  assign upd_cdef_kept = upd_cdef_r + upd_refill_amount_r;
-  assign upd_cdefq_kept = upd_cdef_r + upd_refill_ahead_r;
+  assign upd_cdef_kept = upd_cdef + upd_refill_amount_r;
+  assign upd_cdefq_kept = upd_cdef + upd_refill_ahead_r;
   assign upd_cdef_sent = upd_cdef_kept - cdef_t'(i_upd_len);
   assign upd_charged = upd_weighted_r && upd_serve_r && i_upd_served;
   assign upd_cdef_new = upd_charged ? upd_cdef_sent : upd_cdef_kept;
@@ -344,16 +382,6 @@ module gtm_class_port_sched
         cqpos_r[upd_node_r] <= upd_cqpos;
       end
       cdef_wr_r <= '{valid: upd_cdef_we, node: upd_node_r, value: upd_cdef_store};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int node = 0; node < NUM_NODES; node++) begin
-        cdef_r[node] <= '0;
-      end
-    end else if (cdef_wr_r.valid) begin
-      cdef_r[cdef_wr_r.node] <= cdef_wr_r.value;
     end
   end
 
@@ -487,11 +515,35 @@ module gtm_class_port_sched
   // two updates, so the floor allows for the largest one.
   localparam int QUANTUM_MAX = 2 ** QUANTUM_W - 1;
 
+  cdef_t cdef_model_r[NUM_NODES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int node = 0; node < NUM_NODES; node++) begin
+        cdef_model_r[node] <= '0;
+      end
+    end else if (cdef_wr_r.valid) begin
+      cdef_model_r[cdef_wr_r.node] <= cdef_wr_r.value;
+    end
+  end
+
+  // The RAM's answer is the deficit that a plain array would give
+  cdef_t cdef_model_pick_r;
+
+  always_ff @(posedge i_clk) begin
+    cdef_model_pick_r <= cdef_wr_r.valid && cdef_wr_r.node == pick_node ? cdef_wr_r.value
+        : cdef_model_r[pick_node];
+  end
+
+  a_cdef_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_valid_r |-> upd_cdef == cdef_model_pick_r);
+
   for (genvar node = 0; node < NUM_NODES; node++) begin : g_cdef_checks
     cdef_t cdef_now;
 
     assign cdef_now = cdef_wr_r.valid && cdef_wr_r.node == node_t'(node) ? cdef_wr_r.value
-        : cdef_r[node];
+        : cdef_model_r[node];
 
     a_cdef_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
