@@ -43,6 +43,7 @@ module gtm_shaper_lane
   localparam int IDX_W = $clog2(NUM_BUCKETS);
   // Pending bytes of one bucket: charges of up to 28 decisions
   localparam int PEND_W = 18;
+  localparam int INFLIGHT_W = 19;
   // Whole bytes of a level, signed, from below -2^19 to the largest burst
   localparam int LEVEL_W = 27;
   localparam int DEBT_W = 20;
@@ -76,7 +77,7 @@ module gtm_shaper_lane
   logic        [       NUM_BUCKETS-1:0] configured;
   logic        [       NUM_BUCKETS-1:0] fresh;
   logic        [       NUM_BUCKETS-1:0] dirty;
-  pend_t                                take_pend;
+  logic        [        INFLIGHT_W-1:0] take_inflight;
 
   // Setting RAM
   logic                                 setting_re;
@@ -218,6 +219,7 @@ module gtm_shaper_lane
       .NUM_BUCKETS(NUM_BUCKETS),
       .TIME_W     (TIME_W),
       .PEND_W     (PEND_W),
+      .INFLIGHT_W (INFLIGHT_W),
       .LEVEL_W    (LEVEL_W),
       .DEBT_W     (DEBT_W)
   ) u_refill (
@@ -234,7 +236,7 @@ module gtm_shaper_lane
       .i_take_burst   (setting_rdata.burst),
       .i_take_recip   (setting_rdata.recip),
       .i_take_last    (setting_rdata.last),
-      .i_take_pend    (take_pend),
+      .i_take_inflight(take_inflight),
       .o_recent       (recent),
       .i_query_idx    (i_set_idx),
       .o_query_hit    (refill_hit),
@@ -281,7 +283,8 @@ module gtm_shaper_lane
       .OPEN_W       (OPEN_W),
       .UNSHAPED_OPEN(UNSHAPED_OPEN),
       .PEND_W       (PEND_W),
-      .LEVEL_W      (LEVEL_W)
+      .LEVEL_W      (LEVEL_W),
+      .INFLIGHT_W   (INFLIGHT_W)
   ) u_nodes (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -298,7 +301,7 @@ module gtm_shaper_lane
       .i_grant          (grant),
       .i_take_valid     (take_valid),
       .i_take_idx       (take_idx),
-      .o_take_pend      (take_pend),
+      .o_take_inflight  (take_inflight),
       .i_scrub_valid    (scrub_tick),
       .i_scrub_idx      (scrub_idx_r),
       .i_mark_valid     (read_start && read_level),
@@ -423,6 +426,11 @@ module gtm_shaper_lane
 
   a_setting_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_apply && take_valid));
+
+  // The pending bytes worked out at the take are those of a plain array
+  a_take_pend_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_nodes.model_take_valid_r |-> u_refill.pend_r[2] == u_nodes.model_take_pend_r);
 
   a_set_waits_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) set_waiting |=> !take_valid || !i_set_valid);

@@ -4,7 +4,10 @@
 // level less the charges still in flight. A bucket is open while its margin
 // is zero or more, or when nothing of it is in flight and the open cycle of
 // its newest result has come. Open cycles keep only the low OPEN_W bits of
-// the counter, so each bucket compares those alone.
+// the counter, so each bucket compares those alone. The bytes that a pass
+// takes are not kept per bucket: they are what the bucket has in flight less
+// the charge on its way and what earlier passes carry, which the refill
+// pipeline subtracts.
 module gtm_shaper_nodes
   import gtm_pkg::*;
 #(
@@ -36,7 +39,7 @@ module gtm_shaper_nodes
     input  logic [        NUM_BUCKETS-1:0] i_grant,
     input  logic                           i_take_valid,
     input  logic [$clog2(NUM_BUCKETS)-1:0] i_take_idx,
-    output logic [             PEND_W-1:0] o_take_pend,
+    output logic [         INFLIGHT_W-1:0] o_take_inflight,
 
     // Marks of the scrubber and of level reads
     input logic                           i_scrub_valid,
@@ -87,8 +90,7 @@ module gtm_shaper_nodes
   logic      [    NUM_BUCKETS-1:0] due_r;
   logic      [    NUM_BUCKETS-1:0] reached;
 
-  // Pending bytes, one cycle behind the margin
-  pend_t                           pend_r                  [NUM_BUCKETS];
+  // Charge on its way, one cycle behind the margin
   logic                            pend_valid_r;
   idx_t                            pend_idx_r;
   logic      [SHAPER_CHARGE_W-1:0] pend_bytes_r;
@@ -245,7 +247,7 @@ module gtm_shaper_nodes
     end
   end
 
-  // Charge into the pending bytes in the next cycle
+  // Charge on its way, which marks its bucket in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
@@ -256,9 +258,10 @@ module gtm_shaper_nodes
     pend_bytes_r <= charge_none ? '0 : SHAPER_CHARGE_W'(charge_sum);
   end
 
-  assign o_take_pend = pend_r[i_take_idx];
+  assign o_take_inflight = inflight_r[i_take_idx]
+      - (pend_valid_r && pend_idx_r == i_take_idx ? inflight_t'(pend_bytes_r) : '0);
 
-  // Flags and pending bytes
+  // Flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shaped_r     <= '0;
@@ -269,9 +272,6 @@ module gtm_shaper_nodes
       timed_r      <= '0;
       far_r        <= '0;
       due_r        <= '0;
-      for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
-        pend_r[bucket] <= '0;
-      end
     end else begin
       // Marks: charges, scrubs, level reads and far open cycles
       for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
@@ -295,14 +295,8 @@ module gtm_shaper_nodes
         dirty_r[i_mark_idx] <= 1'b1;
       end
 
-      // Pending bytes, taken by the first stage
-      if (i_take_valid) begin
-        pend_r[i_take_idx] <= '0;
-      end
       if (pend_valid_r) begin
         dirty_r[pend_idx_r] <= 1'b1;
-        pend_r[pend_idx_r] <= (i_take_valid && i_take_idx == pend_idx_r ? '0
-            : pend_r[pend_idx_r]) + pend_t'(pend_bytes_r);
       end
 
       // Write-backs, the open cycle of an older pass first
@@ -323,7 +317,6 @@ module gtm_shaper_nodes
         dirty_r[i_set_idx]      <= 1'b0;
         closed_r[i_set_idx]     <= 1'b0;
         timed_r[i_set_idx]      <= 1'b0;
-        pend_r[i_set_idx]       <= '0;
       end
     end
   end
@@ -334,10 +327,44 @@ module gtm_shaper_nodes
   assign o_dirty = dirty_r;
 
 `ifndef SYNTHESIS
+  // Pending bytes of every bucket as a plain array, for the checks and for
+  // the bytes that the refill pipeline works out at the take
+  pend_t pend_model_r     [NUM_BUCKETS];
+  logic  model_take_valid_r;
+  pend_t model_take_pend_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
+        pend_model_r[bucket] <= '0;
+      end
+    end else begin
+      if (i_take_valid) begin
+        pend_model_r[i_take_idx] <= '0;
+      end
+      if (pend_valid_r) begin
+        pend_model_r[pend_idx_r] <= (i_take_valid && i_take_idx == pend_idx_r ? '0
+            : pend_model_r[pend_idx_r]) + pend_t'(pend_bytes_r);
+      end
+      if (i_set_apply) begin
+        pend_model_r[i_set_idx] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_take_valid_r <= 1'b0;
+    end else begin
+      model_take_valid_r <= i_take_valid;
+    end
+    model_take_pend_r <= pend_model_r[i_take_idx];
+  end
+
   // Checks
   a_no_pend_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pend_valid_r |-> int'(pend_r[pend_idx_r]) + int'(pend_bytes_r) < 2 ** PEND_W);
+      pend_valid_r |-> int'(pend_model_r[pend_idx_r]) + int'(pend_bytes_r) < 2 ** PEND_W);
 
   a_no_inflight_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -353,12 +380,13 @@ module gtm_shaper_nodes
   for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_bucket_check
     a_pending_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        shaped_r[bucket] |-> inflight_r[bucket] >= inflight_t'(pend_r[bucket]));
+        shaped_r[bucket] |-> inflight_r[bucket] >= inflight_t'(pend_model_r[bucket]));
 
     // An unshaped bucket is never charged, marked or given a pass
     a_unshaped_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !shaped_r[bucket] |-> !dirty_r[bucket] && pend_r[bucket] == '0 && inflight_r[bucket] == '0);
+        !shaped_r[bucket] |-> !dirty_r[bucket] && pend_model_r[bucket] == '0
+        && inflight_r[bucket] == '0);
 
     a_margin_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) margin_r[bucket] >= margin_t'(-1));

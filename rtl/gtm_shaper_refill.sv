@@ -3,13 +3,15 @@
 // the burst and takes the pending bytes. The product comes from the shared
 // multiplier, and the level is read from RAM a stage before the product
 // arrives, with the write-back of an earlier pass of the same bucket
-// forwarded.
+// forwarded. The pending bytes that a pass takes are its bucket's bytes in
+// flight less those that the earlier passes of the bucket carry.
 module gtm_shaper_refill
   import gtm_pkg::*;
 #(
     parameter int NUM_BUCKETS = 128,
     parameter int TIME_W = 32,
     parameter int PEND_W = 18,
+    parameter int INFLIGHT_W = 19,
     parameter int LEVEL_W = 27,
     parameter int DEBT_W = 20
 ) (
@@ -23,14 +25,15 @@ module gtm_shaper_refill
     input logic                           i_issue_read,
     input logic                           i_issue_fresh,
 
-    // First stage, with the setting and the pending bytes of its bucket
+    // First stage, with the setting and the bytes in flight of its bucket,
+    // less the charge on its way
     output logic                           o_take_valid,
     output logic [$clog2(NUM_BUCKETS)-1:0] o_take_idx,
     input  logic [             RATE_W-1:0] i_take_rate,
     input  logic [            BURST_W-1:0] i_take_burst,
     input  logic [     SHAPER_RECIP_W-1:0] i_take_recip,
     input  logic [             TIME_W-1:0] i_take_last,
-    input  logic [             PEND_W-1:0] i_take_pend,
+    input  logic [         INFLIGHT_W-1:0] i_take_inflight,
 
     // Buckets issued in the last three cycles, and whether a pass of one
     // bucket is anywhere in the pipeline
@@ -61,10 +64,12 @@ module gtm_shaper_refill
   localparam int PROD_STAGE = 3 + SHAPER_MUL_LATENCY;
   localparam int LAST = PROD_STAGE + 3;
   localparam int READ_STAGE = PROD_STAGE - 2;
+  localparam int NUM_CARRY_GROUPS = (LAST + 2) / 4;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [PEND_W-1:0] pend_t;
+  typedef logic [INFLIGHT_W-1:0] inflight_t;
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [FRAC_W-1:0] frac_t;
@@ -92,6 +97,8 @@ module gtm_shaper_refill
   logic         [              31:0] mul_elapsed_r;
   logic         [        PROD_W-1:0] product;
   time_t                             elapsed;
+  pend_t                             carried              [NUM_CARRY_GROUPS];
+  inflight_t                         take_pend;
 
   // Level RAM and forwarding
   level_entry_t                      level_rdata;
@@ -151,11 +158,29 @@ module gtm_shaper_refill
   assign o_take_valid = stage_r[1].valid;
   assign o_take_idx   = stage_r[1].idx;
 
+  // Bytes carried by the earlier passes of the first stage's bucket. Passes
+  // of one bucket are issued at least four cycles apart, so each group of
+  // four stages holds at most one of them, and a group only ORs.
+  always_comb begin
+    for (int group = 0; group < NUM_CARRY_GROUPS; group++) begin
+      carried[group] = '0;
+    end
+    for (int stage = 2; stage <= LAST; stage++) begin
+      if (stage_r[stage].valid && stage_r[stage].idx == stage_r[1].idx) begin
+        carried[(stage-2)/4] = carried[(stage-2)/4] | pend_r[stage];
+      end
+    end
+    take_pend = i_take_inflight;
+    for (int group = 0; group < NUM_CARRY_GROUPS; group++) begin
+      take_pend = take_pend - inflight_t'(carried[group]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     rate_r     <= i_take_rate;
     burst_r[2] <= i_take_burst;
     recip_r[2] <= i_take_recip;
-    pend_r[2]  <= i_take_pend;
+    pend_r[2]  <= pend_t'(take_pend);
     last_r     <= i_take_last;
     for (int stage = 3; stage <= LAST; stage++) begin
       burst_r[stage] <= burst_r[stage-1];
@@ -318,6 +343,24 @@ module gtm_shaper_refill
 
 `ifndef SYNTHESIS
   // Checks
+  for (genvar group = 0; group < NUM_CARRY_GROUPS; group++) begin : g_group_check
+    logic [3:0] hits;
+
+    always_comb begin
+      hits = '0;
+      for (int stage = 2 + 4 * group; stage <= LAST && stage < 6 + 4 * group; stage++) begin
+        hits[stage-2-4*group] = stage_r[stage].valid && stage_r[stage].idx == stage_r[1].idx;
+      end
+    end
+
+    a_one_pass_per_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r[1].valid |-> $onehot0(hits));
+  end
+
+  a_take_pend_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_r[1].valid |-> take_pend < inflight_t'(2 ** PEND_W));
+
   a_fresh_pass_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_r[READ_STAGE+1].valid && stage_r[READ_STAGE+1].fresh |-> !level_forward_r
