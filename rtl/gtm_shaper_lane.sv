@@ -100,9 +100,7 @@ module gtm_shaper_lane
   logic                                 result_valid;
   idx_t                                 result_idx;
   logic                                 result_read;
-  /* verilator lint_off UNUSEDSIGNAL */
-  time_t                                result_when;
-  /* verilator lint_on UNUSEDSIGNAL */
+  open_t                                result_when;
   level_t                               result_level;
   level_t                               result_cap;
   pend_t                                result_pend;
@@ -218,6 +216,7 @@ module gtm_shaper_lane
   gtm_shaper_refill #(
       .NUM_BUCKETS(NUM_BUCKETS),
       .TIME_W     (TIME_W),
+      .OPEN_W     (OPEN_W),
       .PEND_W     (PEND_W),
       .INFLIGHT_W (INFLIGHT_W),
       .LEVEL_W    (LEVEL_W),
@@ -264,7 +263,7 @@ module gtm_shaper_lane
       .i_time         (i_time[OPEN_W-1:0]),
       .i_result_valid (result_valid),
       .i_result_idx   (result_idx),
-      .i_result_when  (result_when[OPEN_W-1:0]),
+      .i_result_when  (result_when),
       .i_result_closed(result_closed),
       .i_result_debt  (result_debt),
       .i_result_recip (result_recip),

@@ -10,6 +10,7 @@ module gtm_shaper_refill
 #(
     parameter int NUM_BUCKETS = 128,
     parameter int TIME_W = 32,
+    parameter int OPEN_W = 16,
     parameter int PEND_W = 18,
     parameter int INFLIGHT_W = 19,
     parameter int LEVEL_W = 27,
@@ -45,7 +46,7 @@ module gtm_shaper_refill
     output logic                                  o_result_valid,
     output logic        [$clog2(NUM_BUCKETS)-1:0] o_result_idx,
     output logic                                  o_result_read,
-    output logic        [             TIME_W-1:0] o_result_when,
+    output logic        [             OPEN_W-1:0] o_result_when,
     output logic signed [            LEVEL_W-1:0] o_result_level,
     output logic signed [            LEVEL_W-1:0] o_result_cap,
     output logic        [             PEND_W-1:0] o_result_pend,
@@ -68,6 +69,7 @@ module gtm_shaper_refill
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [TIME_W-1:0] time_t;
+  typedef logic [OPEN_W-1:0] open_t;
   typedef logic [PEND_W-1:0] pend_t;
   typedef logic [INFLIGHT_W-1:0] inflight_t;
   typedef logic signed [LEVEL_W-1:0] level_t;
@@ -79,7 +81,7 @@ module gtm_shaper_refill
     logic  read;
     logic  fresh;
     idx_t  idx;
-    time_t when;
+    open_t when;
   } op_t;
 
   typedef struct packed {
@@ -93,6 +95,7 @@ module gtm_shaper_refill
   pend_t                             pend_r               [2:LAST];
   logic         [        RATE_W-1:0] rate_r;
   time_t                             last_r;
+  time_t                             take_time_r;
   logic         [        RATE_W-1:0] mul_rate_r;
   logic         [              31:0] mul_elapsed_r;
   logic         [        PROD_W-1:0] product;
@@ -133,7 +136,7 @@ module gtm_shaper_refill
   logic                              wb_level;
 
   // Stages. The time of the first stage's cycle becomes the bucket's refill
-  // reference.
+  // reference, and only its low bits travel on for the open cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 1; stage <= LAST; stage++) begin
@@ -148,7 +151,7 @@ module gtm_shaper_refill
           when: '0
       };
       stage_r[2] <= stage_r[1];
-      stage_r[2].when <= i_time;
+      stage_r[2].when <= i_time[OPEN_W-1:0];
       for (int stage = 3; stage <= LAST; stage++) begin
         stage_r[stage] <= stage_r[stage-1];
       end
@@ -177,11 +180,12 @@ module gtm_shaper_refill
   end
 
   always_ff @(posedge i_clk) begin
-    rate_r     <= i_take_rate;
-    burst_r[2] <= i_take_burst;
-    recip_r[2] <= i_take_recip;
-    pend_r[2]  <= pend_t'(take_pend);
-    last_r     <= i_take_last;
+    rate_r      <= i_take_rate;
+    burst_r[2]  <= i_take_burst;
+    recip_r[2]  <= i_take_recip;
+    pend_r[2]   <= pend_t'(take_pend);
+    last_r      <= i_take_last;
+    take_time_r <= i_time;
     for (int stage = 3; stage <= LAST; stage++) begin
       burst_r[stage] <= burst_r[stage-1];
       recip_r[stage] <= recip_r[stage-1];
@@ -191,7 +195,7 @@ module gtm_shaper_refill
 
   // Elapsed cycles since the last pass, modulo the counter width. A fresh
   // bucket has no last pass and starts full, so it takes no refill.
-  assign elapsed = stage_r[2].fresh ? '0 : stage_r[2].when - last_r;
+  assign elapsed = stage_r[2].fresh ? '0 : take_time_r - last_r;
 
   always_ff @(posedge i_clk) begin
     mul_rate_r    <= rate_r;
