@@ -3,11 +3,11 @@
 // has in flight, and every pass result sets the margin again to its capped
 // level less the charges still in flight. A bucket is open while its margin
 // is zero or more, or when nothing of it is in flight and the open cycle of
-// its newest result has come. Open cycles keep only the low OPEN_W bits of
-// the counter, so each bucket compares those alone. The bytes that a pass
-// takes are not kept per bucket: they are what the bucket has in flight less
-// the charge on its way and what earlier passes carry, which the refill
-// pipeline subtracts.
+// its newest result has come, of which only the low OPEN_W bits are kept and
+// compared. The bytes that a pass takes are not kept per bucket, because the
+// refill pipeline works them out at the take from the bytes in flight, the
+// charge on its way and what the earlier passes of the bucket carry through
+// its stages.
 module gtm_shaper_nodes
   import gtm_pkg::*;
 #(
