@@ -43,13 +43,17 @@ module gtm_shaper_lane
   localparam int IDX_W = $clog2(NUM_BUCKETS);
   // Pending bytes of one bucket: charges of up to 28 decisions
   localparam int PEND_W = 18;
+  localparam int INFLIGHT_W = 19;
   // Whole bytes of a level, signed, from below -2^19 to the largest burst
   localparam int LEVEL_W = 27;
   localparam int DEBT_W = 20;
+  // Low bits of the counter that an open cycle keeps
+  localparam int OPEN_W = 16;
   localparam int SCRUB_SHIFT = TIME_W - 2 - IDX_W;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [TIME_W-1:0] time_t;
+  typedef logic [OPEN_W-1:0] open_t;
   typedef logic [PEND_W-1:0] pend_t;
   typedef logic signed [LEVEL_W-1:0] level_t;
 
@@ -73,7 +77,7 @@ module gtm_shaper_lane
   logic        [       NUM_BUCKETS-1:0] configured;
   logic        [       NUM_BUCKETS-1:0] fresh;
   logic        [       NUM_BUCKETS-1:0] dirty;
-  pend_t                                take_pend;
+  logic        [        INFLIGHT_W-1:0] take_inflight;
 
   // Setting RAM
   logic                                 setting_re;
@@ -96,7 +100,7 @@ module gtm_shaper_lane
   logic                                 result_valid;
   idx_t                                 result_idx;
   logic                                 result_read;
-  time_t                                result_when;
+  open_t                                result_when;
   level_t                               result_level;
   level_t                               result_cap;
   pend_t                                result_pend;
@@ -105,7 +109,7 @@ module gtm_shaper_lane
   logic        [    SHAPER_RECIP_W-1:0] result_recip;
   logic                                 open_valid;
   idx_t                                 open_idx;
-  time_t                                open_time;
+  open_t                                open_time;
   logic                                 open_far;
   logic                                 open_due;
 
@@ -212,7 +216,9 @@ module gtm_shaper_lane
   gtm_shaper_refill #(
       .NUM_BUCKETS(NUM_BUCKETS),
       .TIME_W     (TIME_W),
+      .OPEN_W     (OPEN_W),
       .PEND_W     (PEND_W),
+      .INFLIGHT_W (INFLIGHT_W),
       .LEVEL_W    (LEVEL_W),
       .DEBT_W     (DEBT_W)
   ) u_refill (
@@ -229,7 +235,7 @@ module gtm_shaper_lane
       .i_take_burst   (setting_rdata.burst),
       .i_take_recip   (setting_rdata.recip),
       .i_take_last    (setting_rdata.last),
-      .i_take_pend    (take_pend),
+      .i_take_inflight(take_inflight),
       .o_recent       (recent),
       .i_query_idx    (i_set_idx),
       .o_query_hit    (refill_hit),
@@ -249,11 +255,12 @@ module gtm_shaper_lane
   gtm_shaper_open #(
       .NUM_BUCKETS(NUM_BUCKETS),
       .TIME_W     (TIME_W),
+      .OPEN_W     (OPEN_W),
       .DEBT_W     (DEBT_W)
   ) u_open (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_time         (i_time),
+      .i_time         (i_time[OPEN_W-1:0]),
       .i_result_valid (result_valid),
       .i_result_idx   (result_idx),
       .i_result_when  (result_when),
@@ -272,14 +279,15 @@ module gtm_shaper_lane
   // Bucket state and margins
   gtm_shaper_nodes #(
       .NUM_BUCKETS  (NUM_BUCKETS),
-      .TIME_W       (TIME_W),
+      .OPEN_W       (OPEN_W),
       .UNSHAPED_OPEN(UNSHAPED_OPEN),
       .PEND_W       (PEND_W),
-      .LEVEL_W      (LEVEL_W)
+      .LEVEL_W      (LEVEL_W),
+      .INFLIGHT_W   (INFLIGHT_W)
   ) u_nodes (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_time           (i_time),
+      .i_time           (i_time[OPEN_W-1:0]),
       .i_charge_valid   (i_charge_valid),
       .i_charge_idx     (i_charge_idx),
       .i_charge_len     (i_charge_len),
@@ -292,7 +300,7 @@ module gtm_shaper_lane
       .i_grant          (grant),
       .i_take_valid     (take_valid),
       .i_take_idx       (take_idx),
-      .o_take_pend      (take_pend),
+      .o_take_inflight  (take_inflight),
       .i_scrub_valid    (scrub_tick),
       .i_scrub_idx      (scrub_idx_r),
       .i_mark_valid     (read_start && read_level),
@@ -417,6 +425,11 @@ module gtm_shaper_lane
 
   a_setting_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_apply && take_valid));
+
+  // The pending bytes worked out at the take are those of a plain array
+  a_take_pend_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_nodes.model_take_valid_r |-> u_refill.pend_r[2] == u_nodes.model_take_pend_r);
 
   a_set_waits_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) set_waiting |=> !take_valid || !i_set_valid);

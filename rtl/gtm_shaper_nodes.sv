@@ -3,12 +3,16 @@
 // has in flight, and every pass result sets the margin again to its capped
 // level less the charges still in flight. A bucket is open while its margin
 // is zero or more, or when nothing of it is in flight and the open cycle of
-// its newest result has come.
+// its newest result has come, of which only the low OPEN_W bits are kept and
+// compared. The bytes that a pass takes are not kept per bucket, because the
+// refill pipeline works them out at the take from the bytes in flight, the
+// charge on its way and what the earlier passes of the bucket carry through
+// its stages.
 module gtm_shaper_nodes
   import gtm_pkg::*;
 #(
     parameter int NUM_BUCKETS = 128,
-    parameter int TIME_W = 32,
+    parameter int OPEN_W = 16,
     parameter bit UNSHAPED_OPEN = 1'b1,
     parameter int PEND_W = 18,
     parameter int LEVEL_W = 27,
@@ -16,7 +20,7 @@ module gtm_shaper_nodes
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic [TIME_W-1:0] i_time,
+    input logic [OPEN_W-1:0] i_time,
 
     // Charges, in the cycle after the decision
     input logic                           i_charge_valid,
@@ -35,7 +39,7 @@ module gtm_shaper_nodes
     input  logic [        NUM_BUCKETS-1:0] i_grant,
     input  logic                           i_take_valid,
     input  logic [$clog2(NUM_BUCKETS)-1:0] i_take_idx,
-    output logic [             PEND_W-1:0] o_take_pend,
+    output logic [         INFLIGHT_W-1:0] o_take_inflight,
 
     // Marks of the scrubber and of level reads
     input logic                           i_scrub_valid,
@@ -51,7 +55,7 @@ module gtm_shaper_nodes
     input logic        [             PEND_W-1:0] i_result_pend,
     input logic                                  i_open_valid,
     input logic        [$clog2(NUM_BUCKETS)-1:0] i_open_idx,
-    input logic        [             TIME_W-1:0] i_open_time,
+    input logic        [             OPEN_W-1:0] i_open_time,
     input logic                                  i_open_far,
     input logic                                  i_open_due,
 
@@ -68,7 +72,7 @@ module gtm_shaper_nodes
   localparam int NARROW_W = MARGIN_W + 2;
 
   typedef logic [IDX_W-1:0] idx_t;
-  typedef logic [TIME_W-1:0] time_t;
+  typedef logic [OPEN_W-1:0] open_t;
   typedef logic [PEND_W-1:0] pend_t;
   typedef logic [INFLIGHT_W-1:0] inflight_t;
   typedef logic signed [MARGIN_W-1:0] margin_t;
@@ -84,11 +88,9 @@ module gtm_shaper_nodes
   logic      [    NUM_BUCKETS-1:0] timed_r;
   logic      [    NUM_BUCKETS-1:0] far_r;
   logic      [    NUM_BUCKETS-1:0] due_r;
-  time_t                           open_time_r             [NUM_BUCKETS];
   logic      [    NUM_BUCKETS-1:0] reached;
 
-  // Pending bytes, one cycle behind the margin
-  pend_t                           pend_r                  [NUM_BUCKETS];
+  // Charge on its way, one cycle behind the margin
   logic                            pend_valid_r;
   idx_t                            pend_idx_r;
   logic      [SHAPER_CHARGE_W-1:0] pend_bytes_r;
@@ -135,10 +137,30 @@ module gtm_shaper_nodes
 
   // Open cycle reached, looked at from registered state only. An open cycle
   // lies ahead when written, unless it is marked due, so an equal compare
-  // finds it.
+  // finds it. Each bucket has its own register, written by passes only, so
+  // that no compare reads through an array.
   for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_reached
+    open_t open_time_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_open_valid && i_open_idx == idx_t'(bucket)) begin
+        open_time_r <= i_open_time;
+      end
+    end
+
     assign reached[bucket] = closed_r[bucket] && timed_r[bucket]
-        && (due_r[bucket] || i_time == open_time_r[bucket]);
+        && (due_r[bucket] || i_time == open_time_r);
+
+`ifndef SYNTHESIS
+    open_t ahead;
+
+    assign ahead = i_time - open_time_r;
+
+    // The equal compare finds every open cycle that the counter has passed
+    a_reached_when_passed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        closed_r[bucket] && timed_r[bucket] |-> reached[bucket] == !ahead[OPEN_W-1]);
+`endif
   end
 
   // Charge bytes: length plus the signed overhead, never below zero. The
@@ -225,7 +247,7 @@ module gtm_shaper_nodes
     end
   end
 
-  // Charge into the pending bytes in the next cycle
+  // Charge on its way, which marks its bucket in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
@@ -236,9 +258,10 @@ module gtm_shaper_nodes
     pend_bytes_r <= charge_none ? '0 : SHAPER_CHARGE_W'(charge_sum);
   end
 
-  assign o_take_pend = pend_r[i_take_idx];
+  assign o_take_inflight = inflight_r[i_take_idx]
+      - (pend_valid_r && pend_idx_r == i_take_idx ? inflight_t'(pend_bytes_r) : '0);
 
-  // Flags and pending bytes
+  // Flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shaped_r     <= '0;
@@ -249,9 +272,6 @@ module gtm_shaper_nodes
       timed_r      <= '0;
       far_r        <= '0;
       due_r        <= '0;
-      for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
-        pend_r[bucket] <= '0;
-      end
     end else begin
       // Marks: charges, scrubs, level reads and far open cycles
       for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
@@ -275,14 +295,8 @@ module gtm_shaper_nodes
         dirty_r[i_mark_idx] <= 1'b1;
       end
 
-      // Pending bytes, taken by the first stage
-      if (i_take_valid) begin
-        pend_r[i_take_idx] <= '0;
-      end
       if (pend_valid_r) begin
         dirty_r[pend_idx_r] <= 1'b1;
-        pend_r[pend_idx_r] <= (i_take_valid && i_take_idx == pend_idx_r ? '0
-            : pend_r[pend_idx_r]) + pend_t'(pend_bytes_r);
       end
 
       // Write-backs, the open cycle of an older pass first
@@ -303,15 +317,7 @@ module gtm_shaper_nodes
         dirty_r[i_set_idx]      <= 1'b0;
         closed_r[i_set_idx]     <= 1'b0;
         timed_r[i_set_idx]      <= 1'b0;
-        pend_r[i_set_idx]       <= '0;
       end
-    end
-  end
-
-  // Open cycles, written by passes only
-  always_ff @(posedge i_clk) begin
-    if (i_open_valid) begin
-      open_time_r[i_open_idx] <= i_open_time;
     end
   end
 
@@ -321,10 +327,44 @@ module gtm_shaper_nodes
   assign o_dirty = dirty_r;
 
 `ifndef SYNTHESIS
+  // Pending bytes of every bucket as a plain array, for the checks and for
+  // the bytes that the refill pipeline works out at the take
+  pend_t pend_model_r     [NUM_BUCKETS];
+  logic  model_take_valid_r;
+  pend_t model_take_pend_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
+        pend_model_r[bucket] <= '0;
+      end
+    end else begin
+      if (i_take_valid) begin
+        pend_model_r[i_take_idx] <= '0;
+      end
+      if (pend_valid_r) begin
+        pend_model_r[pend_idx_r] <= (i_take_valid && i_take_idx == pend_idx_r ? '0
+            : pend_model_r[pend_idx_r]) + pend_t'(pend_bytes_r);
+      end
+      if (i_set_apply) begin
+        pend_model_r[i_set_idx] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_take_valid_r <= 1'b0;
+    end else begin
+      model_take_valid_r <= i_take_valid;
+    end
+    model_take_pend_r <= pend_model_r[i_take_idx];
+  end
+
   // Checks
   a_no_pend_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pend_valid_r |-> int'(pend_r[pend_idx_r]) + int'(pend_bytes_r) < 2 ** PEND_W);
+      pend_valid_r |-> int'(pend_model_r[pend_idx_r]) + int'(pend_bytes_r) < 2 ** PEND_W);
 
   a_no_inflight_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -338,26 +378,18 @@ module gtm_shaper_nodes
   // Bytes in flight are the pending bytes, the charge on its way to them and
   // the passes in the pipeline, so nothing is in flight with bytes pending
   for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : g_bucket_check
-    time_t ahead;
-
-    assign ahead = i_time - open_time_r[bucket];
-
     a_pending_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        shaped_r[bucket] |-> inflight_r[bucket] >= inflight_t'(pend_r[bucket]));
+        shaped_r[bucket] |-> inflight_r[bucket] >= inflight_t'(pend_model_r[bucket]));
 
     // An unshaped bucket is never charged, marked or given a pass
     a_unshaped_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !shaped_r[bucket] |-> !dirty_r[bucket] && pend_r[bucket] == '0 && inflight_r[bucket] == '0);
+        !shaped_r[bucket] |-> !dirty_r[bucket] && pend_model_r[bucket] == '0
+        && inflight_r[bucket] == '0);
 
     a_margin_within_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) margin_r[bucket] >= margin_t'(-1));
-
-    // The equal compare finds every open cycle that the counter has passed
-    a_reached_when_passed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        closed_r[bucket] && timed_r[bucket] |-> reached[bucket] == !ahead[TIME_W-1]);
   end
 
   a_charge_known :
