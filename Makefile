@@ -219,13 +219,15 @@ SYNTH_CELL_LIBS := $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 SYNTH_MACRO_LIBS := $(wildcard $(LIB_DIR)/fakeram7_*.lib $(LIB_DIR)/fakeregfile_*.lib)
+SYNTH_REPORT_OPTIONS := --lef-dir $(PLATFORM_DIR)/lef --layout-config pnr/config.mk
 
 synth:
 	@test -n "$(SYNTH_MACRO_LIBS)" || { echo "no macro libraries in $(LIB_DIR)"; exit 1; }
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@echo "synthesizing the full build, log in $(SYNTH_DIR)/synth.log"
 	@$(call SYNTH_RUN,$(SYNTH_DIR),rtl/gtm_full.f,syn/gtm.sdc,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
-	@set -o pipefail; python3 syn/report.py $(SYNTH_DIR)/summary.txt | tee $(SYNTH_DIR)/report.txt
+	@set -o pipefail; python3 syn/report.py $(SYNTH_DIR)/summary.txt $(SYNTH_DIR)/instances.txt full \
+	  $(SYNTH_REPORT_OPTIONS) | tee $(SYNTH_DIR)/report.txt
 
 # The reduced build synthesized for layout, for the equivalence check and for
 # the gate-level run, all outside CI
@@ -238,7 +240,8 @@ $(REDUCED_NETLIST): $(RTL_SOURCES) rtl/gtm.f rtl/gtm_reduced.f syn/gtm.sdc tools
 	@rm -rf $(REDUCED_DIR) && mkdir -p $(REDUCED_DIR)
 	@echo "synthesizing the reduced build, log in $(REDUCED_DIR)/synth.log"
 	@$(call SYNTH_RUN_STAGED,$(REDUCED_DIR),rtl/gtm_reduced.f,syn/gtm.sdc,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
-	@set -o pipefail; python3 syn/report.py $(REDUCED_DIR)/summary.txt reduced | tee $(REDUCED_DIR)/report.txt
+	@set -o pipefail; python3 syn/report.py $(REDUCED_DIR)/summary.txt $(REDUCED_DIR)/instances.txt reduced \
+	  $(SYNTH_REPORT_OPTIONS) | tee $(REDUCED_DIR)/report.txt
 
 # Layout of the reduced build
 PNR_DIR := $(BUILD)/pnr
