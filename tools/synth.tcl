@@ -200,7 +200,7 @@ if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
 synthesize -effort 2 -goal speed {*}$stages
 write_netlist [file join $out_dir gtm_top.v]
 
-# Summary in plain words; the worst thousand endpoints are printed below it
+# Summary in plain words; the worst 20,000 endpoints are printed below it
 set summary [open [file join $out_dir summary.txt] w]
 puts $summary "worst_slack [worst_slack -max]"
 puts $summary "total_negative_slack [total_negative_slack -max]"
@@ -222,7 +222,7 @@ instance_totals $instances gtm_top
 close $instances
 
 puts "SYNTH-PATHS-BEGIN"
-report_checks -path_count 1000 -format end
+report_checks -path_count 20000 -format end
 puts "SYNTH-PATHS-END"
 report_checks -path_count 3
 report_estimate -path_count 4

@@ -21,7 +21,7 @@ SIM_ERROR_RE := ^(ERROR|FATAL):
 
 # Synthesis of the build of file list $(2) under constraints $(3), into folder
 # $(1), with Liberty files $(4) (macros last). The run's log stays in the
-# folder, and the worst thousand endpoints are added to its summary as lines
+# folder, and the worst 20,000 endpoints are added to its summary as lines
 # "path SLACK START END". A constraint that synthesis could not apply fails
 # the run.
 SYNTH_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(3) $(2) $(JOBS) $(4) >$(1)/synth.log 2>&1 \
