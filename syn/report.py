@@ -208,6 +208,8 @@ def main(arguments):
         worst[key] = min(slack, worst.get(key, slack))
     for (start, end), slack in sorted(worst.items(), key=lambda item: item[1])[:PATHS]:
         print(f"  {slack:9.1f}  {start}  ->  {end}")
+    if len(worst) < PATHS:
+        print(f"  (no more among the {len(paths)} worst endpoints of the summary)")
     print()
     print("Area by unit, with the parts that hold at least 1 % of the standard cells"
           " or of the placed macro area")
