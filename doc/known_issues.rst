@@ -102,6 +102,16 @@ Shaping
 * In the shaper tests a class or port bucket reached the bound of 24 cycles
   from a level of zero or more to its opening exactly (``shaper``), so a
   seed beyond it would be a real failure.
+* On the 32-bit counter build, a class or port bucket that stays closed for
+  longer than 16,384 cycles gets a pass every 16,384 cycles, as on the
+  16-bit build, because its open cycle keeps only the counter's low 16
+  bits. Each such pass takes one slot of its lane's refill pipeline (at most
+  128 in 16,384 cycles) and can delay another bucket's pass by a cycle. In
+  ``shaper`` the 24-cycle opening bound was reached exactly and never
+  exceeded.
+* Mutant row m452 (class deficit reset) is killed only by the assertion
+  that compares the deficit RAM with a plain array, not by a check of the
+  ``sched`` testbench.
 * ``PORT_PFC.SPEED`` is exact only at 425 MHz. At another clock the scaled
   and rounded value lets long pauses drift.
 
