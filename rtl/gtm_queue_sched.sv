@@ -213,6 +213,8 @@ module gtm_queue_sched
   logic                    visit_offer;
   logic                    visit_force;
   node_t                   visit_node;
+  logic                    append_force;
+  logic                    append_slot;
 
   assign qcfg_in_addr = qaddr_t'(i_qcfg.qid);
   assign upd_addr = qaddr_t'(upd_qid);
@@ -237,7 +239,7 @@ module gtm_queue_sched
   assign o_init_done = !init_busy_r;
   assign o_act_ready = !act_fifo_full && !init_busy_r;
   assign o_pick_enable = !init_busy_r && !qcfg_waiting && !i_pick_hold && !visit_force
-      && !i_shaper_hold && !replies_backed_up;
+      && !append_force && !i_shaper_hold && !replies_backed_up;
 
   gtm_queue_sched_setting #(
       .NUM_QUEUES(NUM_QUEUES)
@@ -288,7 +290,7 @@ module gtm_queue_sched
       .o_read_valid    (read_valid),
       .o_read_addr     (read_addr),
       .i_quantum       (quantum),
-      .i_visit_offer   (visit_offer),
+      .i_visit_offer   (visit_offer && !append_slot),
       .i_visit_node    (visit_node),
       .o_upd_qid       (upd_qid),
       .o_upd_node      (upd_node),
@@ -395,6 +397,9 @@ module gtm_queue_sched
       .o_append_node    (append_node),
       .o_append_front   (append_front),
       .i_append_blocked (append_blocked),
+      .i_visit_force    (visit_force),
+      .o_append_force   (append_force),
+      .o_append_slot    (append_slot),
       .o_front_hold_nxt (front_hold_nxt),
       .o_front_node_nxt (front_node_nxt),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -430,7 +435,7 @@ module gtm_queue_sched
       .o_migrate_valid(migrate_valid),
       .o_migrate_qid  (migrate_qid),
       .i_migrate_load (migrate_load),
-      .i_pick_valid   (i_pick_valid),
+      .i_pick_valid   (i_pick_valid || append_slot),
       .o_visit_offer  (visit_offer),
       .o_visit_force  (visit_force),
       .o_visit_node   (visit_node),

@@ -4,8 +4,9 @@
 // from flight or the wheel. The first stage of a lane reads the queue's node,
 // the second holds the queue with its node and membership until it is
 // appended to its list, absorbed or dropped. Both lanes share the one append
-// port, and the return lane goes first. A queue back from the wheel passes a
-// settle slot ahead of the return lane's first stage.
+// port, and the return lane goes first unless an activation has waited long
+// enough to force a slot. A queue back from the wheel passes a settle slot
+// ahead of the return lane's first stage.
 module gtm_queue_sched_act
   import gtm_pkg::*;
 #(
@@ -68,6 +69,12 @@ module gtm_queue_sched_act
     output logic  o_append_front,
     input  logic  i_append_blocked,
 
+    // Slot taken from the picks for an activation that has waited long, and
+    // the forced visit that goes ahead of it
+    input  logic  i_visit_force,
+    output logic  o_append_force,
+    output logic  o_append_slot,
+
     // Node kept out of the picks while a queue waits to go to its front
     output logic  o_front_hold_nxt,
     output node_t o_front_node_nxt,
@@ -79,6 +86,10 @@ module gtm_queue_sched_act
     output node_t o_move_node,
     output logic  o_move_done
 );
+
+  localparam int APPEND_WAIT = 29;
+  localparam int APPEND_BOUND = APPEND_WAIT + 3;
+  localparam int WAIT_W = $clog2(APPEND_WAIT + 1);
 
   typedef logic [QADDR_W-1:0] qaddr_t;
 
@@ -167,6 +178,14 @@ module gtm_queue_sched_act
   logic                           ret_wants;
   logic                           ret_append;
   logic                           ret_front;
+  logic                           ret_goes;
+
+  logic        [      WAIT_W-1:0] append_wait_r;
+  logic        [      WAIT_W-1:0] append_wait_nxt;
+  logic                           append_force_r;
+  logic                           append_slot;
+  logic                           append_yield_r;
+  logic                           append_yield_next_r;
 
   logic                           merge_last;
   logic                           merge_read;
@@ -400,8 +419,9 @@ module gtm_queue_sched_act
   assign ret_front = ret_r.valid && !ret_r.migrate && ret_r.front;
   assign ret_wants = ret_r.valid && !ret_r.member
       && (ret_r.migrate || (ret_r.pending || merge_last) && ret_r.live);
-  assign ret_pop = ret_r.valid && (!ret_wants || !i_append_blocked);
-  assign ret_append = ret_wants && !i_append_blocked;
+  assign ret_goes = ret_wants && !append_yield_r;
+  assign ret_append = ret_goes && !i_append_blocked;
+  assign ret_pop = ret_r.valid && (!ret_wants || ret_append);
 
   // Activation lane, last stage. The membership is looked up as the
   // activation enters this stage, to keep that lookup out of the append, and
@@ -432,14 +452,42 @@ module gtm_queue_sched_act
   assign act_addr = qaddr_t'(act_head.qid);
   assign act_wants = act_is_queue && !act_merge && !act_r.member && !act_r.away;
   assign act_absorb = act_is_queue && !act_merge && !act_r.member && act_r.away;
-  assign act_append = act_wants && !ret_wants && !i_append_blocked;
+  assign act_append = act_wants && !ret_goes && !i_append_blocked;
   assign act_pop = act_r.valid && !move_waits && (!act_wants || act_append);
 
   // Append port, returns first
   assign o_append = ret_append || act_append;
-  assign o_append_qid = ret_wants ? ret_r.qid : act_head.qid;
-  assign o_append_node = ret_wants ? ret_r.node : act_r.node;
-  assign o_append_front = ret_wants && ret_front;
+  assign o_append_qid = ret_goes ? ret_r.qid : act_head.qid;
+  assign o_append_node = ret_goes ? ret_r.node : act_r.node;
+  assign o_append_front = ret_goes && ret_front;
+
+  // Forced append slot. An activation that has waited APPEND_WAIT cycles
+  // holds the picks for one cycle, so that no rotation takes the link port
+  // two cycles later, and the return lane yields the append port in that
+  // cycle. A forced visit in the same cycle goes first, and the slot follows
+  // in the next cycle. The wait is counted in a register to keep the append
+  // decision off the pick enable.
+  assign append_wait_nxt = act_wants && !act_append
+      ? append_wait_r + WAIT_W'(append_wait_r != WAIT_W'(APPEND_WAIT)) : '0;
+  assign append_slot = append_force_r && !i_visit_force;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      append_wait_r       <= '0;
+      append_force_r      <= 1'b0;
+      append_yield_next_r <= 1'b0;
+      append_yield_r      <= 1'b0;
+    end else begin
+      append_wait_r       <= append_wait_nxt;
+      append_force_r      <= append_wait_nxt == WAIT_W'(APPEND_WAIT) && !append_slot
+          && !append_yield_next_r;
+      append_yield_next_r <= append_slot;
+      append_yield_r      <= append_yield_next_r;
+    end
+  end
+
+  assign o_append_force = append_force_r;
+  assign o_append_slot  = append_slot;
 
   assign o_act_valid = act_r.valid;
   assign o_act_addr = act_addr;
@@ -525,9 +573,28 @@ module gtm_queue_sched_act
   // A blocked append holds its lane
   a_append_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ret_wants && i_append_blocked |=> ret_r.valid && $stable(
+      ret_wants && (i_append_blocked || append_yield_r) |=> ret_r.valid && $stable(
       ret_r.qid
   ));
+
+  // An activation waits at most APPEND_BOUND cycles for its append: the
+  // forced slot, one more for a forced visit, and two to the free link port
+  int append_gap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(act_wants && !act_append)) begin
+      append_gap <= 0;
+    end else begin
+      append_gap <= append_gap + 1;
+    end
+  end
+
+  a_append_within_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) append_gap <= APPEND_BOUND);
+
+  a_forced_append_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      append_yield_r && act_wants |-> act_append);
 
   // The front hold names the node of the return waiting to go to its front
   a_front_hold_node :
