@@ -289,10 +289,11 @@ module tb_sched;
 
   // Service bound: each wait from a pop, or from an activation to the first
   // pop, against the bound of its queue. An activation reaches its first
-  // decision within the 5 cycles of a queue back from the wheel.
+  // decision within the 5 cycles of a queue back from the wheel and the 32
+  // cycles it can wait for the append port.
   localparam int SERVICE_SHORTEST = 256;
   localparam int SERVICE_LONGEST = 1500;
-  localparam int ACTIVATION_WAY = 5;
+  localparam int ACTIVATION_WAY = 5 + 32;
   bit                          service_on;
   int                          service_queues        [         $];
   int                          service_bound         [NUM_QUEUES];
@@ -310,6 +311,14 @@ module tb_sched;
   int                          link_forwarded;
   int                          deficit_forwarded;
   int                          empty_meets_append;
+
+  // Waits of activations at the append port, and the slots forced for them
+  localparam int APPEND_BOUND = 32;
+  bit                          append_on;
+  int                          append_gap;
+  int                          append_worst;
+  int                          append_count;
+  int                          append_forced;
   int                          dr1_hits              [      -3:3];
   int                          dr2_hits              [      -3:3];
   int                          watch_qid;
@@ -643,6 +652,20 @@ module tb_sched;
         q_port[taken.qid] = taken.port;
         q_cls[taken.qid]  = taken.cls;
       end
+    end
+
+    // Waits at the append port
+    if (append_on) begin
+      if (dut.u_queue_sched.u_act.act_append) begin
+        append_count++;
+        if (append_gap > append_worst) append_worst = append_gap;
+      end
+      if (dut.u_queue_sched.u_act.act_wants && !dut.u_queue_sched.u_act.act_append) begin
+        append_gap++;
+      end else begin
+        append_gap = 0;
+      end
+      if (dut.u_queue_sched.append_slot) append_forced++;
     end
 
     // Coverage of link port meetings
@@ -1626,6 +1649,50 @@ module tb_sched;
       end
     end
     drain("service bound");
+
+    // Activations against a rotation in every cycle. Eight ports each keep
+    // two deep queues in one class with a quantum of 64 bytes and packets of
+    // 1,500, so nearly every pick rotates its head without a pop and takes
+    // the link port two cycles later. Two more queues of those classes get a
+    // packet only when they are empty, and their activations must be
+    // appended within the bound all the same.
+    gen_queues.delete();
+    @(negedge clk);
+    set_default_cfg();
+    free_min = 1;
+    free_max = 1;
+    for (int port = 0; port < 8; port++) begin
+      create(2600 + 2 * port, port, 0, 64, LEN_FULL);
+      create(2601 + 2 * port, port, 0, 64, LEN_FULL);
+      gen_queues.push_back(2600 + 2 * port);
+      gen_queues.push_back(2601 + 2 * port);
+    end
+    create(2620, 0, 0, 1500, LEN_FULL);
+    create(2621, 5, 0, 1500, LEN_FULL);
+    gen_mode = GEN_DEEP;
+    gen_depth = 16;
+    wait_cycles(1000);
+    append_on = 1'b1;
+    append_gap = 0;
+    append_worst = 0;
+    append_count = 0;
+    append_forced = 0;
+    for (int step = 0; step < 20000; step++) begin
+      @(negedge clk);
+      for (int qid = 2620; qid <= 2621; qid++) begin
+        if (qm_q[qid].size() == 0 && !act_waiting[qid] && $urandom_range(7) == 0)
+          sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: SERVICE_LONGEST});
+      end
+    end
+    append_on = 1'b0;
+    $display("MEASURED activations against a rotation in every cycle: %0d appends, worst wait at the append port %0d cycles (bound %0d), %0d forced slots",
+             append_count, append_worst, APPEND_BOUND, append_forced);
+    if (append_count < 100) fail($sformatf("only %0d activations were appended", append_count));
+    if (append_forced == 0) fail("no activation waited for a forced slot");
+    if (append_worst > APPEND_BOUND)
+      fail($sformatf("an activation waited %0d cycles at the append port, bound %0d", append_worst,
+                     APPEND_BOUND));
+    drain("activations against rotations");
 
     // Queue buckets, run with +shape. A lone shaped queue on each of six
     // ports at 100, 25, 17.3, 13 and 1 Gb/s and 10 Mb/s with 64-byte packets
