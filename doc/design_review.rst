@@ -412,3 +412,17 @@ part it needs is named.
        cycle measured with and without the visits) and the assertions
        ``a_visit_spaced``, ``a_visit_within_wait`` and
        ``a_forced_visit_taken``.
+   * - R31
+     - An activation into a class list that is not empty waits while a
+       rotation holds the link port or a return takes the append port. With
+       heads rotating at every pick and returns behind them, the activation
+       waits without bound, and its first pop misses the service bound.
+     - medium
+     - An activation that has waited 29 cycles holds the picks for one
+       cycle, and the return lane yields the append port two cycles later,
+       when the link port is free. A forced visit in the same cycle goes
+       first. An activation waits at most 32 cycles, and the specification
+       states the first pop by ``a + 6 + H + W`` with ``H`` = 32.
+     - Unit test ``sched`` (activations against a rotation in every cycle,
+       the worst wait and the forced slots measured) and the assertions
+       ``a_append_within_wait`` and ``a_forced_append_taken``.

@@ -862,7 +862,9 @@ A change to a class quantum applies from that class's next charge.
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
 Migration visits of moved queues (see Flush, delete and move) take cycles
-without a decision, and take a decision slot only as stated there.
+without a decision, and take a decision slot only as stated there. An
+activation that waits long for its append takes one as well (see
+Activations and returns).
 
 Service bound
 ~~~~~~~~~~~~~
@@ -893,17 +895,20 @@ in one visit. The pop follows its pick by one cycle.
 
 The first pop after an activation (an enqueue that finds the queue empty)
 comes later by the activation's way through the queue stage to the class
-list and the port's backlog (see Activations and returns). That is the way of a queue back from the
-timing wheel, which reaches a decision 5 cycles after the wheel returns it
-when its class has nothing else to do (see Queue buckets). So a queue whose
-activation reaches the scheduler in cycle ``a`` is popped first by cycle
-``a + 6 + W``, with ``W`` taken for that queue as above.
+list and the port's backlog (see Activations and returns). That is the way
+of a queue back from the timing wheel, which reaches a decision 5 cycles
+after the wheel returns it when its class has nothing else to do (see Queue
+buckets), plus the wait for the append port, which is at most ``H = 32``
+cycles. So a queue whose activation reaches the scheduler in cycle ``a`` is
+popped first by cycle ``a + 6 + H + W``, with ``W`` taken for that queue as
+above, when no other activation waits for its append ahead of it in the
+activation lane. Each one that does adds at most ``H + 1`` cycles.
 
 For example, two queues of one class on one port, with quanta of 1,500 and
 packets of 1,000 bytes, give ``P = 1``, ``R = 1`` and ``S = 2``, so ``W = 6``
 and each queue is popped again at most 7 cycles after its previous pop. When
 one of them runs empty and a packet comes in again, that packet is popped at
-most 12 cycles after its activation.
+most 44 cycles after its activation.
 
 Activations and returns
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -917,17 +922,24 @@ move).
 
 The scheduler takes these in two lanes. The activation lane takes
 activations and moves in the order of the enqueue stream, and the return
-lane takes returns and migrations. Each lane takes one queue per cycle,
-also when every packet brings both an activation and a return, as it does
-for shaped queues that each charge empties. At most one queue is appended to
-a class list in a cycle, after the rotation of a head whose deficit is
-spent, and a return goes ahead of an activation. An activation
-that finds its queue in a list, in flight or in the wheel needs no append,
-because the queue is served or comes back at its return. In the activation
-lane only an activation that waits for its append, or a move that waits for
-a return (below), holds the lane. Eight more activations and moves can wait
-ahead of it, four in the scheduler and four in the queue manager, and the
-enqueue stream is held only while all eight places are taken.
+lane takes returns and migrations. Each lane takes one queue per cycle, also
+when every packet brings both an activation and a return, as it does for
+shaped queues that each charge empties. At most one queue is appended to a
+class list in a cycle, after the rotation of a head whose deficit is spent,
+and a return goes ahead of an activation. An activation that has waited 29
+cycles for its append holds the decisions for one cycle, so that no rotation
+takes the append port two cycles later, and the return lane yields the port
+in that cycle. The activation is then appended after at most ``H = 32``
+cycles of waiting. A forced migration visit (see Flush, delete and move) in
+the same cycle goes first, and the held cycle follows it, which the bound of
+32 includes. Such held cycles come at most one in 32 cycles, as the forced
+visits do, and only while activations find the append port busy. An
+activation that finds its queue in a list, in flight or in the wheel needs
+no append, because the queue is served or comes back at its return. In the
+activation lane only an activation that waits for its append, or a move that
+waits for a return (below), holds the lane. Eight more activations and moves
+can wait ahead of it, four in the scheduler and four in the queue manager,
+and the enqueue stream is held only while all eight places are taken.
 
 Where the two lanes meet on one queue, the outcome is as follows:
 
@@ -2163,22 +2175,24 @@ A moved queue that is still in its old class list leaves that list when it
 reaches its head, and joins the tail of its new class list a few cycles
 later. So that this happens even when the old class cannot be picked (its
 port disabled, its ready low, the class paused or shaped out), the scheduler
-visits the classes that hold moved queues in turn. A visit sends nothing.
-It migrates the head if the head was moved, and otherwise puts the head at
-the tail without adding a quantum. Visits come at most once in 16 cycles.
-A visit takes a cycle in which the scheduler makes no decision, and only
-when no such cycle has come for 16 more cycles does it hold the decisions
-for one cycle. So visits take at most one decision slot in 32, and none
-while the scheduler has free slots. With ``n`` classes holding moved queues,
-each of them is visited within 32 × ``n`` + 4 cycles of its last visit, or
-of taking its first moved queue. A moved queue that has ``k`` queues ahead of
-it in its old list, in a class that cannot be picked, therefore joins its
-new class within (32 × ``n`` + 4) × (``k`` + 1) + 20 cycles of step 2. For
-example, a disabled port whose eight classes hold four moved queues each
-gives ``n`` = 8, and the last of them joins within 1,060 cycles. A queue
-that is shaped out when it is moved joins its new class when its shaper
-makes it eligible again. A ``MOVE`` to the node that the queue already has
-completes with ``OK`` and changes nothing.
+visits the classes that hold moved queues in turn. A visit sends nothing. It
+migrates the head if the head was moved, and otherwise puts the head at the
+tail without adding a quantum. Visits come at most once in 16 cycles. A
+visit takes a cycle in which the scheduler makes no decision, and only when
+no such cycle has come for 16 more cycles does it hold the decisions for one
+cycle. So visits take at most one decision slot in 32, and none while the
+scheduler has free slots. A visit in a cycle held for an activation's append
+waits for the next free cycle, but a visit that holds the decisions goes
+ahead of the activation, so the bounds below hold as they are. With ``n``
+classes holding moved queues, each of them is visited within 32 × ``n`` + 4
+cycles of its last visit, or of taking its first moved queue. A moved queue
+that has ``k`` queues ahead of it in its old list, in a class that cannot be
+picked, therefore joins its new class within
+(32 × ``n`` + 4) × (``k`` + 1) + 20 cycles of step 2. For example, a disabled port whose eight classes hold
+four moved queues each gives ``n`` = 8, and the last of them joins within
+1,060 cycles. A queue that is shaped out when it is moved joins its new
+class when its shaper makes it eligible again. A ``MOVE`` to the node that
+the queue already has completes with ``OK`` and changes nothing.
 
 These commands never stall the enqueue or dequeue of other queues. A flush
 takes at most one decision slot in four from the scheduler while it

@@ -157,12 +157,21 @@ pop.
        first beats can differ in delay. Strict classes, pauses, shapers and
        ports that are not ready are outside the bound and not tested with it.
    * - A queue whose activation reaches the scheduler in cycle ``a`` is
-       popped first by cycle ``a + 6 + W``
+       popped first by cycle ``a + 6 + H + W``
      - Unit test ``sched``, ``service``
      - Every activation of two queues that get a packet only when empty,
        beside the backlog. At the top level the activation is not seen, and
        the first beat is compared with that of a lone packet on the idle
        block, taking the way in to be the same.
+   * - An activation waits at most ``H`` = 32 cycles for the append port
+     - Unit test ``sched`` (also ``sched_seed2`` and ``sched_shape``), the
+       assertions ``a_append_within_wait`` and ``a_forced_append_taken`` in
+       every test
+     - Activations of two queues into class lists of eight ports whose heads
+       rotate at every pick, so that the link port is taken in every cycle.
+       The worst wait and the forced slots are measured. Returns that keep
+       the append port busy are met only in the shaped top-level tests,
+       where the assertions watch them.
 
 Cases waiting for a test
 ------------------------

@@ -628,7 +628,7 @@ localparam int SERVICE_PORTS = 4;
 localparam int SERVICE_SHORTEST = 64;
 localparam int SERVICE_DEPTH = 48;
 localparam int SERVICE_QUEUES = 12;
-localparam int SERVICE_ACTIVATION_WAY = 5;
+localparam int SERVICE_ACTIVATION_WAY = 5 + 32;
 
 typedef struct {
   int qid;
@@ -835,7 +835,7 @@ task automatic test_service();
   foreach (service_set[index]) begin
     int qid = service_set[index].qid;
     if (service_set[index].sparse) begin
-      measured($sformatf("queue %0d (port %0d, class %0d, quantum %0d, W %0d): %0d first beats after an activation at most %0d cycles later than the %0d of the idle block (bound %0d = 5 + W + %0d of egress spread)",
+      measured($sformatf("queue %0d (port %0d, class %0d, quantum %0d, W %0d): %0d first beats after an activation at most %0d cycles later than the %0d of the idle block (bound %0d = 5 + 32 + W + %0d of egress spread)",
                          qid, service_set[index].port, service_set[index].cls, service_set[index].quantum,
                          service_bound[index], activations[index], worst_first[index], idle_latency[index],
                          SERVICE_ACTIVATION_WAY + service_bound[index] + spread, spread));
