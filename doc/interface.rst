@@ -881,7 +881,10 @@ the other queues of the class that hold packets (``q`` their quanta). With
 ``W = (P + 1) x R x (1 + S)``
 
 a queue popped in cycle ``u`` that still holds packets is popped again by
-cycle ``u + 1 + W``.
+cycle ``u + 1 + W``. A cycle that the scheduler holds for an activation's
+append (see Activations and returns) makes no decision, so each such cycle
+in the wait adds one cycle to this bound and to the one below. They come at
+most once in 32 cycles, and only while the append port stays busy.
 
 The factors come from the rules above. A port that was granted may have no
 eligible class in the next cycle, because a class is never picked twice in a
