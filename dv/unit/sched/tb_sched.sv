@@ -319,6 +319,7 @@ module tb_sched;
   int                          append_worst;
   int                          append_count;
   int                          append_forced;
+  int                          append_after_visit;
   int                          dr1_hits              [      -3:3];
   int                          dr2_hits              [      -3:3];
   int                          watch_qid;
@@ -666,6 +667,7 @@ module tb_sched;
         append_gap = 0;
       end
       if (dut.u_queue_sched.append_slot) append_forced++;
+      if (dut.u_queue_sched.append_force && dut.u_queue_sched.visit_force) append_after_visit++;
     end
 
     // Coverage of link port meetings
@@ -1655,7 +1657,9 @@ module tb_sched;
     // 1,500, so nearly every pick rotates its head without a pop and takes
     // the link port two cycles later. Two more queues of those classes get a
     // packet only when they are empty, and their activations must be
-    // appended within the bound all the same.
+    // appended within the bound all the same. A queue on port 8, which is
+    // never ready, is moved between two of its classes every 96 cycles, so
+    // that forced visits meet the forced appends now and then.
     gen_queues.delete();
     @(negedge clk);
     set_default_cfg();
@@ -1669,6 +1673,10 @@ module tb_sched;
     end
     create(2620, 0, 0, 1500, LEN_FULL);
     create(2621, 5, 0, 1500, LEN_FULL);
+    create(2630, 8, 0, 1500, LEN_FULL);
+    port_ok_want[8] = 1'b0;
+    for (int index = 0; index < 4; index++)
+      sched_enq.push_back('{cycle: cyc + 2 + index, qid: 2630, len: SERVICE_LONGEST});
     gen_mode = GEN_DEEP;
     gen_depth = 16;
     wait_cycles(1000);
@@ -1677,16 +1685,20 @@ module tb_sched;
     append_worst = 0;
     append_count = 0;
     append_forced = 0;
+    append_after_visit = 0;
     for (int step = 0; step < 20000; step++) begin
       @(negedge clk);
+      if (step % 96 == 0)
+        act_pend.push_back('{op: ACT_MOVE, qid: qid_t'(2630), port: port_t'(8),
+                             cls: class_t'((step / 96) % 2 == 0 ? 1 : 0)});
       for (int qid = 2620; qid <= 2621; qid++) begin
         if (qm_q[qid].size() == 0 && !act_waiting[qid] && $urandom_range(7) == 0)
           sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: SERVICE_LONGEST});
       end
     end
     append_on = 1'b0;
-    $display("MEASURED activations against a rotation in every cycle: %0d appends, worst wait at the append port %0d cycles (bound %0d), %0d forced slots",
-             append_count, append_worst, APPEND_BOUND, append_forced);
+    $display("MEASURED activations against a rotation in every cycle: %0d appends, worst wait at the append port %0d cycles (bound %0d), %0d forced slots, %0d of them after a forced visit",
+             append_count, append_worst, APPEND_BOUND, append_forced, append_after_visit);
     if (append_count < 100) fail($sformatf("only %0d activations were appended", append_count));
     if (append_forced == 0) fail("no activation waited for a forced slot");
     if (append_worst > APPEND_BOUND)
