@@ -2643,8 +2643,8 @@ task automatic test_shape_meet();
   // 1 Gb/s with a burst of one byte is watched, and a packet of another queue,
   // activated just ahead of it in a class of port 5, waits behind the
   // rotations of the unshaped queues, which start when ports 4 and 5 are
-  // enabled and last about one cycle per packet. The enable is swept so
-  // that the hold ends from before to after the return.
+  // enabled, until its forced append slot. The enable is swept so that the
+  // hold ends from before to after the return.
   begin
     localparam int BLOCKER = OTHER_FIRST + OTHERS;
     localparam int WATCHED = OTHER_FIRST + OTHERS + 1;
@@ -2658,7 +2658,7 @@ task automatic test_shape_meet();
     wait_cycles(2000);
     stop_traffic = 1'b0;
     phase = "activations held while the queue comes back from the wheel";
-    for (int hold = 130; hold <= 130 + 5 * sweep; hold++) begin
+    for (int hold = 130; hold <= 130 + 10 * sweep; hold++) begin
       longint sent = queue_bytes[WATCHED];
       longint blocked = queue_bytes[BLOCKER];
       foreach (ports[index]) reg_write(reg_port_cfg(ports[index]), PORT_CFG_RESET);
