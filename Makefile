@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 600
 include tools/tools.mk
 include dv/tests.mk
 
-.PHONY: all ci regress lint elab test mutants coverage formal synth pnr eqcheck gates check-tools clean FORCE
+.PHONY: all ci regress lint elab test mutants coverage formal synth pnr eqcheck gates gates_list check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -281,6 +281,12 @@ $(RESULTS)/gates_reset: $(RESULTS)/gates.$(firstword $(GATES_TESTS))
 
 gates: $(GATES_TESTS:%=$(RESULTS)/gates.%) $(RESULTS)/gates_reset
 	@dv/summary.sh $^
+
+# The list of unknown registers, written again from the dump of the last
+# gate-level run and the reviewed reasons
+gates_list: $(GATES_DUMP)
+	python3 dv/gates/unreset_list.py $(REDUCED_NETLIST) $(GATES_DUMP) tb.dut rtl/gtm.f \
+	  dv/gates/unreset_review.txt >$(BUILD)/unreset.txt && mv $(BUILD)/unreset.txt dv/gates/unreset.txt
 
 # Everything that CI runs, with one closing count. A test that runs in both
 # simulators runs in CI under Verilator only, which keeps the run within its
