@@ -54,8 +54,16 @@ EQCHECK_RUN = rm -rf $(1) && mkdir -p $(1)/in \
   && cp $(3) $(1)/in/gtm_top.v && cp -r $(5) $(1)/in/stages \
   && gatesyn ref --top $(TOP) -D GTM_MACROS $(foreach lib,$(4),--lib $(lib)) \
      --findings $(1)/in/findings.txt -o $(1)/in/ref.v -f $(2) >$(1)/ref.log 2>&1 \
-  && tools/eqcheck_job.sh $(1)/in $(TOP) i_clk $(4) >$(1)/job.yaml \
+  && tools/eqcheck_job.sh $(1)/in $(TOP) i_clk 5400 4 $(4) >$(1)/job.yaml \
   && cd $(1) && eqcheck --config job.yaml >eqcheck.log 2>&1
+
+# Equivalence of one part of the design in folder $(1): module $(2) is
+# synthesized on its own, with modules $(3) as black boxes and parameters $(4)
+# (NAME=VALUE), and checked against its RTL within $(5) seconds. $(6) source
+# list, $(7) constraints, $(8) Liberty files. The last line of the output is
+# the verdict, with the time and memory of synthesis and of the check.
+EQCHECK_PART_RUN = tools/eqcheck_part.sh $(1) $(2) '$(strip $(3))' '$(strip $(4))' $(strip $(5)) $(JOBS) \
+  $(7) $(6) $(8)
 
 # Gate-level run of one test: the netlist $(2) with the PDK's cell models
 # $(3) and the testbench list $(1), from unknown register values, without
