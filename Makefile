@@ -252,13 +252,46 @@ pnr: $(REDUCED_NETLIST)
 	@set -o pipefail; python3 pnr/report.py $(PNR_DIR)/reports/asap7/gtm_reduced/base \
 	  | tee $(PNR_DIR)/report.txt
 
-# Equivalence of the reduced netlist to the RTL
+# Equivalence of the reduced build to the RTL, one part at a time: each unit
+# of the top is synthesized on its own and checked against its RTL, and so is
+# the top with the units as black boxes, because a check of the whole netlist
+# does not decide at this size. Parts run one after the other, because each
+# takes much of the machine's memory.
 EQCHECK_DIR := $(BUILD)/eqcheck
+EQCHECK_BUDGET ?= 1800
+EQCHECK_UNITS := csr shaper ingress mcast admission pfc cell_buffer queue_manager sched egress stats
+# Smaller parts first. One part alone runs as make build/results/eqcheck.NAME.
+EQCHECK_PARTS := top stats queue_manager mcast pfc admission csr egress cell_buffer ingress shaper sched
+reduced_parameter = $(patsubst -G$(1)=%,%,$(filter -G$(1)=%,$(shell cat rtl/gtm_reduced.f)))
+REDUCED_QUEUES := $(call reduced_parameter,NUM_QUEUES)
+REDUCED_CELLS := $(call reduced_parameter,NUM_CELLS)
 
-eqcheck: $(REDUCED_NETLIST)
-	@echo "checking the reduced netlist against the RTL, log in $(EQCHECK_DIR)/eqcheck.log"
-	@$(call EQCHECK_RUN,$(EQCHECK_DIR),rtl/gtm_reduced.f,$(REDUCED_NETLIST),$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),$(REDUCED_DIR)/stages) \
-	  && echo "equivalent" || { tail -20 $(EQCHECK_DIR)/eqcheck.log; echo "not proved equivalent"; exit 1; }
+# Parameters of each part as the reduced top sets them; the rest keep their
+# defaults, which are the top's
+eqcheck_module = $(if $(filter top,$(1)),$(TOP),gtm_$(1))
+eqcheck.top_PARAMETERS := NUM_QUEUES=$(REDUCED_QUEUES) NUM_CELLS=$(REDUCED_CELLS)
+eqcheck.top_BOXES := $(EQCHECK_UNITS:%=gtm_%)
+eqcheck.csr_PARAMETERS := NUM_QUEUES=$(REDUCED_QUEUES) NUM_CELLS=$(REDUCED_CELLS)
+eqcheck.admission_PARAMETERS := NUM_QUEUES=$(REDUCED_QUEUES) NUM_CELLS=$(REDUCED_CELLS)
+eqcheck.cell_buffer_PARAMETERS := NUM_CELLS=$(REDUCED_CELLS)
+eqcheck.queue_manager_PARAMETERS := NUM_QUEUES=$(REDUCED_QUEUES) NUM_DESCS=$(REDUCED_CELLS)
+eqcheck.sched_PARAMETERS := NUM_QUEUES=$(REDUCED_QUEUES)
+eqcheck.stats_PARAMETERS := NUM_QUEUES=$(REDUCED_QUEUES)
+
+# One part at a time, also under make -j
+.NOTPARALLEL: eqcheck
+
+$(RESULTS)/eqcheck.%: FORCE
+	@test -n "$(SYNTH_MACRO_LIBS)" || { echo "no macro libraries in $(LIB_DIR)"; exit 1; }
+	@echo "checking part $* against the RTL, log in $(EQCHECK_DIR)/$*"
+	@dv/check.sh $@ -s $$(( $(EQCHECK_BUDGET) + 1800 )) -- \
+	  $(call EQCHECK_PART_RUN,$(EQCHECK_DIR)/$*,$(call eqcheck_module,$*),$(eqcheck.$*_BOXES),$(eqcheck.$*_PARAMETERS),\
+	    $(EQCHECK_BUDGET),rtl/gtm.f,syn/gtm.sdc,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
+	@tail -1 $@.log | sed 's/^/    /'
+
+eqcheck: $(EQCHECK_PARTS:%=$(RESULTS)/eqcheck.%)
+	@for result in $^; do tail -1 $$result.log 2>/dev/null || echo "no log of $$result"; done
+	@dv/summary.sh $^
 
 # Gate-level run of the reduced netlist from unknown register values. The
 # first test also dumps every net in the reset, and gates.reset checks that

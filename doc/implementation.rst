@@ -363,10 +363,21 @@ be timed as one unbuffered net.
 Equivalence and gate-level runs
 -------------------------------
 
-``make eqcheck`` proves the synthesized reduced netlist equal to the RTL of
-the reduced build, with the macros compared at their pins and the inner
-stages of synthesis as hints. Only a proof counts as a pass, and an
-undecided result fails the target.
+``make eqcheck`` proves the reduced build equal to its RTL one part at a
+time, because the whole netlist is too large for one check. Each unit
+instance of ``gtm_top`` is synthesized on its own, with the settings and
+constraints of the reduced build and the parameters that the reduced top
+gives it, and its netlist is checked against its RTL. The part ``top`` is
+``gtm_top`` itself with every unit as a black box, which covers the logic
+between the units. Macros are compared at their pins and the inner stages
+of synthesis serve as hints. Every part has a wall budget
+(``EQCHECK_BUDGET``, 1,800 s by default), and only a proof counts as a pass,
+so an undecided part fails the target. The target lists the parts it
+proved and those it did not, with the time and peak memory of each.
+
+Note that the parts are netlists of their own. The flat netlist that layout
+and ``make gates`` take is built from the same RTL in one run, with logic
+optimized across the unit borders, and is not itself proved by this target.
 
 ``make gates`` runs ``top_smoke`` and ``top_random_reduced`` on the same
 netlist with the cell models of the PDK, without timing, from unknown
