@@ -47,16 +47,6 @@ LAYOUT_RUN = env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp \
   DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) \
   GTM_NETLIST=$(abspath $(3)) GTM_PNR_DIR=$(abspath $(4)) NUM_CORES=$(5) finish
 
-# Equivalence of the netlist $(3) to the RTL of file list $(2), in folder $(1),
-# with Liberty files $(4) and the stages of its synthesis in folder $(5). The
-# checker refuses inputs in its working folder, so they go one folder below.
-EQCHECK_RUN = rm -rf $(1) && mkdir -p $(1)/in \
-  && cp $(3) $(1)/in/gtm_top.v && cp -r $(5) $(1)/in/stages \
-  && gatesyn ref --top $(TOP) -D GTM_MACROS $(foreach lib,$(4),--lib $(lib)) \
-     --findings $(1)/in/findings.txt -o $(1)/in/ref.v -f $(2) >$(1)/ref.log 2>&1 \
-  && tools/eqcheck_job.sh $(1)/in $(TOP) i_clk 5400 4 $(4) >$(1)/job.yaml \
-  && cd $(1) && eqcheck --config job.yaml >eqcheck.log 2>&1
-
 # Equivalence of one part of the design in folder $(1): module $(2) is
 # synthesized on its own, with modules $(3) as black boxes and parameters $(4)
 # (NAME=VALUE), and checked against its RTL within $(5) seconds. $(6) source
