@@ -282,13 +282,14 @@ $(RESULTS)/gates_reset: $(RESULTS)/gates.$(firstword $(GATES_TESTS))
 gates: $(GATES_TESTS:%=$(RESULTS)/gates.%) $(RESULTS)/gates_reset
 	@dv/summary.sh $^
 
-# Everything that CI runs, with one closing count. A test that runs in both
-# simulators runs in CI under Verilator only, which keeps the run within its
-# time on two cores, and make regress adds its run in the simulator.
-REGRESS_ONLY_CHECKS := $(foreach test,$(TESTS),\
+# Everything that CI runs, with one closing count. CI leaves two kinds of
+# check to make regress, which keeps the run within its time on two cores: the
+# simulator run of a test that also runs under Verilator, and the mutant rows.
+REGRESS_SIM_CHECKS := $(foreach test,$(TESTS),\
   $(if $(filter verilator,$(call test_sims,$(test))),$(filter test.$(test).sim,$(TEST_CHECKS))))
-CI_TEST_CHECKS := $(filter-out $(REGRESS_ONLY_CHECKS),$(TEST_CHECKS))
-CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(CI_TEST_CHECKS) $(MUTANT_CHECKS) \
+REGRESS_ONLY_CHECKS := $(REGRESS_SIM_CHECKS) $(MUTANT_CHECKS)
+CI_TEST_CHECKS := $(filter-out $(REGRESS_SIM_CHECKS),$(TEST_CHECKS))
+CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(CI_TEST_CHECKS) \
   $(COVERAGE_TESTS:%=coverage.%) coverage $(FORMAL_CHECKS)
 REGRESS_CHECKS := $(CI_CHECKS) $(REGRESS_ONLY_CHECKS)
 
@@ -302,22 +303,24 @@ COVERAGE_BENCHES := $(sort $(foreach test,$(COVERAGE_TESTS),$(BENCH_$(test))))
 CI_COUNTS = ran $(words $(LINT_CHECKS)) lint and $(words $(ELAB_CHECKS)) elaboration checks, \
   $(words $(CI_TEST_CHECKS)) runs of $(words $(TESTS)) tests ($(words $(VERILATOR_TEST_CHECKS)) under Verilator \
   on $(words $(VERILATOR_BENCHES)) builds, $(words $(SIM_TEST_CHECKS)) in the simulator), \
-  $(words $(MUTANT_CHECKS)) mutant rows, $(words $(COVERAGE_TESTS)) coverage runs on \
-  $(words $(COVERAGE_BENCHES)) builds with their merge, and $(words $(FORMAL_CHECKS)) proofs
+  $(words $(COVERAGE_TESTS)) coverage runs on $(words $(COVERAGE_BENCHES)) builds with their merge, \
+  and $(words $(FORMAL_CHECKS)) proofs
+REGRESS_COUNTS = $(CI_COUNTS), plus the $(words $(REGRESS_SIM_CHECKS)) runs in the simulator and the \
+  $(words $(MUTANT_CHECKS)) mutant rows that CI leaves out
 
 ci: check-tools
 	@$(MAKE) --no-print-directory $(CI_CHECKS:%=$(RESULTS)/%)
-	@dv/mutants/run.sh --status $(MUTANT_CHECKS:%=$(RESULTS)/%)
-	@echo "left to make regress: the simulator runs of $(words $(REGRESS_ONLY_CHECKS)) tests that ran under Verilator:"
-	@echo "$(patsubst test.%.sim,%,$(REGRESS_ONLY_CHECKS))" | fold -s -w 100 | sed 's/^/    /'
+	@echo "left to make regress: the simulator runs of $(words $(REGRESS_SIM_CHECKS)) tests that ran under Verilator:"
+	@echo "$(patsubst test.%.sim,%,$(REGRESS_SIM_CHECKS))" | fold -s -w 100 | sed 's/^/    /'
+	@echo "left to make regress: all $(words $(MUTANT_CHECKS)) mutant rows (make mutants runs them alone):"
+	@echo "$(patsubst mutant.%,%,$(MUTANT_CHECKS))" | fold -s -w 100 | sed 's/^/    /'
 	@dv/summary.sh -n "$(strip $(CI_COUNTS))" $(CI_CHECKS:%=$(RESULTS)/%)
 
 # CI's checks and the runs that it leaves out
 regress: check-tools
 	@$(MAKE) --no-print-directory $(REGRESS_CHECKS:%=$(RESULTS)/%)
 	@dv/mutants/run.sh --status $(MUTANT_CHECKS:%=$(RESULTS)/%)
-	@dv/summary.sh -n "$(strip $(CI_COUNTS)), plus the $(words $(REGRESS_ONLY_CHECKS)) runs in the simulator that CI leaves out" \
-	  $(REGRESS_CHECKS:%=$(RESULTS)/%)
+	@dv/summary.sh -n "$(strip $(REGRESS_COUNTS))" $(REGRESS_CHECKS:%=$(RESULTS)/%)
 
 check-tools:
 	@missing=0; \
