@@ -282,9 +282,9 @@ $(RESULTS)/gates_reset: $(RESULTS)/gates.$(firstword $(GATES_TESTS))
 gates: $(GATES_TESTS:%=$(RESULTS)/gates.%) $(RESULTS)/gates_reset
 	@dv/summary.sh $^
 
-# Everything that CI runs, with one closing count. CI leaves two kinds of
-# check to make regress, which keeps the run within its time on two cores: the
-# simulator run of a test that also runs under Verilator, and the mutant rows.
+# Everything that CI runs, with one closing count. To shorten the run on two
+# cores, CI leaves two kinds of check to make regress: the simulator run of a
+# test that also runs under Verilator, and the mutant rows.
 REGRESS_SIM_CHECKS := $(foreach test,$(TESTS),\
   $(if $(filter verilator,$(call test_sims,$(test))),$(filter test.$(test).sim,$(TEST_CHECKS))))
 REGRESS_ONLY_CHECKS := $(REGRESS_SIM_CHECKS) $(MUTANT_CHECKS)
