@@ -136,6 +136,17 @@ Scheduling and the egress
   list, because its class is read from the scheduler's own copy of the queue
   settings. A closed loop that keeps at most two activations waiting then
   sees fewer than one decision per cycle.
+* The forced append slot meeting a forced migration visit (the one extra
+  cycle in the 32-cycle append bound) was not reached by any test. ``sched``
+  counts 0 such cycles, so that case rests on the design and the assertion
+  ``a_append_within_wait``. The unit test's append phase has no returns
+  that hold the append port, and the shaped top-level tests, where returns
+  meet it, measure no worst wait.
+* The service bound checks of ``sched`` and ``top_service`` leave out the
+  cycles held for forced appends, which the specification adds (at most one
+  in 32 cycles). They passed with margin.
+* The bound of ``H + 1`` more for each activation waiting ahead in the lane
+  has no test.
 * A pause cancel rewinds every packet of its class on the port that has not
   started, not only the first, so up to about eight cell reads are repeated.
 * The migration bound of moved queues is measured only for one class that
@@ -193,9 +204,11 @@ Verification
   bound) is proved at one port, one class and two queues only, to 26 steps,
   which checks the waits after the first two pops of a queue at most. Later
   visits, in which a queue starts with a debt, are not reached, and
-  k-induction at 8 steps and PDR over 14 minutes did not close.
+  k-induction at 8 steps and PDR over 14 minutes did not close. The depth
+  does not reach the forced append slot, which comes after a wait of 29
+  cycles.
 * The whole service bound, queue factor included, and the first pop after
-  an activation (``a + 6 + W``) are checked by ``sched`` at every pop and by
+  an activation (``a + 6 + H + W``) are checked by ``sched`` at every pop and by
   ``top_service`` at the first beats, widened there by 39 cycles of egress
   spread. Both compute ``W`` as if every queue of the test held packets,
   which is an upper bound. The activation figure takes an activation's way
@@ -266,71 +279,61 @@ Mutants
 Synthesis, layout and equivalence
 ---------------------------------
 
-* The two lanes of the activation path have not been synthesized. They add
-  a second node memory (4,096 x 7 bits), two 4,096-to-1 reads of the
-  membership and pending flags, and queue-number compares between the lanes
-  ahead of the append, so their timing at 425 MHz is not shown.
-* The full build met 425 MHz after synthesis (``make synth``, worst
-  +176.9 ps, no failing endpoint) on an earlier RTL. The flight shortcut of
-  emptied queues, the foreseen open cycle, the soon window counted from the
-  pick, the hold ended per class at a setting and the multicast queue enable
-  came later. They add compares and a few flip-flops on the activation and
-  flight paths of the queue scheduler and the look stage of the queue
-  buckets, and the present RTL has not been synthesized, so its closure is
-  not shown. Its timing after layout is not known either, because only the
-  reduced build is laid out. A later
-  ``make synth`` ended after 34 minutes when the machine ran out of memory.
-* The reduced build misses 425 MHz after synthesis by 291.5 ps on 466
-  endpoints (total -40.8 ns, 779,440 cells, 237,437 um2, 184 macros), on an
-  earlier RTL that searched for the next migration visit in one cycle and
-  had the queue shaper in one module. Its worst paths run from the
-  moved-queue flags of the scheduler into its migration visit (-291.5 ps),
-  from the queue shaper's parameters into its open-cycle sums (-265.6 ps),
-  from the class and port pause state into the look stage (-259.4 ps), from
-  the hold stage into the refill product (-255.6 ps) and from the insert
-  register of the wheel into its level-one link memory (-238.7 ps), and 158
-  of the failing endpoints are in the egress gate. Once a path misses,
-  synthesis picks a period of its own (2,592 ps here), so other paths can
-  miss by almost as much.
-* The wheel's tag check at migration, the held flag read by a stale
-  expiry and the choice of a visit slot by the pick of the same cycle are
-  not synthesized, so their timing is not shown.
-* In that reduced build the class and port margins and in-flight counts miss
-  by up to 20 ps from the descriptor count peek of the queue manager, and the
-  port lane's write of an open cycle misses by 43 ps.
-* The layout of the reduced build misses its target after two attempts and
-  was never routed, so neither routed timing nor a DRC count is known. The
-  best figures (``make pnr``, earlier netlist of 631,871 cells and 218
-  macros) are setup +5.6 ps and hold +11.0 ps after clock tree synthesis with
-  48,190 hold buffers, and setup +284.6 ps and hold -105.8 ps before repair
-  after global routing, with 1,337 overflowing edges around the macros, on
-  807,823 instances and a core of 507,545 um2 at 47.3 % utilization. The
-  machine ran out of memory in the hold repair after global routing, and the
-  second attempt was resumed at clock tree synthesis from the placement of
-  the first.
-* The reduced netlist holds about 630,000 cells, mostly the bucket arrays of
-  the class and port shapers in flip-flops, and needs over 7 GB in the router,
-  so the layout does not fit a shared run of CI size. A clean ``make pnr`` of
-  the present RTL has not been run.
-* ``make eqcheck`` has not proved the present RTL. It proved the reduced
-  netlist of an earlier RTL equal, with 218 macros compared at their pins, in
-  10.7 minutes, under two allowances: an unknown of the reference may take
-  any value, and registers are matched over the whole design rather than one
-  to one, so the proof says nothing of clock crossings. On a later RTL the
-  check ended after 47 minutes without a verdict.
-* ``make gates`` passed on an earlier RTL (12 of 12 and 1,953 of 2,000
-  packets as predicted, 91,984 of 154,156 register bits unknown in reset, all
-  listed data registers). That RTL came before the queue shaper was split,
-  and the list does not name the new instances, so ``make gates`` is not
-  shown to pass on the present RTL.
-* The list of registers that reset leaves unknown (``dv/gates/unreset.txt``)
-  was checked against the RTL only for the units named at its head. The rest
-  of its entries are taken as data registers from their names and the runs.
-* The full build takes 1,209 memory macros (``make synth``), of which many
-  are partly used, because no RAM is packed or reshaped. The worst are the
-  egress pending dequeues (16 macros at 51 %), the queue deficits (53 %) and
-  the queue shaper's settings and buckets (64 macros each at 64 to 67 %,
-  where a 64-bit column and a packed rest column would take 48 each).
+* The reduced build meets 425 MHz after synthesis at the slow corner by
+  +269.1 ps with no failing endpoint (``make build/reduced/gtm_top.v``).
+  The full build met it by +127.0 ps with no failing endpoint (``make
+  synth``) on the RTL before the two-column RAMs, the class and port shaper
+  area changes and the forced append slot, and has not been synthesized
+  since, so its closure on the present RTL and its macro count (1,085 by
+  the wrappers' rule) are not shown. These are estimates of synthesis
+  before layout, and the full build is not laid out.
+* The reduced build still holds 795,148 cells, of which 145,789 are
+  flip-flops (``make build/reduced/gtm_top.v``, area by unit in its
+  report). Moving the open cycles, pending bytes and class deficits of the
+  class and port shapers out of per-bucket arrays took it from 837,382
+  cells and 155,134 flip-flops, about 4.9 %, where the target is a layout
+  that fits the machine with room to spare. The largest parts left are the
+  queue scheduler (117,852 cells), the class and port shaper lanes (57,019,
+  57,925 and 29,327), the egress gate (73,603), the wheel (70,400) and the
+  ingress (54,748), and the margins, in-flight counts and flags of the
+  shaper buckets stay in flip-flops because every bucket reads them in
+  every cycle.
+* Gates have no instance in the flat netlist, so the report counts each in
+  the unit of the nearest registers or macros that read it. Logic shared
+  between units goes to the ``gtm_top`` row, and some of the split is
+  uneven (the four cell data banks show 41 to 78 cells).
+* The summary's worst 20,000 endpoints have not been written by a
+  full-build run, whose last summary held 1,000 endpoints in four start and
+  end points. Placed macro area counts a 2 um halo on every side of
+  every macro and ignores halos that overlap between neighbours.
+* One-read one-write RAMs wider than a macro word are split into two macro
+  columns, and packed columns select their entry with a multiplexer after
+  the macro, up to 64 entries to a word (the queue deficits' 1-bit column).
+  Synthesis of the reduced build shows these read paths within the clock,
+  the egress gate's pending dequeues at +316.8 ps. The full build has not
+  been synthesized with them.
+* The layout of the reduced build has not been run on the present RTL.
+  The best figures are those of an earlier netlist of 631,871 cells and 218
+  macros (``make pnr``): setup +5.6 ps and hold +11.0 ps after clock tree
+  synthesis with 48,190 hold buffers, and setup +284.6 ps and hold -105.8 ps
+  before repair after global routing, with 1,337 overflowing edges around
+  the macros. The machine ran out of memory in the hold repair after global
+  routing, so routed timing and a DRC count are not known, and the cause of
+  the hold buffers has not been found.
+* ``make eqcheck`` proves the reduced build equal to its RTL in 12 parts:
+  each unit of ``gtm_top`` is synthesized on its own, and ``top`` is
+  ``gtm_top`` with the units as black boxes. All 12 were proved in 33
+  minutes with a 7.4 GB peak (largest part ``sched``, 253,006 cells,
+  checked in 575 s), on the RTL before the two-column RAMs, the class and
+  port shaper changes and the forced append slot. It has not been run on
+  the present RTL. The flat reduced netlist that layout and ``make gates``
+  take is not itself proved. The proofs match registers over each part
+  rather than one to one, six parts let an unknown of the reference take
+  any value, and clock crossings are not checked.
+* The list of registers left unknown by reset is generated
+  (``make gates_list``) from ``dv/gates/unreset_review.txt``, whose reasons
+  were read in the RTL. The smaller units were read at the level of each
+  register's guard and its reset valid bit.
 
 CI
 --
