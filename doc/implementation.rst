@@ -7,6 +7,15 @@ synthesized and laid out from the same RTL and constraints (``make pnr``).
 The figures that these runs gave, and the targets they miss, are in the
 results table of the README and in the known issues.
 
+Each synthesis report gives the worst paths, the macros by RAM and a table
+of cells, flip-flops, standard-cell area, macros and placed macro area by
+unit. The netlist is flat and only registers and macros keep their
+instance paths, so a gate is counted in the unit of the nearest registers or
+macros that read it, and logic that several units read at the same depth
+goes to the unit that holds them all (``gtm_top`` at the top). The placed
+macro area is each macro's LEF size with the layout's halo of 2 um on every
+side.
+
 Memories
 --------
 
