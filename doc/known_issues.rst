@@ -70,9 +70,10 @@ Shaping
   the bound unchanged.
 * Migration visits hold the picks for one decision slot when no free slot
   has come for 16 cycles, so beside back-to-back 64-byte traffic they cost
-  up to one decision in 32. In ``top_move_visits`` the 15 other ports
-  carried 0.9868 packets per cycle beside the visits of a disabled port's
-  eight classes, against 1.0000 without them.
+  up to one decision in 32, and forced append slots hold them likewise
+  after an activation has waited 29 cycles. In ``top_move_visits`` the 15
+  other ports carried 0.9848 packets per cycle beside the visits of a
+  disabled port's eight classes, against 1.0000 without them.
 * A level-one slot of the wheel holding ``N`` > 254 shaped-out queues cannot
   migrate within its window, so its queues can rejoin up to ``N`` - 254
   cycles late, never early (``make test TESTS=wheel``, slots of 255 and 256
@@ -341,14 +342,21 @@ Synthesis, layout and equivalence
 CI
 --
 
-* ``bash .ci/run`` misses its time targets (30 minutes on 8 cores, 90 with
-  ``CI_JOBS=2`` on two cores). A run on a clean clone with an empty
-  ``HOME`` on 8 cores, beside a few simulator runs of one other build, took
-  51.9 minutes and 328 minutes of one core. By kind: simulator runs with
-  their compiles 76.9, top-level Verilator builds 27.0, unit builds 26.9,
-  coverage runs 22.9, Verilator test runs 21.4, coverage builds 17.9,
-  proofs 17.3, lint and elaboration 1.1, and about 116 in the mutant rows,
-  which write no time of their own. The two-core run was not measured. Its
-  processor time alone puts it at 164 minutes or more, beyond the
-  120-minute limit of CI, so a machine of two cores cannot land a change
-  until the mutant rows and the simulator runs cost less.
+* ``bash .ci/run`` misses its time targets after two attempts, though the
+  mutant rows now run in ``make regress`` only. On a clean clone with an
+  empty ``HOME``, pinned to two cores with ``CI_JOBS=2``, the run had
+  finished TWO_DONE of its 170 checks (none failed) after TWO_MINUTES
+  minutes and was not let run to its end, against the target of 90 minutes
+  and the 120-minute limit of CI, so a machine of two cores cannot land a
+  change. Beside it, a clone pinned to the other six cores with
+  ``CI_JOBS=6`` passed all 170 checks in 52.0 minutes and 267 minutes of
+  one core, against the 8-core target of 30 minutes. The best figure
+  measured on 8 cores is 49.3 minutes, for an earlier commit whose CI still
+  ran the mutant rows. The simulator runs take the largest part
+  (92 minutes of one core in the six-core run), and each of them compiles
+  the top-level testbench again (16 to 21 s), because the simulator keeps no
+  compile of a design that imports C over DPI.
+* ``make regress`` was not run as one command on the present RTL. Its
+  checks were: CI's 170 in the six-core run above, then the 172 that CI
+  leaves out (152 mutant rows and 20 simulator runs) in the same clone, in
+  27.4 minutes on six cores, all passed but the waived m72 and m76.
