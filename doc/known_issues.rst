@@ -345,7 +345,7 @@ CI
 * ``bash .ci/run`` misses its time targets after two attempts, though the
   mutant rows now run in ``make regress`` only. On a clean clone with an
   empty ``HOME``, pinned to two cores with ``CI_JOBS=2``, the run had
-  finished TWO_DONE of its 170 checks (none failed) after TWO_MINUTES
+  finished 135 of its 170 checks (none failed) after 115
   minutes and was not let run to its end, against the target of 90 minutes
   and the 120-minute limit of CI, so a machine of two cores cannot land a
   change. Beside it, a clone pinned to the other six cores with
