@@ -252,7 +252,7 @@ pnr: $(REDUCED_NETLIST)
 	@echo "laying out the reduced build, log in $(PNR_DIR)/flow.log"
 	@$(call LAYOUT_RUN,$(PNR_DIR),pnr/config.mk,$(REDUCED_NETLIST),pnr,$(PNR_CORES)) >$(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/flow.log; exit 1; }
-	@set -o pipefail; python3 pnr/report.py $(PNR_DIR)/reports/asap7/gtm_reduced/base \
+	@set -o pipefail; python3 pnr/report.py $(PNR_DIR)/reports/asap7/gtm_reduced/base $(PNR_DIR)/logs/asap7/gtm_reduced/base \
 	  | tee $(PNR_DIR)/report.txt
 
 # Equivalence of the reduced build to the RTL, one part at a time: each unit

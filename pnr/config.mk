@@ -16,19 +16,23 @@ export ADDITIONAL_LEFS = $(foreach macro,$(GTM_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(GTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Setup is timed at the slow corner and hold at the fast one. The macros have
-# one Liberty view, which serves both.
+# Setup is timed on the slow libraries and hold on the fast ones, in one
+# timing mode: timing.tcl reads the fast libraries for early delays. Two
+# corners would share one latency of the port clock, which the tree reaches
+# about 300 ps apart at the two corners, and every port would then miss hold
+# at one of them.
 export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export LAYER_PARASITICS_FILE = $(GTM_PNR_DIR)/timing.tcl
+export GTM_FAST_LIB_FILES = $(BC_NLDM_LIB_FILES)
 
 # Floorplan
-export CORE_UTILIZATION ?= 45
+export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+# The register files carry up to 212 pins on one edge, and a narrow halo left
+# the router too little room to reach them
+export MACRO_PLACE_HALO = 5 5
 
 # Margins that repair works to, in ps
 export SETUP_SLACK_MARGIN ?= 0

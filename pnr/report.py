@@ -6,8 +6,11 @@ import sys
 
 FIGURES = "6_figures.rpt"
 DRC = "5_route_drc.rpt"
-NAMES = ("setup_wns_WC", "setup_tns_WC", "hold_wns_BC", "setup_wns_BC", "setup_tns_BC",
-         "hold_wns_WC", "core_area", "utilization", "instances", "macros")
+NAMES = ("setup_wns", "setup_tns", "hold_wns", "hold_tns", "core_area", "utilization",
+         "instances", "macros", "hold_buffers")
+
+# Time and memory line that the flow writes at the end of each step's log
+STEP_TIME = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .*Peak memory: (\d+)KB\.")
 
 # Lines of the router's violation list
 VIOLATION = re.compile(r"violation type: \S.*")
@@ -51,30 +54,50 @@ def violations(path):
     return count
 
 
-def main(reports):
+def steps(logs):
+    wall = 0.0
+    peak = 0
+    count = 0
+    for path in sorted(logs.glob("[0-9]_*.log")):
+        for line in read(path):
+            match = STEP_TIME.search(line)
+            if match:
+                hours, minutes, seconds, memory = match.groups()
+                wall += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+                peak = max(peak, int(memory))
+                count += 1
+    if count == 0:
+        fail(f"no step times in {logs}")
+    return wall, peak
+
+
+def main(reports, logs):
     reports = pathlib.Path(reports)
     values = figures(reports / FIGURES)
     drc = violations(reports / DRC)
+    wall, peak = steps(pathlib.Path(logs))
 
     print("Reduced build at 425 MHz after routing, as printed by make pnr")
     print()
-    print(f"Worst setup slack (WC)       {values['setup_wns_WC']:12.1f} ps")
-    print(f"Total negative slack (WC)    {values['setup_tns_WC']:12.1f} ps")
-    print(f"Worst hold slack (BC)        {values['hold_wns_BC']:12.1f} ps")
-    print(f"Worst setup slack (BC)       {values['setup_wns_BC']:12.1f} ps")
-    print(f"Worst hold slack (WC)        {values['hold_wns_WC']:12.1f} ps")
+    print(f"Worst setup slack (slow)     {values['setup_wns']:12.1f} ps")
+    print(f"Total negative slack (slow)  {values['setup_tns']:12.1f} ps")
+    print(f"Worst hold slack (fast)      {values['hold_wns']:12.1f} ps")
+    print(f"Total hold violation (fast)  {values['hold_tns']:12.1f} ps")
     print(f"Core area                    {values['core_area']:12.1f} um2")
     print(f"Utilization                  {values['utilization']:12.1f} %")
     print(f"Instances                    {int(values['instances']):12d}")
     print(f"Macros                       {int(values['macros']):12d}")
+    print(f"Hold buffers                 {int(values['hold_buffers']):12d}")
+    print(f"Wall time of the steps       {wall / 60:12.1f} min")
+    print(f"Peak memory of a step        {peak / 1048576:12.1f} GB")
     print(f"DRC violations               {drc:12d}")
 
-    met = values["setup_wns_WC"] >= 0 and values["hold_wns_BC"] >= 0 and drc == 0
+    met = values["setup_wns"] >= 0 and values["hold_wns"] >= 0 and drc == 0
     print()
     print("Targets (setup and hold met, no DRC violation):", "met" if met else "missed")
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 2:
-        fail("usage: report.py REPORTS_FOLDER")
-    main(sys.argv[1])
+    if len(sys.argv) != 3:
+        fail("usage: report.py REPORTS_FOLDER LOGS_FOLDER")
+    main(sys.argv[1], sys.argv[2])
