@@ -13,8 +13,8 @@ unit. The netlist is flat and only registers and macros keep their
 instance paths, so a gate is counted in the unit of the nearest registers or
 macros that read it, and logic that several units read at the same depth
 goes to the unit that holds them all (``gtm_top`` at the top). The placed
-macro area is each macro's LEF size with the layout's halo of 2 um on every
-side.
+macro area is each macro's LEF size with the halo of the layout settings
+(``MACRO_PLACE_HALO``) on every side.
 
 Memories
 --------
@@ -364,23 +364,25 @@ Layout
 the same constraints as ``make synth`` and lays the netlist out with the
 stock ASAP7 flow of OpenROAD-flow-scripts, driven by the router. The flow's
 settings are in ``pnr/config.mk`` and its constraints in ``pnr/gtm_top.sdc``.
-``pnr/report.py`` reads the flow's reports and prints the figures of the
-results table. It fails if a report, a section or a figure is missing or a
-line cannot be parsed, and a hook of the final step (``pnr/figures.tcl``)
-writes the per-corner slacks and the counts that it reads.
+``pnr/report.py`` reads the flow's reports and logs and prints the figures of
+the results table with the wall time and peak memory of the steps. It fails
+if a report, a section or a figure is missing or a line cannot be parsed,
+and a hook of the final step (``pnr/figures.tcl``) writes the slacks and the
+counts that it reads.
 
 ================= ==========================================================
 Setting           Value
 ================= ==========================================================
 Clock             ``core_clk`` on ``i_clk``, 2,353 ps (425 MHz)
-Corners           WC (setup), BC (hold), both after routing
+Timing            one mode: setup on the slow (SS) libraries, hold on the
+                  fast (FF) ones, early clock paths on the fast ones too
 Input delays      588 ps maximum (a quarter of the cycle), 20 ps minimum, on
                   every input but the clock, against ``port_clk``
 Output delays     588 ps maximum, 20 ps minimum, on every output, against
                   ``port_clk``
 Memory macros     ``fakeram7`` (single port) and ``fakeregfile`` (one read,
-                  one write), one Liberty view for both corners, 2 um halo
-Floorplan         45 % core utilization, placement density 0.55
+                  one write), one Liberty view for both, 5 um halo
+Floorplan         40 % core utilization, placement density 0.55
 ================= ==========================================================
 
 The layout constraints differ from those of synthesis in two points. The
@@ -392,6 +394,15 @@ the ideal clock every input missed hold by the insertion delay of the tree
 the data inputs, while synthesis leaves it untimed, because before placement
 it has no buffer tree and its fanout of tens of thousands of registers would
 be timed as one unbuffered net.
+
+We time setup and hold in one mode (``pnr/timing.tcl``, which every step
+sources in place of the platform's wire values) rather than in two corners.
+The tree reaches the registers about 300 ps later on the slow libraries than
+on the fast ones, while the virtual clock has one latency for both corners.
+With two corners every input then missed hold at the slow corner and every
+output at the fast one, by about 330 ps each, and repair added 64,120 hold
+buffers. In one mode the hold checks take the fast libraries on both clock
+paths and the data path, and repair added 9,080.
 
 Equivalence and gate-level runs
 -------------------------------

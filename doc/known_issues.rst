@@ -308,7 +308,7 @@ Synthesis, layout and equivalence
   uneven (the four cell data banks show 41 to 78 cells).
 * The summary's worst 20,000 endpoints have not been written by a
   full-build run, whose last summary held 1,000 endpoints in four start and
-  end points. Placed macro area counts a 2 um halo on every side of
+  end points. Placed macro area counts the layout's halo on every side of
   every macro and ignores halos that overlap between neighbours.
 * One-read one-write RAMs wider than a macro word are split into two macro
   columns, and packed columns select their entry with a multiplexer after
@@ -316,14 +316,33 @@ Synthesis, layout and equivalence
   Synthesis of the reduced build shows these read paths within the clock,
   the egress gate's pending dequeues at +316.8 ps. The full build has not
   been synthesized with them.
-* The layout of the reduced build has not been run on the present RTL.
-  The best figures are those of an earlier netlist of 631,871 cells and 218
-  macros (``make pnr``): setup +5.6 ps and hold +11.0 ps after clock tree
-  synthesis with 48,190 hold buffers, and setup +284.6 ps and hold -105.8 ps
-  before repair after global routing, with 1,337 overflowing edges around
-  the macros. The machine ran out of memory in the hold repair after global
-  routing, so routed timing and a DRC count are not known, and the cause of
-  the hold buffers has not been found.
+* The layout of the reduced build does not route clean after its two
+  attempts on the present netlist (``make pnr``, run alone on the machine).
+  In the better one, timing met after global routing and its repair (setup
+  +191.8 ps on the slow libraries, hold +13.3 ps on the fast ones, 9,080
+  hold buffers, core 584,922 um2 at 40 % utilization, 10.4 GB peak, 22.8
+  minutes on eight cores), but the router left 14,083 violations after its
+  five rounds, mostly M4 spacing and end-of-line rules, and 13,808 of them
+  lie within 6 um of the 128 ``fakeregfile_128x64`` macros. Each of these
+  has its 212 pins on M4 at a pitch of 0.144 um along one 33.6 um edge. The
+  flow's extraction then refuses the layout, so timing after routing, the
+  DRC count of a clean route and the final figures of ``pnr/report.py`` are
+  not known. The first attempt, with two corners and 2 um halos, left 12,054
+  violations and missed setup by 295.6 ps after global routing, on a path
+  from the descriptor free list to the write mask of a descriptor RAM tile
+  through a chain of about 40 buffers across the die. Not tried: the
+  platform's own 10 um halo, and larger macros in place of the register
+  files, which would change the wrappers' rule.
+* In the one timing mode of the layout the fast libraries' XOR and XNOR
+  cells lack an input-to-output arc of the slow ones, and the router says
+  it passes them by. How those four cells are timed early was not checked.
+* Hold repair of the layout still adds 9,080 buffers in 4,175 chains. Of
+  these, 467 start at an input port, 3,524 behind another cell (the port
+  buffers among them), 169 at a register and 15 at a macro, and 666 chains
+  end at an output. The virtual clock takes the soonest arrival of the tree
+  (477 ps on the fast libraries) as its early latency, so an input that a
+  register reached later by the tree captures is delayed by the difference.
+  The chains were not traced further.
 * ``make eqcheck`` proves the reduced build equal to its RTL in 12 parts:
   each unit of ``gtm_top`` is synthesized on its own, and ``top`` is
   ``gtm_top`` with the units as black boxes. All 12 were proved in 33
