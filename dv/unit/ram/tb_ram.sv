@@ -14,30 +14,61 @@ module tb_ram;
 
   // One-read one-write shapes, likewise, with the width of the low column and
   // the macro of the high column where the entry is split (-1: one column).
-  // The narrow ones share macro words. The last ones are the sizes of the
-  // pending dequeues, queue deficits, queue shaper settings and buckets and
-  // descriptors in the full and the reduced build.
-  localparam int NUM_RF = 17;
+  // The narrow ones share macro words. From the pending dequeues on, the rows
+  // are the RAMs of the design in the full and the reduced build, each shape
+  // once.
+  localparam int NUM_RF = 48;
   localparam int RF_DEPTH[NUM_RF] = '{
       4096, 200, 64, 32, 100, 16384, 1000, 4096, 300,
-      1024, 4096, 4096, 4096, 16384, 512, 512, 2048
+      1024, 4096, 4096, 4096, 16384, 512, 512, 2048, 16384,
+      4096, 8192, 4096, 4096, 8192, 4096, 128, 8192, 4096,
+      4096, 4096, 1024, 4096, 128, 128, 128, 2048, 512,
+      1024, 512, 2048, 512, 512, 512, 1024, 512, 1024,
+      512, 512, 512
   };
   localparam int RF_WIDTH[NUM_RF] = '{
       12, 100, 128, 200, 30, 14, 9, 5, 70,
-      65, 17, 86, 83, 46, 86, 83, 46
+      65, 17, 86, 83, 46, 86, 83, 46, 28,
+      128, 46, 28, 29, 28, 43, 1088, 14, 23,
+      15, 7, 16, 4, 118, 51, 19, 28, 128,
+      43, 9, 14, 28, 29, 43, 22, 23, 11,
+      17, 15, 12
   };
   localparam int RF_MACRO[NUM_RF] = '{
       0, 0, 1, 2, -1, 0, 2, 1, 1,
-      2, 1, 0, 0, 0, 0, 0, 0
+      2, 1, 0, 0, 0, 0, 0, 0, 0,
+      0, 0, 0, 0, 0, 0, 0, 0, 0,
+      0, 0, 0, 0, 0, 0, -1, 0, 0,
+      0, 0, 0, 0, 0, 0, 0, 1, 1,
+      2, 0, 0
   };
   localparam int RF_LOW_W[NUM_RF] = '{
       4, 100, 128, 200, 30, 14, 1, 1, 8,
-      1, 1, 32, 32, 16, 32, 32, 16
+      1, 1, 32, 32, 16, 32, 32, 16, 28,
+      128, 16, 28, 29, 28, 16, 1088, 14, 8,
+      15, 7, 16, 4, 118, 51, 19, 28, 128,
+      16, 9, 14, 28, 29, 16, 8, 8, 4,
+      1, 15, 12
   };
   localparam int RF_HIGH_MACRO[NUM_RF] = '{
       0, -1, -1, -1, -1, -1, 0, 0, 0,
-      0, 0, 0, 0, 0, 0, 0, 0
+      0, 0, 0, 0, 0, 0, 0, 0, -1,
+      -1, 0, -1, -1, -1, 0, -1, -1, 0,
+      -1, -1, -1, -1, -1, -1, -1, -1, -1,
+      0, -1, -1, -1, -1, 0, 0, 0, 0,
+      0, -1, -1
   };
+
+  // Cycles of the sweep that follows the random traffic
+  function automatic int deepest_rf();
+    int depth = 0;
+    for (int shape = 0; shape < NUM_RF; shape++) begin
+      if (RF_DEPTH[shape] > depth) depth = RF_DEPTH[shape];
+    end
+    return depth;
+  endfunction
+
+  localparam int SWEEP_CYCLES = deepest_rf() + 4;
 
   logic clk;
   int cycle;
@@ -52,8 +83,9 @@ module tb_ram;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == CYCLES + 1) begin
-      $display("tb_ram: %0d cycles on %0d shapes", CYCLES, NUM_SP + NUM_RF);
+    if (cycle == CYCLES + SWEEP_CYCLES + 1) begin
+      $display("tb_ram: %0d cycles and a sweep of %0d on %0d shapes", CYCLES, SWEEP_CYCLES,
+               NUM_SP + NUM_RF);
       if (sp_failed == '0 && rf_failed == '0) begin
         $display("TEST PASSED");
       end else begin
@@ -203,6 +235,10 @@ module tb_ram;
     int                back_to_back;
     logic              wrote_r;
     logic [ADDR_W-1:0] last_waddr_r;
+    logic              sweep_read;
+    logic              sweep_check_r;
+    int                sweep_checks;
+    int                sweep_last;
     logic              traffic_failed;
     logic              macro_failed;
 
@@ -241,12 +277,19 @@ module tb_ram;
       back_to_back = 0;
       wrote_r = 1'b0;
       last_waddr_r = '0;
+      sweep_read = 1'b0;
+      sweep_check_r = 1'b0;
+      sweep_checks = 0;
+      sweep_last = -1;
     end
 
     always @(posedge clk) begin
       // Read of the previous cycle, old data on a collision
       if (check_r) begin
         checks <= checks + 1;
+        if (sweep_check_r) begin
+          sweep_checks <= sweep_checks + 1;
+        end
         assert (rdata === expect_r)
         else begin
           traffic_failed <= 1'b1;
@@ -255,6 +298,10 @@ module tb_ram;
       end
 
       check_r  <= re && cycle > DEPTH;
+      sweep_check_r <= re && sweep_read;
+      if (re && sweep_read) begin
+        sweep_last <= int'(raddr);
+      end
       expect_r <= model[raddr];
       if (we) begin
         model[waddr] <= wdata;
@@ -271,11 +318,31 @@ module tb_ram;
       wrote_r <= we;
       last_waddr_r <= waddr;
 
-      // Fill every word first, then random traffic with frequent collisions
+      // Fill every word first, then random traffic with frequent collisions,
+      // then the sweep
+      sweep_read <= 1'b0;
       if (cycle < DEPTH) begin
         re <= 1'b0;
         we <= 1'b1;
         waddr <= ADDR_W'(cycle);
+      end else if (cycle >= CYCLES + DEPTH) begin
+        re <= 1'b0;
+        we <= 1'b0;
+      end else if (cycle >= CYCLES) begin
+        // Every entry read once in address order, the last included, beside a
+        // write of the entry itself, of its neighbour in the macro word or of
+        // the entry read next
+        logic [ADDR_W-1:0] address;
+        address = ADDR_W'(cycle - CYCLES);
+        re <= 1'b1;
+        raddr <= address;
+        sweep_read <= 1'b1;
+        we <= 1'b1;
+        case ($urandom_range(0, 2))
+          0:       waddr <= address;
+          1:       waddr <= (32'(address) ^ 1) < DEPTH ? address ^ ADDR_W'(1) : address;
+          default: waddr <= 32'(address) + 1 < DEPTH ? address + 1'b1 : address;
+        endcase
       end else begin
         logic [ADDR_W-1:0] address;
         // Some writes go to the entry written or read in the cycle before
@@ -296,16 +363,22 @@ module tb_ram;
       end
       wdata <= random_data();
 
-      if (cycle == CYCLES) begin
-        $display("1r1w %0dx%0d (macro %0d, low %0d bits, high macro %0d): %0d reads checked, %0d collisions, %0d next to a write, %0d after a write",
+      if (cycle == CYCLES + SWEEP_CYCLES) begin
+        $display("1r1w %0dx%0d (macro %0d, low %0d bits, high macro %0d): %0d reads checked, %0d collisions, %0d next to a write, %0d after a write, %0d of %0d entries swept",
                  DEPTH, WIDTH, RF_MACRO[shape], RF_LOW_W[shape], RF_HIGH_MACRO[shape], checks,
-                 collisions, neighbours, back_to_back);
+                 collisions, neighbours, back_to_back, sweep_checks, DEPTH);
         assert (checks >= MIN_CHECKS && collisions >= MIN_COLLISIONS &&
                 neighbours >= MIN_COLLISIONS && back_to_back >= MIN_COLLISIONS)
         else begin
           traffic_failed <= 1'b1;
           $error("1r1w %0dx%0d: only %0d reads, %0d collisions, %0d neighbours and %0d reads after a write checked",
                  DEPTH, WIDTH, checks, collisions, neighbours, back_to_back);
+        end
+        assert (sweep_checks == DEPTH && sweep_last == DEPTH - 1)
+        else begin
+          traffic_failed <= 1'b1;
+          $error("1r1w %0dx%0d: the sweep checked %0d of %0d entries and ended at %0d", DEPTH, WIDTH,
+                 sweep_checks, DEPTH, sweep_last);
         end
       end
     end
