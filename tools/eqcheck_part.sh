@@ -30,9 +30,12 @@ for library in "${libraries[@]}"; do
   lib_flags+=(--lib "$library")
 done
 
-# Seconds and peak memory of one step, from the time file of GNU time
+# Seconds and peak memory of one step, from the last line of the time file of
+# GNU time, which puts a line of the exit status ahead of it after a failure
 measure() {
-  awk '{printf "%.0f s, %.1f GB", $1, $2 / 1048576}' "$1" 2>/dev/null || echo "not measured"
+  local last
+  last=$(tail -1 "$1" 2>/dev/null)
+  awk 'NF == 2 {printf "%.0f s, %.1f GB", $1, $2 / 1048576; next} {printf "not measured"}' <<<"$last"
 }
 
 # The checker refuses inputs in its working folder, so they go one below
