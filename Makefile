@@ -265,6 +265,9 @@ EQCHECK_BUDGET ?= 1800
 EQCHECK_UNITS := csr shaper ingress mcast admission pfc cell_buffer queue_manager sched egress stats
 # Smaller parts first. One part alone runs as make build/results/eqcheck.NAME.
 EQCHECK_PARTS := top stats queue_manager mcast pfc admission csr egress cell_buffer ingress shaper sched
+ifneq ($(filter-out $(EQCHECK_PARTS),$(EQCHECK_UNITS)),)
+$(error equivalence parts leave out $(filter-out $(EQCHECK_PARTS),$(EQCHECK_UNITS)))
+endif
 reduced_parameter = $(patsubst -G$(1)=%,%,$(filter -G$(1)=%,$(shell cat rtl/gtm_reduced.f)))
 REDUCED_QUEUES := $(call reduced_parameter,NUM_QUEUES)
 REDUCED_CELLS := $(call reduced_parameter,NUM_CELLS)

@@ -47,8 +47,10 @@ else
     "$@" >"$log" 2>&1 </dev/null
   fi
   rc=$?
-  if ((seconds > 0 && (rc == 124 || rc == 137))); then
-    cause="(timeout) no end within $seconds s, not counted as a test failure"
+  if ((seconds > 0 && rc == 124)); then
+    cause="(timeout) no end within $seconds s"
+  elif ((rc == 137)); then
+    cause="(killed) ended by signal 9, at the time limit of $seconds s or by the memory limit"
   elif [[ -n $error_re ]] && grep -q 'TEST FAILED' "$log"; then
     cause="(failed) $(grep -m1 'TEST FAILED' "$log")"
   elif [[ -n $error_re ]] && grep -Eq "$error_re" "$log"; then

@@ -162,12 +162,12 @@ case ${status-}:${cause-} in
   *:"(build)")
     verdict "failed $name (build) $label does not build, so the row is to be removed; log $work/build.log"
     ;;
-  *:"(timeout)")
+  *:"(timeout)" | *:"(killed)")
     reason=$(reason_in "$unkilled")
     if [[ -n $reason ]]; then
-      verdict "known $name (timeout) $label ran into the wall-clock limit, which is no kill; not killed yet: $reason"
+      verdict "known $name $cause $label ran into the wall-clock or memory limit, which is no kill; not killed yet: $reason"
     fi
-    verdict "failed $name (timeout) $label ran into the wall-clock limit, which is no kill"
+    verdict "failed $name $cause $label ran into the wall-clock or memory limit, which is no kill"
     ;;
   failed:* | known:*)
     verdict "passed $name (killed) $label by $test: $cause ${detail%%; log *}"
