@@ -46,6 +46,7 @@ CASE_ITEM = re.compile(r"^(?!begin\b|end\b)(default|[\w'.:]+(\s*,\s*[\w'.:]+)*)\
 CONTROL_NAME = re.compile(
     r"(^|_)(state|en|enable|valid|ready|req|grant|push|pop|we|stall|busy|sel)(_|$)")
 ALWAYS = re.compile(r"^always(_ff|_comb|_latch)?\b")
+FUNCTION = re.compile(r"^function\b")
 SKIP = re.compile(r"[\"$]|\b(assert|assume|cover|property)\b|^if \(!?\w*rst\w*\) begin$")
 
 
@@ -116,10 +117,11 @@ def faults(body):
     return found
 
 
-def candidates(path):
+def candidates(path, functions=False):
     """Lines of one file that can take a fault, with their kind and faults."""
     found = []
     in_always, depth, in_comment, ifdefs = False, 0, False, 0
+    in_function, in_header = False, False
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         code, comment = raw, ""
         if in_comment:
@@ -142,10 +144,22 @@ def candidates(path):
             ifdefs -= 1
             continue
 
+        # A function body is drawn from only when asked, so that the draws
+        # without it still repeat by their seeds
+        if FUNCTION.match(code):
+            in_function, in_header = True, True
+        if code.startswith("endfunction"):
+            in_function = False
+            continue
+        if in_header:
+            in_header = not code.endswith(";")
+            continue
+        in_body = functions and in_function
+
         starts = bool(ALWAYS.match(code))
         if starts:
             in_always, depth = True, 0
-        inside = in_always
+        inside = in_always or in_body
         if in_always:
             depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
             if depth <= 0 and (code.endswith(";") or re.search(r"\bend\b", code)):
@@ -192,6 +206,8 @@ def main():
                         help="draw only from these lines of each file")
     parser.add_argument("--exact", action="store_true",
                         help="leave out the files rtl/gtm_UNIT_*.sv")
+    parser.add_argument("--functions", action="store_true",
+                        help="draw from the bodies of functions too")
     parser.add_argument("units", nargs="+", metavar="UNIT=TEST",
                         help="unit (files rtl/gtm_UNIT.sv, rtl/gtm_UNIT_*.sv or rtl/lib/gtm_UNIT.sv)"
                         " and its test")
@@ -218,7 +234,7 @@ def main():
             sys.exit(f"draw.py: {spec}: expected UNIT=TEST with files rtl/gtm_{unit}*.sv")
         for path in paths:
             file = str(path.relative_to(ROOT))
-            for number, kind, old, news in candidates(path):
+            for number, kind, old, news in candidates(path, args.functions):
                 if (file, old) in taken or not first <= number <= last:
                     continue
                 key = f"{file}:{number}"
@@ -235,6 +251,7 @@ def main():
 
     lines_option = f" --lines {args.lines}" if args.lines else ""
     lines_option += " --exact" if args.exact else ""
+    lines_option += " --functions" if args.functions else ""
     added = [f"# draw --seed {args.seed} --count {args.count}{lines_option} {' '.join(args.units)}"]
     for key in picked:
         unit, file, number, kind, old, news, test = details[key]
