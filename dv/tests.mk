@@ -195,6 +195,12 @@ shaper_quick_FILES := dv/unit/shaper/tb_shaper_narrow.f
 shaper_quick_SEED := 3
 shaper_quick_ARGS := +rounds=3 +longest_wait=50000 +watchdog=200000
 
+# Pipelined multiplier of the bucket pipelines against the exact product
+TESTS += mul_pipe
+mul_pipe_TOP := tb_mul_pipe
+mul_pipe_FILES := dv/unit/mul_pipe/tb_mul_pipe.f
+mul_pipe_SIMS := verilator sim
+
 # Queue buckets against their own exact model, at the default counter width
 # and at a width that the quiet stretches wrap
 TESTS += queue_shaper queue_shaper_narrow
