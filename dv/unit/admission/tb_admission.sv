@@ -330,6 +330,12 @@ module tb_admission
     return result;
   endfunction
 
+  // Admitting codes listed here, not taken from the package, because the
+  // design's admit decision calls the package function
+  function automatic bit model_admits(adm_code_e code);
+    return code inside {ADM_ADMIT, ADM_MARK};
+  endfunction
+
   function automatic void model_admit(adm_req_t request, adm_verdict_t result, cfg_t setting,
                                      bit later);
     int port = int'(request.iport);
@@ -473,9 +479,9 @@ module tb_admission
         later = occ_adm.req.mcast && !occ_adm.req.copy_first && copy_held;
         if (later) begin
           later_copies++;
-          if (!adm_admitted(expected.code)) later_copy_drops++;
+          if (!model_admits(expected.code)) later_copy_drops++;
         end
-        if (adm_admitted(expected.code)) begin
+        if (model_admits(expected.code)) begin
           model_admit(occ_adm.req, expected, setting, later);
           if (setting.prio[occ_adm.req.prio].lossless) begin
             pg_desc_pending = 1'b1;
@@ -484,12 +490,12 @@ module tb_admission
           end
         end
         if (!later) begin
-          copy_held = adm_admitted(expected.code);
+          copy_held = model_admits(expected.code);
           copy_headroom = expected.headroom;
         end
         if (reserve_phase) begin
           if (setting.prio[occ_adm.req.prio].lossless) begin
-            if (adm_admitted(expected.code)) reserve_lossless_admits++;
+            if (model_admits(expected.code)) reserve_lossless_admits++;
             else if (expected.code != ADM_DROP_DISABLED) reserve_lossless_drops++;
           end else if (expected.code == ADM_DROP_DESC) begin
             reserve_lossy_drops++;
