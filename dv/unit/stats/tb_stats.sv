@@ -158,7 +158,7 @@ module tb_stats
       count(int'(tx.qid), 0, 1);
       count(int'(tx.qid), 1, longint'(tx.length));
     end
-    if (adm_valid && !adm_unset && !adm_admitted(adm.verdict.code)) count(int'(adm.req.qid), 2, 1);
+    if (adm_valid && !adm_unset && !(adm.verdict.code inside {ADM_ADMIT, ADM_MARK})) count(int'(adm.req.qid), 2, 1);
     if (adm_valid && !adm_unset && adm.verdict.code == ADM_MARK) count(int'(adm.req.qid), 3, 1);
     if (flush_valid && flush_ready) count(int'(flush_qid), 2, 1);
     if (flush_valid && !flush_ready) flush_waits++;
