@@ -165,6 +165,23 @@ pop.
        beside the backlog. At the top level the activation is not seen, and
        the first beat is compared with that of a lone packet on the idle
        block, taking the way in to be the same.
+   * - A cycle held for a forced append adds one cycle to both bounds, and
+       such cycles come at most once in 32 cycles
+     - ``service``
+     - At the top level ``W`` counts a queue that gets packets only when
+       empty only while one of its packets is between its last ingress beat
+       and its first egress beat, and each wait may add one held cycle per
+       32 cycles, at most one for each such packet in flight. The first beat
+       after an activation may also come ``H + 1`` cycles later for each
+       such packet that came in earlier and had not left. Which cycles were
+       held is not seen at the ports.
+   * - Packets longer than one beat
+     - ``service_mixed``
+     - The specification states no service bound for a port that holds its
+       eight pending packets, which longer packets bring about, so the
+       waits of ``service`` with backlogged packets of up to 1,500 bytes are
+       only measured against the one-beat bound. The fairness bound is
+       checked among the three queues of port 4.
    * - An activation waits at most ``H`` = 32 cycles for the append port
      - Unit test ``sched`` (also ``sched_seed2`` and ``sched_shape``), the
        assertions ``a_append_within_wait`` and ``a_forced_append_taken`` in

@@ -247,6 +247,15 @@ top_service_C := $(GM_C)
 top_service_ARGS := +TEST=service
 top_service_SIMS := sim
 
+# The same queues with backlogged packets of up to 1,500 bytes, for which the
+# bound states nothing. The waits are measured against the one-beat bound,
+# and the fairness bound is checked.
+TESTS += top_service_mixed
+top_service_mixed_TOP := tb
+top_service_mixed_FILES := dv/tb/tb.f
+top_service_mixed_C := $(GM_C)
+top_service_mixed_ARGS := +TEST=service +mixed +window=40000
+
 # A lone queue whose activations are on their way to the class list at two
 # visits of the check of scheduled queues, a whole walk apart
 TESTS += top_members

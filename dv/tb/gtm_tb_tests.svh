@@ -622,13 +622,19 @@ endfunction
 // classes of one queue, and one class of two, with quanta of 128 to 512 bytes
 // and one-beat packets of 64 to 128 bytes, so that the egress can carry a
 // decision in every cycle. Two queues get one packet only when they are
-// empty, so that their activations meet the backlog of the others.
+// empty, so that their activations meet the backlog of the others. With
+// +mixed the packets of the backlogged queues run up to 1,500 bytes and
+// every quantum is twelve times larger. The bound does not cover that case,
+// so the waits are then measured against it and only the fairness bound is
+// checked.
 localparam int SERVICE_FIRST_PORT = 4;
 localparam int SERVICE_PORTS = 4;
 localparam int SERVICE_SHORTEST = 64;
-localparam int SERVICE_DEPTH = 48;
 localparam int SERVICE_QUEUES = 12;
-localparam int SERVICE_ACTIVATION_WAY = 5 + 32;
+localparam int SERVICE_APPEND_WAIT = 32;
+localparam int SERVICE_ACTIVATION_WAY = 5 + SERVICE_APPEND_WAIT;
+localparam int SERVICE_MIXED_SCALE = 12;
+localparam int SERVICE_MIXED_LONGEST = 1500;
 
 typedef struct {
   int qid;
@@ -646,67 +652,194 @@ service_queue_t service_set[SERVICE_QUEUES] = '{
   '{86, 6, 0, 256, 64, 128, 1'b0}, '{87, 6, 3, 128, 100, 100, 1'b0}, '{88, 6, 6, 512, 64, 128, 1'b0},
   '{89, 7, 4, 200, 64, 128, 1'b0}, '{90, 7, 4, 128, 64, 64, 1'b1}, '{91, 5, 2, 128, 64, 64, 1'b1}};
 
+bit service_mixed;
+int service_depth = 48;
+
 // Class quanta of the ports with more than one class
 function automatic int service_class_quantum(int port, int cls);
-  if (port == 5) return cls == 2 ? 256 : 512;
-  if (port == 6) return cls == 0 ? 128 : cls == 3 ? 256 : 384;
-  return 128;
+  int quantum = 128;
+  if (port == 5) quantum = cls == 2 ? 256 : 512;
+  if (port == 6) quantum = cls == 0 ? 128 : cls == 3 ? 256 : 384;
+  return service_mixed ? SERVICE_MIXED_SCALE * quantum : quantum;
 endfunction
 
-// W for one queue of the set, every queue holding packets
-function automatic int service_wait(int index);
+// W for one queue of the set, from the queues that may hold packets during
+// its wait: P counts their ports, R their other classes on its port and S
+// the other queues of its class
+function automatic int service_wait(int index, logic [SERVICE_QUEUES-1:0] present);
   int classes = 1;
   int others = 0;
-  bit counted[NUM_CLASSES];
+  int ports = 0;
+  bit port_counted[NUM_PORTS];
+  bit class_counted[NUM_CLASSES];
   foreach (service_set[other]) begin
+    if (other != index && !present[other]) continue;
+    if (!port_counted[service_set[other].port]) begin
+      port_counted[service_set[other].port] = 1'b1;
+      ports++;
+    end
     if (other == index || service_set[other].port != service_set[index].port) continue;
     if (service_set[other].cls == service_set[index].cls) begin
       others += (service_set[other].quantum + SERVICE_SHORTEST - 1) / SERVICE_SHORTEST;
-    end else if (!counted[service_set[other].cls]) begin
-      counted[service_set[other].cls] = 1'b1;
+    end else if (!class_counted[service_set[other].cls]) begin
+      class_counted[service_set[other].cls] = 1'b1;
       classes += (service_class_quantum(service_set[other].port, service_set[other].cls) + SERVICE_SHORTEST - 1)
                  / SERVICE_SHORTEST + 1;
     end
   end
-  return (SERVICE_PORTS + 1) * classes * (1 + others);
+  return (ports + 1) * classes * (1 + others);
+endfunction
+
+// Cycles held for forced appends in a wait of the given length plus those
+// cycles: at most one in 32 cycles, and at most one for each activation
+// that may wait for its append meanwhile
+function automatic int service_held(int wait_cycles, int activations);
+  int held = 0;
+  for (int round = 0; round < 8; round++) begin
+    int most = (wait_cycles + held + 31) / 32;
+    held = most < activations ? most : activations;
+  end
+  return held;
 endfunction
 
 // Departures of the set's queues: the last ingress beat and the first egress
 // beat of each packet, and the waits between first beats of a backlogged
 // queue against its bound
 int service_index[MAX_QUEUES];
-int service_bound[SERVICE_QUEUES];
 longint service_came_at[int];
 longint service_left_at[int];
 longint service_last_beat[SERVICE_QUEUES];
 bit service_armed[SERVICE_QUEUES];
 int service_waits[SERVICE_QUEUES];
 int service_worst[SERVICE_QUEUES];
+int service_margin[SERVICE_QUEUES];
+int service_over[SERVICE_QUEUES];
+int service_excess[SERVICE_QUEUES];
+int service_bound_low[SERVICE_QUEUES];
+int service_bound_high[SERVICE_QUEUES];
+int service_held_most[SERVICE_QUEUES];
 int service_unarmed[SERVICE_QUEUES];
+int service_lookback;
 bit service_measuring;
 bit service_done;
 
+// Packets that can find their queue empty and so bring an activation: every
+// packet of a sparse queue, and a packet of a backlogged queue that comes in
+// while 16 or fewer of the queue's packets have come in and not left. More
+// than that cannot all have been popped, as a port holds at most eight
+// pending packets.
+localparam int SERVICE_POPPED_MOST = 16;
+int service_activation_seqs[$];
+int service_seq_index[int];
+int service_packet_index[int];
+int service_unsent[SERVICE_QUEUES];
+
+function automatic void service_note_activation(int seq, int index);
+  service_activation_seqs.push_back(seq);
+  service_seq_index[seq] = index;
+endfunction
+
+// Whether a packet was between its last ingress beat and its first egress
+// beat in some cycle of the span. Its enqueue, activation, append and pop
+// all fall within that time.
+function automatic bit service_in_flight(int seq, longint from, longint to);
+  if (!service_came_at.exists(seq) || service_came_at[seq] > to) return 1'b0;
+  return !service_left_at.exists(seq) || service_left_at[seq] >= from;
+endfunction
+
+// The backlogged queues, and the others with a packet in flight in the span
+function automatic logic [SERVICE_QUEUES-1:0] service_present(longint from, longint to);
+  logic [SERVICE_QUEUES-1:0] present = '0;
+  foreach (service_set[index]) present[index] = !service_set[index].sparse;
+  foreach (service_activation_seqs[position])
+    if (service_in_flight(service_activation_seqs[position], from, to))
+      present[service_seq_index[service_activation_seqs[position]]] = 1'b1;
+  return present;
+endfunction
+
+function automatic int service_activations_in(longint from, longint to);
+  int count = 0;
+  foreach (service_activation_seqs[position])
+    if (service_in_flight(service_activation_seqs[position], from, to)) count++;
+  return count;
+endfunction
+
+// Activations ahead of a packet's own in the activation lane: those of
+// packets that came in before it and had not left when it came in, and no
+// more than the eight places of the lane
+function automatic int service_activations_ahead(int seq);
+  int count = 0;
+  longint came = service_came_at[seq];
+  foreach (service_activation_seqs[position]) begin
+    int other = service_activation_seqs[position];
+    if (other != seq && service_came_at.exists(other) && service_came_at[other] < came
+        && service_in_flight(other, came, came))
+      count++;
+  end
+  return count < 8 ? count : 8;
+endfunction
+
+function automatic void service_arrived(int seq);
+  int index;
+  service_came_at[seq] = cycle;
+  if (!service_packet_index.exists(seq)) return;
+  index = service_packet_index[seq];
+  if (!service_set[index].sparse && service_unsent[index] <= SERVICE_POPPED_MOST) service_note_activation(seq, index);
+  service_unsent[index]++;
+endfunction
+
+function automatic void service_prune();
+  while (service_activation_seqs.size() > 0) begin
+    int seq = service_activation_seqs[0];
+    if (!service_left_at.exists(seq) || service_left_at[seq] > cycle - 4000) break;
+    void'(service_activation_seqs.pop_front());
+  end
+endfunction
+
+// One wait between first beats of a backlogged queue. Its first pop came at
+// most the lookback before the first beat that opened the wait.
+function automatic void service_check_wait(int index, int spread);
+  longint from = service_last_beat[index] - service_lookback;
+  int waited = int'(cycle - service_last_beat[index]);
+  int wait_bound = service_wait(index, service_present(from, cycle));
+  int held = service_held(wait_bound, service_activations_in(from, cycle));
+  int bound = 1 + wait_bound + held + spread;
+  service_waits[index]++;
+  if (waited > service_worst[index]) service_worst[index] = waited;
+  if (bound - waited < service_margin[index]) service_margin[index] = bound - waited;
+  if (bound < service_bound_low[index]) service_bound_low[index] = bound;
+  if (bound > service_bound_high[index]) service_bound_high[index] = bound;
+  if (held > service_held_most[index]) service_held_most[index] = held;
+  if (waited <= bound) return;
+  service_over[index]++;
+  if (waited - bound > service_excess[index]) service_excess[index] = waited - bound;
+  if (!service_mixed)
+    tb_error($sformatf("queue %0d: first beats %0d cycles apart, bound %0d (W %0d, %0d held cycles)",
+                       service_set[index].qid, waited, bound, wait_bound, held));
+endfunction
+
 task automatic service_monitor(int spread);
   bit in_packet[NUM_PORTS];
+  bit in_ingress;
+  int ingress_seq;
   while (!service_done) begin
     @(posedge clk);
-    if (s_tvalid === 1'b1 && s_tready === 1'b1 && s_tlast === 1'b1) service_came_at[int'(s_tdata[31:0])] = cycle;
+    if (s_tvalid === 1'b1 && s_tready === 1'b1) begin
+      if (!in_ingress) ingress_seq = int'(s_tdata[31:0]);
+      in_ingress = s_tlast !== 1'b1;
+      if (!in_ingress) service_arrived(ingress_seq);
+    end
+    if (cycle % 1024 == 0) service_prune();
     if (m_tvalid !== 1'b1 || $isunknown(m_tdest)) continue;
     if (!in_packet[m_tdest] && m_tdata[47:32] < MAX_QUEUES && service_index[m_tdata[47:32]] >= 0) begin
       int qid = int'(m_tdata[47:32]);
       int index = service_index[qid];
-      int waited = int'(cycle - service_last_beat[index]);
       service_left_at[int'(m_tdata[31:0])] = cycle;
-      if (service_measuring && service_armed[index]) begin
-        service_waits[index]++;
-        if (waited > service_worst[index]) service_worst[index] = waited;
-        if (waited > 1 + service_bound[index] + spread)
-          tb_error($sformatf("queue %0d: first beats %0d cycles apart, bound %0d", qid, waited,
-                             1 + service_bound[index] + spread));
-      end
+      if (service_packet_index.exists(int'(m_tdata[31:0]))) service_unsent[index]--;
+      if (service_measuring && service_armed[index]) service_check_wait(index, spread);
       // The queue still holds packets while the model counts more cells than
       // can be pending at the egress or on their way in
-      service_armed[index] = !service_set[index].sparse && gm_queue_cells(qid) > SERVICE_DEPTH / 2;
+      service_armed[index] = !service_set[index].sparse && gm_queue_cells(qid) > service_depth / 2;
       if (service_measuring && !service_set[index].sparse && !service_armed[index]) service_unarmed[index]++;
       service_last_beat[index] = cycle;
     end
@@ -722,10 +855,15 @@ task automatic service_feed();
   while (!stop_traffic) begin
     bit offered = 1'b0;
     for (int tries = 0; tries < SERVICE_QUEUES && !offered && send_queue.size() < 2; tries++) begin
-      service_queue_t member = service_set[next];
+      int index = next;
+      service_queue_t member = service_set[index];
+      packet_t packet;
       next = (next + 1) % SERVICE_QUEUES;
-      if (member.sparse || gm_queue_cells(member.qid) >= SERVICE_DEPTH) continue;
-      offer(make_packet(member.qid, 1, 0, random_range(RNG_TEST, member.length_min, member.length_max), FAULT_NONE));
+      if (member.sparse || gm_queue_cells(member.qid) >= service_depth) continue;
+      packet = make_packet(member.qid, 1, 0, random_range(RNG_TEST, member.length_min, member.length_max),
+                           FAULT_NONE);
+      service_packet_index[packet.seq] = index;
+      offer(packet);
       offered = 1'b1;
     end
     if (!offered) @(posedge clk);
@@ -734,11 +872,14 @@ endtask
 
 // One packet to an empty queue, and the cycles from its last ingress beat to
 // its first egress beat
-task automatic service_lone_packet(int index, output int latency);
+task automatic service_lone_packet(int index, output int latency, output int seq);
   packet_t packet = make_packet(service_set[index].qid, 1, 0, service_set[index].length_min, FAULT_NONE);
   int waited = 0;
   latency = -1;
+  seq = packet.seq;
   if (stop_traffic) return;
+  service_packet_index[packet.seq] = index;
+  service_note_activation(packet.seq, index);
   offer(packet);
   while (!service_left_at.exists(packet.seq) && waited++ < 5000) @(posedge clk);
   if (!service_left_at.exists(packet.seq) || !service_came_at.exists(packet.seq)) begin
@@ -756,9 +897,22 @@ task automatic test_service();
   int idle_latency[SERVICE_QUEUES];
   int activations[SERVICE_QUEUES];
   int worst_first[SERVICE_QUEUES];
+  int first_margin[SERVICE_QUEUES];
+  int first_over[SERVICE_QUEUES];
+  int first_excess[SERVICE_QUEUES];
+  int worst_ahead[SERVICE_QUEUES];
+  int fair_errors = 0;
   logic [NUM_PORTS-1:0] ports = ((1 << SERVICE_PORTS) - 1) << SERVICE_FIRST_PORT;
 
   void'($value$plusargs("window=%d", window));
+  service_mixed = $test$plusargs("mixed");
+  if (service_mixed) begin
+    service_depth = 240;
+    foreach (service_set[index]) begin
+      service_set[index].quantum *= SERVICE_MIXED_SCALE;
+      if (!service_set[index].sparse) service_set[index].length_max = SERVICE_MIXED_LONGEST;
+    end
+  end
   foreach (service_index[qid]) service_index[qid] = -1;
   enable_ports(ports);
   for (int port = 5; port <= 6; port++)
@@ -766,7 +920,9 @@ task automatic test_service();
   foreach (service_set[index]) begin
     create_queue(service_set[index].qid, service_set[index].port, service_set[index].cls, service_set[index].quantum);
     service_index[service_set[index].qid] = index;
-    service_bound[index] = service_wait(index);
+    service_margin[index] = 1 << 30;
+    service_bound_low[index] = 1 << 30;
+    first_margin[index] = 1 << 30;
   end
   cmd_collect(0);
   service_measuring = 1'b0;
@@ -780,16 +936,21 @@ task automatic test_service();
       // the spread of the egress. Its way in is taken to be the same, since
       // the ingress is never stalled here.
       phase = "lone packets on the idle block";
+      service_lookback = 0;
       foreach (service_set[index]) begin
         if (!service_set[index].sparse) continue;
         idle_latency[index] = 0;
         repeat (4) begin
           int latency;
-          service_lone_packet(index, latency);
+          int seq;
+          service_lone_packet(index, latency, seq);
           if (latency > idle_latency[index]) idle_latency[index] = latency;
           wait_cycles(20);
         end
+        if (idle_latency[index] > service_lookback) service_lookback = idle_latency[index];
       end
+      // The delay from a pop to its first beat, at most
+      service_lookback += spread;
 
       // The backlog fills while the scheduler serves none of the ports
       phase = "filling the queues";
@@ -798,33 +959,54 @@ task automatic test_service();
       fork
         service_feed();
       join_none
-      wait_cycles(SERVICE_QUEUES * SERVICE_DEPTH + 200);
+      wait_cycles(SERVICE_QUEUES * service_depth + 200);
       for (int port = 0; port < NUM_PORTS; port++) if (ports[port]) reg_write(reg_port_cfg(port), PORT_CFG_RESET | 1);
       wait_cycles(200);
 
       phase = "service bound";
       service_measuring = 1'b1;
+      if (service_mixed) begin
+        gm_fair_begin(cycle);
+        foreach (service_set[index])
+          if (service_set[index].port == 4) gm_fair_add(service_set[index].qid);
+      end
       foreach (service_set[index])
         if (service_set[index].sparse)
           fork
             automatic int member = index;
             while (service_measuring) begin
               int latency;
+              int seq;
               int late;
+              int ahead;
+              int wait_bound;
+              int held;
+              int bound;
               wait_cycles(random_range(RNG_TEST, 1, 40));
               if (!service_measuring) break;
-              service_lone_packet(member, latency);
+              service_lone_packet(member, latency, seq);
               if (latency < 0) continue;
               late = latency - idle_latency[member];
+              ahead = service_activations_ahead(seq);
+              wait_bound = service_wait(member, service_present(service_came_at[seq], service_left_at[seq]));
+              held = service_held(6 + SERVICE_APPEND_WAIT + wait_bound + (SERVICE_APPEND_WAIT + 1) * ahead,
+                                  service_activations_in(service_came_at[seq], service_left_at[seq]));
+              bound = SERVICE_ACTIVATION_WAY + wait_bound + held + (SERVICE_APPEND_WAIT + 1) * ahead + spread;
               activations[member]++;
               if (late > worst_first[member]) worst_first[member] = late;
-              if (late > SERVICE_ACTIVATION_WAY + service_bound[member] + spread)
-                tb_error($sformatf("queue %0d: first beat after an activation %0d cycles later than on the idle block, bound %0d",
-                                   service_set[member].qid, late,
-                                   SERVICE_ACTIVATION_WAY + service_bound[member] + spread));
+              if (bound - late < first_margin[member]) first_margin[member] = bound - late;
+              if (ahead > worst_ahead[member]) worst_ahead[member] = ahead;
+              if (late > bound) begin
+                first_over[member]++;
+                if (late - bound > first_excess[member]) first_excess[member] = late - bound;
+                if (!service_mixed)
+                  tb_error($sformatf("queue %0d: first beat after an activation %0d cycles later than on the idle block, bound %0d (W %0d, %0d held cycles, %0d activations ahead)",
+                                     service_set[member].qid, late, bound, wait_bound, held, ahead));
+              end
             end
           join_none
       wait_cycles(window);
+      if (service_mixed) fair_errors = gm_fair_check(cycle);
       service_measuring = 1'b0;
       stop_traffic = 1'b1;
       wait fork;
@@ -835,20 +1017,25 @@ task automatic test_service();
   foreach (service_set[index]) begin
     int qid = service_set[index].qid;
     if (service_set[index].sparse) begin
-      measured($sformatf("queue %0d (port %0d, class %0d, quantum %0d, W %0d): %0d first beats after an activation at most %0d cycles later than the %0d of the idle block (bound %0d = 5 + 32 + W + %0d of egress spread)",
+      measured($sformatf("queue %0d (port %0d, class %0d, quantum %0d): %0d first beats after an activation at most %0d cycles later than the %0d of the idle block, least margin %0d to the bound 5 + 32 + W + held cycles + 33 per activation ahead + %0d of egress spread, %0d over it by up to %0d, up to %0d activations ahead",
                          qid, service_set[index].port, service_set[index].cls, service_set[index].quantum,
-                         service_bound[index], activations[index], worst_first[index], idle_latency[index],
-                         SERVICE_ACTIVATION_WAY + service_bound[index] + spread, spread));
+                         activations[index], worst_first[index], idle_latency[index], first_margin[index], spread,
+                         first_over[index], first_excess[index], worst_ahead[index]));
       if (activations[index] < 50) tb_error($sformatf("queue %0d had only %0d activations", qid, activations[index]));
     end else begin
-      measured($sformatf("queue %0d (port %0d, class %0d, quantum %0d, packets of %0d to %0d bytes, W %0d): %0d waits between first beats of at most %0d cycles (bound %0d = 1 + W + %0d of egress spread), %0d first beats with too few cells behind them to check the next",
+      measured($sformatf("queue %0d (port %0d, class %0d, quantum %0d, packets of %0d to %0d bytes): %0d waits between first beats of at most %0d cycles, least margin %0d to the bound 1 + W + held cycles + %0d of egress spread (%0d to %0d, up to %0d held), %0d over it by up to %0d, %0d first beats with too few cells behind them to check the next",
                          qid, service_set[index].port, service_set[index].cls, service_set[index].quantum,
-                         service_set[index].length_min, service_set[index].length_max, service_bound[index],
-                         service_waits[index], service_worst[index], 1 + service_bound[index] + spread, spread,
-                         service_unarmed[index]));
-      if (service_waits[index] < 200)
+                         service_set[index].length_min, service_set[index].length_max, service_waits[index],
+                         service_worst[index], service_margin[index], spread, service_bound_low[index],
+                         service_bound_high[index], service_held_most[index], service_over[index],
+                         service_excess[index], service_unarmed[index]));
+      if (service_waits[index] < (service_mixed ? 100 : 200))
         tb_error($sformatf("queue %0d had only %0d waits checked", qid, service_waits[index]));
     end
+  end
+  if (service_mixed) begin
+    measured($sformatf("fairness of the three queues of port 4 over %0d cycles: %0d errors", window, fair_errors));
+    if (fair_errors != 0) tb_error("fairness check failed among the queues of port 4");
   end
 endtask
 
