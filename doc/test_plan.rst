@@ -66,11 +66,20 @@ issues).
    * - A queue with other queues behind it waits in the wheel even for a
        short wait, comes back to the front, and a wait shorter than the
        rejoin lead ends up to 8 cycles late
-     - ``shape_beside`` (25 Gb/s, a wait of 11.4 cycles), ``shape_fair``,
-       unit test ``sched_shape``
-     - Rate within 0.05 % and the fairness bound. No top-level test bounds
-       the lateness of such a wait, and none runs a wait shorter than the
-       rejoin lead beside other queues.
+     - ``shape_short_waits``, ``shape_beside`` (25 Gb/s, a wait of 11.4
+       cycles), ``shape_fair``, unit test ``sched_shape``
+     - ``shape_short_waits`` runs waits of 2 to 7 cycles (a queue at
+       100 Gb/s alone, queues with waits of exactly 4 and 7 cycles, and a
+       queue at 50 Gb/s beside one with waits of 6) in front of two
+       backlogged unshaped queues, and checks 900 departures per queue
+       against their ideal times, at most 8 cycles late plus 4 either way
+       for the egress. The first charge of each queue is cold, since its
+       bucket was set long before, and the specification bounds no return
+       after a cold charge, so the first 20 departures may be 40 cycles
+       late. The burst of one charge plus 16 cycles of the rate keeps a late
+       decision from losing refill, so the ideal times are the open cycles.
+       ``shape_beside`` checks the rate within 0.05 % and the fairness
+       bound.
    * - A closing costs at most one voided decision
      - Assertions ``a_charge_from_open_bucket``, ``a_closed_after_closing``
        and ``a_one_void_per_closing`` in every test that runs the queue
@@ -265,10 +274,6 @@ Cases waiting for a test
        ``shape_hot`` (64 to 256 bytes at 10, 50 and 100 Gb/s) mixes
        lengths, and no test aims at this case
      - R21
-   * - A shaped queue beside backlogged queues in its class at 50 and
-       100 Gb/s, whose waits are shorter than the rejoin lead
-     - Each wait ends at most 8 cycles after its open cycle
-     - R23
    * - A queue bucket of 1 Mb/s with the largest burst, across many wraps
        of a 16-bit counter
      - Exactly full after the idle time, and every departure against the

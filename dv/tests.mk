@@ -424,6 +424,14 @@ top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
 
+# Shaped queues whose waits are shorter than the rejoin lead, with unshaped
+# queues behind them in their class, against their ideal times
+TESTS += top_shape_short_waits
+top_shape_short_waits_TOP := tb
+top_shape_short_waits_FILES := dv/tb/tb.f
+top_shape_short_waits_C := $(GM_C)
+top_shape_short_waits_ARGS := +TEST=shape_short_waits
+
 # In the simulator only
 top_shape_many_SIMS := sim
 top_shape_load_SIMS := sim

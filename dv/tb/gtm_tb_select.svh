@@ -69,6 +69,7 @@
 `GTM_TB_FLOW_TEST("shape_set_many", 1, test_shape_set_many())
 `GTM_TB_FLOW_TEST("shape_meet", 1, test_shape_meet())
 `GTM_TB_FLOW_TEST("set_hold", 1, test_set_hold())
+`GTM_TB_FLOW_TEST("shape_short_waits", 1, test_shape_short_waits())
 
 // Multicast, WRED, statistics and commands
 `GTM_TB_TEST("mcast", test_mcast())
