@@ -66,11 +66,20 @@ issues).
    * - A queue with other queues behind it waits in the wheel even for a
        short wait, comes back to the front, and a wait shorter than the
        rejoin lead ends up to 8 cycles late
-     - ``shape_beside`` (25 Gb/s, a wait of 11.4 cycles), ``shape_fair``,
-       unit test ``sched_shape``
-     - Rate within 0.05 % and the fairness bound. No top-level test bounds
-       the lateness of such a wait, and none runs a wait shorter than the
-       rejoin lead beside other queues.
+     - ``shape_short_waits``, ``shape_beside`` (25 Gb/s, a wait of 11.4
+       cycles), ``shape_fair``, unit test ``sched_shape``
+     - ``shape_short_waits`` runs waits of 2 to 7 cycles (a queue at
+       100 Gb/s alone, queues with waits of exactly 4 and 7 cycles, and a
+       queue at 50 Gb/s beside one with waits of 6) in front of two
+       backlogged unshaped queues, and checks 900 departures per queue
+       against their ideal times, at most 8 cycles late plus 4 either way
+       for the egress. The first charge of each queue is cold, since its
+       bucket was set long before, and the specification bounds no return
+       after a cold charge, so the first 20 departures may be 40 cycles
+       late. The burst of one charge plus 16 cycles of the rate keeps a late
+       decision from losing refill, so the ideal times are the open cycles.
+       ``shape_beside`` checks the rate within 0.05 % and the fairness
+       bound.
    * - A closing costs at most one voided decision
      - Assertions ``a_charge_from_open_bucket``, ``a_closed_after_closing``
        and ``a_one_void_per_closing`` in every test that runs the queue
@@ -165,6 +174,23 @@ pop.
        beside the backlog. At the top level the activation is not seen, and
        the first beat is compared with that of a lone packet on the idle
        block, taking the way in to be the same.
+   * - A cycle held for a forced append adds one cycle to both bounds, and
+       such cycles come at most once in 32 cycles
+     - ``service``
+     - At the top level ``W`` counts a queue that gets packets only when
+       empty only while one of its packets is between its last ingress beat
+       and its first egress beat, and each wait may add one held cycle per
+       32 cycles, at most one for each such packet in flight. The first beat
+       after an activation may also come ``H + 1`` cycles later for each
+       such packet that came in earlier and had not left. Which cycles were
+       held is not seen at the ports.
+   * - Packets longer than one beat
+     - ``service_mixed``
+     - The specification states no service bound for a port that holds its
+       eight pending packets, which longer packets bring about, so the
+       waits of ``service`` with backlogged packets of up to 1,500 bytes are
+       only measured against the one-beat bound. The fairness bound is
+       checked among the three queues of port 4.
    * - An activation waits at most ``H`` = 32 cycles for the append port
      - Unit test ``sched`` (also ``sched_seed2`` and ``sched_shape``), the
        assertions ``a_append_within_wait`` and ``a_forced_append_taken`` in
@@ -248,10 +274,6 @@ Cases waiting for a test
        ``shape_hot`` (64 to 256 bytes at 10, 50 and 100 Gb/s) mixes
        lengths, and no test aims at this case
      - R21
-   * - A shaped queue beside backlogged queues in its class at 50 and
-       100 Gb/s, whose waits are shorter than the rejoin lead
-     - Each wait ends at most 8 cycles after its open cycle
-     - R23
    * - A queue bucket of 1 Mb/s with the largest burst, across many wraps
        of a 16-bit counter
      - Exactly full after the idle time, and every departure against the

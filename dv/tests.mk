@@ -253,6 +253,15 @@ top_service_C := $(GM_C)
 top_service_ARGS := +TEST=service
 top_service_SIMS := sim
 
+# The same queues with backlogged packets of up to 1,500 bytes, for which the
+# bound states nothing. The waits are measured against the one-beat bound,
+# and the fairness bound is checked.
+TESTS += top_service_mixed
+top_service_mixed_TOP := tb
+top_service_mixed_FILES := dv/tb/tb.f
+top_service_mixed_C := $(GM_C)
+top_service_mixed_ARGS := +TEST=service +mixed +window=40000
+
 # A lone queue whose activations are on their way to the class list at two
 # visits of the check of scheduled queues, a whole walk apart
 TESTS += top_members
@@ -420,6 +429,14 @@ top_shape_loop_together_ARGS := +TEST=shape_loop +together +window=40000 +soon_w
 top_shape_lanes_port_ARGS := +TEST=shape_lanes +lanes=port +window=20000 +past=1
 top_shape_lanes_class_ARGS := +TEST=shape_lanes +lanes=class +window=20000 +past=1
 top_shape_beside_ARGS += +window=40000 +fair_window=30000
+
+# Shaped queues whose waits are shorter than the rejoin lead, with unshaped
+# queues behind them in their class, against their ideal times
+TESTS += top_shape_short_waits
+top_shape_short_waits_TOP := tb
+top_shape_short_waits_FILES := dv/tb/tb.f
+top_shape_short_waits_C := $(GM_C)
+top_shape_short_waits_ARGS := +TEST=shape_short_waits
 
 # In the simulator only
 top_shape_many_SIMS := sim
