@@ -55,8 +55,13 @@ Shaping
   leave at most 10 cycles late (2 to 7 below 100 Gb/s).
 * A closed queue with other queues behind it in its class waits in the wheel
   even for a short wait, so that the class serves the others. A wait shorter
-  than the rejoin lead then ends up to 8 cycles after the open cycle, and no
-  top-level test bounds that lateness.
+  than the rejoin lead then ends up to 8 cycles after the open cycle.
+  ``top_shape_short_waits`` checks waits of 2 to 7 cycles in front of two
+  unshaped queues against 8 cycles late plus 4 for the egress. From
+  departure 21 on, the worst was 12 cycles, exactly at the bound, with two
+  shaped queues in the class. The first 20 departures follow a cold charge,
+  whose return the specification does not bound, and are allowed 40 cycles
+  (14 seen).
 * The foreseen open cycle assumes a next packet of at least 64 bytes, and a
   shorter one costs a voided decision.
 * The wheel's generation tag has one bit, so a queue can have one stale
@@ -143,11 +148,14 @@ Scheduling and the egress
   ``a_append_within_wait``. The unit test's append phase has no returns
   that hold the append port, and the shaped top-level tests, where returns
   meet it, measure no worst wait.
-* The service bound checks of ``sched`` and ``top_service`` leave out the
-  cycles held for forced appends, which the specification adds (at most one
-  in 32 cycles). They passed with margin.
-* The bound of ``H + 1`` more for each activation waiting ahead in the lane
-  has no test.
+* ``top_service`` allows one held append cycle per 32 cycles of a wait, at
+  most one for each packet in flight that can bring an activation, and
+  ``H + 1`` cycles for each earlier such packet that had not left, up to 8.
+  Which cycles were held is not seen at the ports, so both allowances are
+  upper bounds, and the second can be up to 8 times 33 cycles looser than
+  needed. A planted stall of one port for 48 cycles in 1,024 was not caught,
+  because its wait reached the specification's bound exactly (56 cycles).
+  ``top_service`` allows the ``H + 1`` cycles but does not aim at them.
 * A pause cancel rewinds every packet of its class on the port that has not
   started, not only the first, so up to about eight cell reads are repeated.
 * The migration bound of moved queues is measured only for one class that
@@ -211,15 +219,21 @@ Verification
 * The whole service bound, queue factor included, and the first pop after
   an activation (``a + 6 + H + W``) are checked by ``sched`` at every pop and by
   ``top_service`` at the first beats, widened there by 39 cycles of egress
-  spread. Both compute ``W`` as if every queue of the test held packets,
-  which is an upper bound. The activation figure takes an activation's way
+  spread. ``sched`` computes ``W`` as if every queue of the test held
+  packets, which is an upper bound, and ``top_service`` counts a queue that
+  gets packets only when empty only while one of its packets is in flight. The activation figure takes an activation's way
   to be that of a queue back from the timing wheel. The top-level check
   compares with a lone packet on the idle block, so it assumes the way from
   the last ingress beat to the activation is the same under load.
-* The service bound assumes every port is ready, which does not cover
-  packets longer than one beat: the shared egress stream and the eight
-  pending packets per port then slow the decisions. ``top_service`` uses
-  one-beat packets only.
+* The specification states no service bound for a port held at its eight
+  pending packets, which longer packets and ports that are not ready bring
+  about. Its example of two queues of 1,000-byte packets popped at most 7
+  cycles apart cannot hold in steady state, because the port sends one such
+  packet in 8 cycles. ``top_service_mixed`` (64 to 1,500 bytes, quanta 12
+  times larger) only measures the waits. Every backlogged wait was within
+  the one-beat bound (least margin 14 cycles), but one queue's first beat
+  after an activation came up to 104 cycles past it in 26 of 119
+  activations.
 * The check that every queue with packets is scheduled
   (``a_queue_with_packets_scheduled``) samples each queue once per walk of
   4,096 cycles. It fails a queue found holding packets outside every list at
@@ -276,9 +290,20 @@ Mutants
 * m50 reads past the last shaper lane, and the simulator resolves that
   unknown select once per run from the seed. ``shaper_quick`` kills it on its
   seed, and it would survive a seed where the select reads zero.
-* The package functions (``gtm_pkg``) and the shared multiplier
-  ``gtm_mul_pipe`` have no mutant rows. The draw takes lines of always blocks
-  and continuous assignments only, and none has been drawn in the multiplier.
+* The package functions and the shared multiplier have rows m460 to m478,
+  all killed. ``node_of`` has no row, because its body is a concatenation
+  that no fault of the draw fits.
+* m466 reads one row past the multiplier's partial products, and Verilator
+  draws that read's value from the seed. ``mul_pipe`` kills it on its own
+  seed, and it would survive a seed where the value is zero.
+* m474, a lost carry out of bit 31 of the multiplier's low sum, survives
+  ``shaper_quick`` and ``queue_shaper``, whose operands rarely carry there.
+  The multiplier's own test ``mul_pipe`` kills it.
+* The queue manager, scheduler, egress, cell buffer and multicast
+  testbenches call package functions (``cells_of``, ``node_of``,
+  ``cell_bank``, ``adm_admitted``) in their own checks, so a fault in one of
+  them moves the check with it. The package rows run tests whose checks do
+  not call the function.
 
 Synthesis, layout and equivalence
 ---------------------------------
@@ -343,6 +368,16 @@ Synthesis, layout and equivalence
   (477 ps on the fast libraries) as its early latency, so an input that a
   register reached later by the tree captures is delayed by the difference.
   The chains were not traced further.
+* Packed one-read one-write columns need the macro to return the old word
+  when one word is read and written in the same cycle. With a macro model
+  that returns an unknown word there, every packed shape of the RAM unit
+  test fails, so the macros' behaviour must be confirmed before tape-out.
+* At the full size the read multiplexer after the macros of the
+  16,384-entry RAMs is 7 levels deep, against at most 5 in the reduced
+  build, whose synthesis therefore does not show these paths.
+* The parameters of each equivalence part are copied by hand in the
+  Makefile and are not checked against the boxes of the ``top`` part. A
+  part's verdict line does not name what the checker's pass let off.
 * ``make eqcheck`` proves the reduced build equal to its RTL in 12 parts:
   each unit of ``gtm_top`` is synthesized on its own, and ``top`` is
   ``gtm_top`` with the units as black boxes. All 12 were proved in 33
