@@ -27,7 +27,8 @@ enum {
   PRINT_LIMIT = 40,
   LIST_LIMIT = 5,
   EGRESS_RELEASE_LAG = 2,
-  DEPARTURE_RING = 8
+  DEPARTURE_RING = 8,
+  PLACE_DEPTH = 8
 };
 
 enum {
@@ -82,6 +83,8 @@ struct packet {
   int skipped;
   int overtaken_ports;
   int release_missed;
+  long long discard_cycle;
+  int visit;
 };
 
 struct flow {
@@ -191,6 +194,7 @@ struct model {
   int departures;
   int egress_releases;
   int discards_handed;
+  int visit;
 };
 
 static struct model gm;
@@ -946,32 +950,110 @@ static void note_departure(long long cycle, int index)
   gm.departure_index[gm.departures++] = index;
 }
 
-/* A discard that the counts gave to a packet that then left belongs to an
-   alike packet of its queue that has not left */
-static void hand_discard(long long cycle, struct packet *packet)
+/* A release in the cycle can be the discard of a malformed packet, or of a
+   packet that a flush or delete of its queue running then can have had ahead.
+   A packet whose egress release did not come may take a later one. */
+static int may_discard(const struct packet *packet, long long cycle)
 {
-  struct queue *queue = &gm.queues[packet->qid];
-  struct packet *other;
+  return packet->framing_error || packet->release_missed ||
+         gm_cmds_discardable(packet->qid, packet->sent_cycle, cycle);
+}
+
+/* The oldest (or with youngest set, the youngest) packet of the queue alike
+   in the counts, not left and not released, that the release in the cycle
+   can have discarded, or -1. When none may have been discarded then, the
+   oldest alike one is given in any_alike. The unreleased list is newest
+   first. */
+static int discard_candidate(const struct queue *queue, int iport, int prio, int cells,
+                             int headroom, long long cycle, int youngest, int *any_alike)
+{
   int index, found = -1;
 
+  *any_alike = -1;
   for (index = queue->unreleased; index >= 0; index = gm.packets[index].next_unreleased) {
-    const struct packet *candidate = &gm.packets[index];
+    const struct packet *packet = &gm.packets[index];
 
-    if (!candidate->received && alike(candidate, packet->iport, packet->prio, packet->cells,
-                                      packet->headroom))
+    if ((packet->received && !packet->release_missed) ||
+        !alike(packet, iport, prio, cells, headroom))
+      continue;
+    *any_alike = index;
+    if (may_discard(packet, cycle) && (found < 0 || !youngest))
       found = index;
   }
-  if (found < 0) {
-    error(cycle, "seq %d (queue %d) left after a discard release was taken for it, and no alike "
-          "packet of its queue is left to take that release", packet->seq, packet->qid);
-    return;
+  return found;
+}
+
+/* The discard of the release in cycle discard_cycle goes to the packet */
+static void take_discard(long long cycle, int index, long long discard_cycle)
+{
+  struct packet *packet = &gm.packets[index];
+
+  gm.open_packets -= is_open(packet);
+  packet->released = 1;
+  packet->discard_cycle = discard_cycle;
+  unlink_packet(&gm.queues[packet->qid].unreleased, index, 0);
+  note_flushed(cycle, index);
+  gm.open_packets += is_open(packet);
+}
+
+/* Places the discard of the release in cycle discard_cycle on an alike
+   packet of the queue that has not left and that the rule allows: the
+   youngest one that holds no discard yet, or else one that holds another
+   discard, which in turn moves on to such a packet. A flush discards the
+   youngest packets ahead of it, so the youngest is the likely one, but a
+   discard of a later flush can already hold the only packet that an
+   earlier flush's discard may take. */
+static int place_discard(long long cycle, const struct packet *like, long long discard_cycle,
+                         int depth)
+{
+  int found, any_alike, index;
+
+  found = discard_candidate(&gm.queues[like->qid], like->iport, like->prio, like->cells,
+                            like->headroom, discard_cycle, 1, &any_alike);
+  if (found >= 0) {
+    take_discard(cycle, found, discard_cycle);
+    return 1;
   }
-  other = &gm.packets[found];
-  gm.open_packets -= is_open(other);
-  other->released = 1;
-  unlink_packet(&queue->unreleased, found, 0);
-  note_flushed(cycle, found);
-  gm.open_packets += is_open(other);
+  if (depth == PLACE_DEPTH)
+    return 0;
+  for (index = gm.packet_count - 1; index >= 0; index--) {
+    struct packet *holder = &gm.packets[index];
+
+    if (holder->qid != like->qid || holder->state != PKT_ADMITTED || !holder->released ||
+        holder->received || holder->visit == gm.visit ||
+        !alike(holder, like->iport, like->prio, like->cells, like->headroom) ||
+        !may_discard(holder, discard_cycle))
+      continue;
+    holder->visit = gm.visit;
+    if (place_discard(cycle, like, holder->discard_cycle, depth + 1)) {
+      holder->discard_cycle = discard_cycle;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* A discard that the counts gave to a packet that then left belongs to an
+   alike packet of its queue that has not left and that the flush or delete
+   can have discarded at the cycle of the release */
+static void hand_discard(long long cycle, struct packet *packet)
+{
+  int any_alike;
+
+  gm.visit++;
+  if (!place_discard(cycle, packet, packet->discard_cycle, 0)) {
+    discard_candidate(&gm.queues[packet->qid], packet->iport, packet->prio, packet->cells,
+                      packet->headroom, packet->discard_cycle, 1, &any_alike);
+    if (any_alike < 0) {
+      error(cycle, "seq %d (queue %d) left after a discard release was taken for it, and no alike "
+            "packet of its queue is left to take that release", packet->seq, packet->qid);
+      return;
+    }
+    error(cycle, "seq %d (queue %d) left after the release of cycle %lld was taken as its discard, "
+          "and no alike packet of its queue that a flush or delete running then can have had "
+          "ahead is left to take it", packet->seq, packet->qid, packet->discard_cycle);
+    take_discard(cycle, any_alike, packet->discard_cycle);
+  }
   packet->released = 0;
   gm.discards_handed++;
 }
@@ -1033,25 +1115,21 @@ int gm_rel(long long cycle, int rel)
     error(cycle, "unicast release for queue %d has rel_shared %d and rel_queue %d", qid, shared,
           queue_share);
 
-  /* Any other release is a discard of a packet that has not left. The
-     unreleased list is newest first, so take the last match. */
-  for (index = queue->unreleased; index >= 0; index = gm.packets[index].next_unreleased) {
-    const struct packet *packet = &gm.packets[index];
-
-    if ((!packet->received || packet->release_missed) &&
-        alike(packet, iport, prio, cells, headroom))
-      found = index;
+  /* Any other release is a discard of the oldest alike packet that has not
+     left and that the rule allows to be discarded now */
+  found = discard_candidate(queue, iport, prio, cells, headroom, cycle, 0, &index);
+  if (found < 0 && index >= 0) {
+    error(cycle, "release (queue %d, port %d, priority %d, %d cells, headroom %d) is no egress "
+          "release, and no flush or delete of the queue running now can have had an alike "
+          "packet ahead (taken as seq %d)", qid, iport, prio, cells, headroom,
+          gm.packets[index].seq);
+    found = index;
   }
-  if (found < 0) {
+  if (found < 0)
     error(cycle, "release (queue %d, port %d, priority %d, %d cells, headroom %d) matches no "
           "admitted packet", qid, iport, prio, cells, headroom);
-  } else {
-    gm.open_packets -= is_open(&gm.packets[found]);
-    gm.packets[found].released = 1;
-    note_flushed(cycle, found);
-    gm.open_packets += is_open(&gm.packets[found]);
-    unlink_packet(&queue->unreleased, found, 0);
-  }
+  else
+    take_discard(cycle, found, cycle);
 
   if (queue_share) {
     give_back(cycle, "Q", &queue->cells, cells);
@@ -1636,11 +1714,12 @@ void gmc_count_malformed(void)
 /* Packets around flush, delete and move */
 
 /* A released packet that has not left was discarded, if a flush or delete of
-   its queue can have had it ahead */
+   its queue can have had it ahead. It keeps its place in the queue, since the
+   discard may still turn out to be another alike packet's, and its order is
+   then checked when it leaves. */
 static void note_flushed(long long cycle, int index)
 {
   struct packet *packet = &gm.packets[index];
-  struct queue *queue = &gm.queues[packet->qid];
 
   if (packet->received || packet->framing_error || packet->flushed ||
       !gm_cmds_flushable(packet->qid, packet->sent_cycle))
@@ -1648,8 +1727,6 @@ static void note_flushed(long long cycle, int index)
   packet->flushed = 1;
   gm.flushed++;
   gm_stats_flushed(cycle, packet->qid, 1);
-  unlink_packet(&queue->head, index, 1);
-  fix_tail(queue);
 }
 
 /* A queue that was moved sends each port's packets in order, and one that was
@@ -1699,6 +1776,11 @@ static void recv_after_commands(long long cycle, struct packet *packet, int port
 int gm_flushed(void)
 {
   return gm.flushed;
+}
+
+int gm_discards_handed(int mcast)
+{
+  return mcast ? gm_mcast_discards_handed() : gm.discards_handed;
 }
 
 int gm_shared_cells(int port, int prio)

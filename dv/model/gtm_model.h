@@ -104,6 +104,10 @@ int gm_stats_final(long long cycle, int qid, int index);
 long long gm_stats_total(int qid, int index);
 int gm_mcast_copies(int which);
 
+/* Discard releases that the model first gave to a unicast packet (mcast 0)
+ * or a multicast copy (mcast 1) that then left, and handed to an alike one */
+int gm_discards_handed(int mcast);
+
 /* Arithmetic of the WRED ramp, the random number and the IPv4 checksum */
 unsigned gm_lfsr_advance(unsigned state);
 int gm_wred_ramp(int min, int max, int slope, int enable, int mark_max, int queue_cells, int ecn,

@@ -282,6 +282,24 @@ int gm_cmds_may_skip(int qid, long long older_sent, long long newer_sent)
   return 0;
 }
 
+/* A release in the cycle can be the discard of a packet sent then: a flush
+   or delete of the queue has been pushed and its completion not yet read,
+   and the packet can be ahead of it */
+int gm_cmds_discardable(int qid, long long sent, long long cycle)
+{
+  const struct history *history = &ft.queues[qid & (QUEUES - 1)];
+  int index;
+
+  for (index = 0; index < history->count; index++) {
+    const struct step *step = &history->steps[index];
+
+    if ((step->opcode == OP_FLUSH || step->opcode == OP_DELETE) && step->push <= cycle &&
+        cycle <= step->end && sent <= step->end)
+      return 1;
+  }
+  return 0;
+}
+
 int gm_cmds_flushable(int qid, long long sent)
 {
   const struct history *history = &ft.queues[qid & (QUEUES - 1)];

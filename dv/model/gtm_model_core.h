@@ -61,6 +61,7 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
 int gm_mcast_open(void);
 void gm_mcast_final(long long cycle);
 int gm_mcast_copy_marked(int seq, int port);
+int gm_mcast_discards_handed(void);
 
 void gm_wred_build(int built);
 void gm_wred_reset(void);
@@ -86,6 +87,7 @@ unsigned gm_cmds_ports(int qid, long long sent);
 int gm_cmds_may_overtake(int qid, long long older_sent, long long newer_sent, int port);
 int gm_cmds_may_skip(int qid, long long older_sent, long long newer_sent);
 int gm_cmds_flushable(int qid, long long sent);
+int gm_cmds_discardable(int qid, long long sent, long long cycle);
 
 void gm_stats_build(int num_queues);
 void gm_stats_reset(void);

@@ -13,6 +13,7 @@ enum {
   CELL = 128,
   MTU = 9216,
   RING = 1 << 16,
+  PLACE_DEPTH = 8,
   QUEUE_EN = 1 << 15,
   EGRESS_RELEASE_LAG = 2
 };
@@ -34,6 +35,7 @@ struct copy {
   int awaiting;
   long long left_cycle;
   long long released_cycle;
+  int visit;
 };
 
 struct mpacket {
@@ -70,6 +72,13 @@ struct queue_fifo {
   int capacity;
 };
 
+/* An older copy that a departure took as discarded, kept until the egress
+   release tells whether the departure was that copy's */
+struct skip {
+  int departure;
+  int entry;
+};
+
 static struct {
   int built;
   unsigned groups[GROUPS];
@@ -87,10 +96,14 @@ static struct {
   int copies_received;
   int copies_flushed;
   int empty_groups;
+  struct skip *skips;
+  int skip_count;
+  int skip_capacity;
   int departures_handed;
   int discards_handed;
   int egress_releases;
   long long done_packets;
+  int visit;
 } mc;
 
 void gm_mcast_build(int built)
@@ -138,6 +151,8 @@ static struct copy *entry_copy(int entry)
   return &mc.packets[entry / PORTS].copies[entry % PORTS];
 }
 
+static int fifo_position(const struct copy *copy);
+
 /* Entries stay in packet order, as each queue holds at most one copy of a packet */
 static void fifo_insert(int qid, int entry)
 {
@@ -150,21 +165,10 @@ static void fifo_insert(int qid, int entry)
   fifo->entries[position] = entry;
 }
 
-static void fifo_remove(int qid, const struct copy *copy)
-{
-  struct queue_fifo *fifo = &mc.fifos[qid & 0xFFF];
-  int position;
-
-  for (position = 0; position < fifo->count; position++)
-    if (entry_copy(fifo->entries[position]) == copy) {
-      memmove(fifo->entries + position, fifo->entries + position + 1,
-              (size_t)(fifo->count - position - 1) * sizeof *fifo->entries);
-      fifo->count--;
-      return;
-    }
-}
-
-/* A released copy that has not left was discarded by a flush or delete */
+/* A released copy that has not left was discarded by a flush or delete. It
+   keeps its place in the queue, so that a younger copy that leaves before it
+   is checked, and so is its own order if the discard turns out to be another
+   copy's. */
 static void note_flushed(long long cycle, struct mpacket *packet, int port)
 {
   struct copy *copy = &packet->copies[port];
@@ -175,7 +179,14 @@ static void note_flushed(long long cycle, struct mpacket *packet, int port)
   copy->flushed = 1;
   mc.copies_flushed++;
   gm_stats_flushed(cycle, copy->qid, 1);
-  fifo_remove(copy->qid, copy);
+}
+
+/* A queue release in the cycle can be the discard of a copy of a malformed
+   packet, or of a copy that a flush or delete of its queue running then can
+   have had ahead */
+static int copy_may_discard(const struct mpacket *packet, const struct copy *copy, long long cycle)
+{
+  return packet->framing_error || gm_cmds_discardable(copy->qid, packet->sent_cycle, cycle);
 }
 
 void gm_mcast_reset(long long cycle)
@@ -204,6 +215,7 @@ void gm_mcast_reset(long long cycle)
   mc.group_index = 0;
   for (index = 0; index < 4096; index++)
     mc.fifos[index].count = 0;
+  mc.skip_count = 0;
 }
 
 /* Enabling a multicast queue that another port's enabled entry holds at the
@@ -471,7 +483,9 @@ static int hand_discard_over(int qid, int iport, int prio, int cells, int headro
       for (member = 0; member < PORTS; member++) {
         struct copy *taken = &other->copies[member];
 
-        if (!taken->admitted || !taken->flushed || taken->received || taken->qid != copy->qid)
+        if (!taken->admitted || !taken->flushed || taken->received || taken->skipped ||
+            taken->qid != copy->qid ||
+            !gm_cmds_discardable(copy->qid, packet->sent_cycle, taken->released_cycle))
           continue;
         if (copy->qid != qid && taken->released_cycle >= packet->last_release)
           continue;
@@ -479,7 +493,8 @@ static int hand_discard_over(int qid, int iport, int prio, int cells, int headro
         taken->released = 0;
         other->done--;
         other->uncertain = 1;
-        fifo_insert(copy->qid, older * PORTS + member);
+        if (fifo_position(taken) < 0)
+          fifo_insert(copy->qid, older * PORTS + member);
         copy->released = 1;
         copy->flushed = 1;
         copy->released_cycle = taken->released_cycle;
@@ -490,7 +505,6 @@ static int hand_discard_over(int qid, int iport, int prio, int cells, int headro
           packet->last_release = copy->released_cycle;
         }
         packet->done_order = mc.done_packets++;
-        fifo_remove(copy->qid, copy);
         mc.discards_handed++;
         return 1;
       }
@@ -573,11 +587,56 @@ static int discard_in_doubt(const struct mpacket *packet, int qid)
 }
 
 static int copy_on_port(const struct copy *copy, int port);
-static int fifo_position(const struct copy *copy);
+
+static int copy_entry(const struct mpacket *packet, const struct copy *copy)
+{
+  return (int)(packet - mc.packets) * PORTS + (int)(copy - packet->copies);
+}
+
+static void note_skip(int departure, int entry)
+{
+  if (mc.skip_count == mc.skip_capacity) {
+    mc.skip_capacity = mc.skip_capacity ? 2 * mc.skip_capacity : 64;
+    mc.skips = (struct skip *)realloc(mc.skips, (size_t)mc.skip_capacity * sizeof *mc.skips);
+    if (mc.skips == NULL) {
+      printf("gm: out of memory\n");
+      exit(1);
+    }
+  }
+  mc.skips[mc.skip_count].departure = departure;
+  mc.skips[mc.skip_count++].entry = entry;
+}
+
+/* The skips of a departure are dropped once its release has come, and put
+   back in their queues when the release shows that another copy left */
+static void end_skips(int departure, int restore)
+{
+  int index, kept = 0;
+
+  for (index = 0; index < mc.skip_count; index++) {
+    struct copy *waiting = entry_copy(mc.skips[index].entry);
+
+    if (mc.skips[index].departure != departure) {
+      mc.skips[kept++] = mc.skips[index];
+      continue;
+    }
+    if (!restore)
+      continue;
+    waiting->skipped = 0;
+    if (fifo_position(waiting) < 0)
+      fifo_insert(waiting->qid, mc.skips[index].entry);
+  }
+  mc.skip_count = kept;
+}
 
 /* First in, first out on each port, except for copies a flush took. An
-   older copy dequeued to its old node before a move stays in the queue. */
-static void leave_queue(long long cycle, const struct mpacket *packet, const struct copy *copy, int port)
+   older copy dequeued to its old node before a move stays in the queue.
+   Copies taken as discarded by a flush stay in the queue too, because the
+   copy that leaves then may only pass them where a flush can have had them
+   ahead and this one behind. With record set, the older copies passed are
+   kept for the egress release. */
+static void leave_queue(long long cycle, const struct mpacket *packet, const struct copy *copy, int port,
+                        int record)
 {
   struct queue_fifo *fifo = &mc.fifos[copy->qid & 0xFFF];
   int position = fifo_position(copy), older, kept;
@@ -595,6 +654,8 @@ static void leave_queue(long long cycle, const struct mpacket *packet, const str
       continue;
     }
     waiting->skipped = 1;
+    if (record)
+      note_skip(copy_entry(packet, copy), entry);
     if (!gm_cmds_may_skip(copy->qid, older_sent, packet->sent_cycle))
       gmc_error(cycle, "copy of multicast seq %d left queue %d before the older seq %d", packet->seq,
                 copy->qid, mc.packets[entry / PORTS].seq);
@@ -643,6 +704,7 @@ static struct copy *egress_due(long long cycle, struct mpacket **packet)
         due = copy;
       } else if (copy->left_cycle + EGRESS_RELEASE_LAG < cycle) {
         copy->awaiting = 0;
+        end_skips(index * PORTS + member, 0);
         gmc_error(cycle, "copy of multicast seq %d left by port %d in cycle %lld and had no queue "
                   "release %d cycles later", mc.packets[index].seq, copy->left_port,
                   copy->left_cycle, EGRESS_RELEASE_LAG);
@@ -663,7 +725,7 @@ static int egress_release(long long cycle, struct mpacket *packet, struct copy *
                           int iport, int prio, int cells, int headroom)
 {
   struct copy *copy = NULL;
-  int member;
+  int member, departure = copy_entry(packet, left);
 
   left->awaiting = 0;
   if (packet->iport != iport || packet->prio != prio || packet->cells != cells ||
@@ -672,6 +734,7 @@ static int egress_release(long long cycle, struct mpacket *packet, struct copy *
               "cycle of the egress release of multicast seq %d, which has port %d, priority %d, "
               "%d cells and headroom %d", qid, iport, prio, cells, headroom, packet->seq,
               packet->iport, packet->prio, packet->cells, packet->headroom);
+    end_skips(departure, 0);
     return -1;
   }
 
@@ -689,20 +752,29 @@ static int egress_release(long long cycle, struct mpacket *packet, struct copy *
     gmc_error(cycle, "egress release of multicast seq %d, which left by port %d, names queue %d, "
               "where it has no copy that can leave by that port", packet->seq, left->left_port,
               qid);
+    end_skips(departure, 0);
     return 1;
   }
   if (copy != left) {
     left->received = 0;
-    if (!left->flushed) {
-      fifo_insert(left->qid, (int)(packet - mc.packets) * PORTS + (int)(left - packet->copies));
-      forget_overtakes(packet, left);
-    }
+    end_skips(departure, 1);
+    if (fifo_position(left) < 0)
+      fifo_insert(left->qid, departure);
+    forget_overtakes(packet, left);
     copy->received = 1;
     copy->left_port = left->left_port;
     copy->left_cycle = left->left_cycle;
-    leave_queue(cycle, packet, copy, copy->left_port);
+    if (copy->skipped)
+      gmc_error(cycle, "copy of multicast seq %d in queue %d left by port %d after a younger copy of "
+                "its queue", packet->seq, copy->qid, copy->left_port);
+    if (copy->overtaken[copy->left_port] != 0)
+      gmc_error(cycle, "copy of multicast seq %d in queue %d left by port %d after a younger copy of "
+                "its queue on that port", packet->seq, copy->qid, copy->left_port);
+    leave_queue(cycle, packet, copy, copy->left_port, 0);
     gm_stats_departure_moved(cycle, left->qid, copy->qid, packet->length);
     mc.departures_handed++;
+  } else {
+    end_skips(departure, 0);
   }
 
   /* A discard taken for the copy belongs to an alike one */
@@ -736,15 +808,16 @@ int gm_mcast_rel(long long cycle, int rel)
   int prio = rel >> 10 & 7;
   int iport = rel >> 13 & 0xF;
   int qid = rel >> 17 & 0xFFF;
-  struct mpacket *due_packet = NULL;
+  struct mpacket *due_packet = NULL, *taken = NULL, *stray = NULL;
   struct copy *due;
-  int index, port, pass, errors;
+  int index, port, pass, errors, taken_port = 0, stray_port = 0;
 
   if (!mc.built)
     return -1;
   due = egress_due(cycle, &due_packet);
   if (due != NULL && (shared || !queue_share)) {
     due->awaiting = 0;
+    end_skips(copy_entry(due_packet, due), 0);
     gmc_error(cycle, "copy of multicast seq %d left by port %d in cycle %lld, and the release %d "
               "cycles later has rel_shared %d and rel_queue %d", due_packet->seq, due->left_port,
               due->left_cycle, EGRESS_RELEASE_LAG, shared, queue_share);
@@ -758,9 +831,10 @@ int gm_mcast_rel(long long cycle, int rel)
       (errors = egress_release(cycle, due_packet, due, qid, iport, prio, cells, headroom)) >= 0)
     return errors;
 
-  /* Any other queue release is a discard */
-  for (pass = !shared; pass < 2; pass++)
-    for (index = mc.first_open; index < mc.count; index++) {
+  /* Any other queue release is a discard, of the oldest alike copy that the
+     rule allows to be discarded now */
+  for (pass = !shared; pass < 2 && taken == NULL; pass++)
+    for (index = mc.first_open; index < mc.count && taken == NULL; index++) {
       struct mpacket *packet = &mc.packets[index];
 
       if (packet->admitted == 0 || packet->shared_released || packet->iport != iport ||
@@ -773,23 +847,40 @@ int gm_mcast_rel(long long cycle, int rel)
       for (port = 0; port < PORTS; port++) {
         struct copy *copy = &packet->copies[port];
 
-        if (copy->admitted && !copy->released && copy->qid == qid &&
-            (shared ? pass || copy->received : !copy->received))
+        if (!copy->admitted || copy->released || copy->qid != qid ||
+            !(shared ? pass || copy->received : !copy->received))
+          continue;
+        if (shared || copy_may_discard(packet, copy, cycle)) {
+          taken = packet;
+          taken_port = port;
           break;
+        }
+        if (stray == NULL) {
+          stray = packet;
+          stray_port = port;
+        }
       }
-      if (port == PORTS)
-        continue;
-      if (pass && !packet->copies[port].received && discard_in_doubt(packet, qid))
-        packet->uncertain = 1;
-      packet->copies[port].released = 1;
-      packet->done++;
-      gmc_give(cycle, qid, iport, prio, cells, headroom, 1, shared);
-      note_flushed(cycle, packet, port);
-      note_done(packet, port, cycle);
-      if (shared)
-        packet->shared_released = 1;
-      return 0;
     }
+  if (taken == NULL && stray != NULL) {
+    gmc_error(cycle, "queue release (queue %d, port %d, priority %d, %d cells, headroom %d) is no "
+              "egress release, and no flush or delete of the queue running now can have had an "
+              "alike copy ahead (taken as the copy of multicast seq %d)", qid, iport, prio, cells,
+              headroom, stray->seq);
+    taken = stray;
+    taken_port = stray_port;
+  }
+  if (taken != NULL) {
+    if (!taken->copies[taken_port].received && discard_in_doubt(taken, qid))
+      taken->uncertain = 1;
+    taken->copies[taken_port].released = 1;
+    taken->done++;
+    gmc_give(cycle, qid, iport, prio, cells, headroom, 1, shared);
+    note_flushed(cycle, taken, taken_port);
+    note_done(taken, taken_port, cycle);
+    if (shared)
+      taken->shared_released = 1;
+    return taken == stray;
+  }
   if (shared && queue_share)
     return -1;
   gmc_error(cycle, "%s release (queue %d, port %d, priority %d, %d cells, headroom %d) matches no "
@@ -846,43 +937,105 @@ static struct mpacket *find_seq(int seq)
   return NULL;
 }
 
+static int alike_packets(const struct mpacket *one, const struct mpacket *other)
+{
+  return one->iport == other->iport && one->prio == other->prio && one->cells == other->cells &&
+         one->headroom == other->headroom;
+}
+
+/* The youngest copy of the queue, of another packet alike in the counts,
+   that has not left, holds no discard yet and that the rule allows for the
+   cycle of the release */
+static struct copy *free_discard_copy(const struct mpacket *like, int qid, long long cycle,
+                                      struct mpacket **owner)
+{
+  int index, port;
+
+  for (index = mc.count - 1; index >= mc.first_open; index--) {
+    struct mpacket *other = &mc.packets[index];
+
+    if (other == like || other->admitted == 0 || other->shared_released || other->framing_error ||
+        !alike_packets(like, other))
+      continue;
+    for (port = 0; port < PORTS; port++) {
+      struct copy *copy = &other->copies[port];
+
+      if (copy->admitted && !copy->released && !copy->received && copy->qid == qid &&
+          gm_cmds_discardable(qid, other->sent_cycle, cycle)) {
+        *owner = other;
+        return copy;
+      }
+    }
+  }
+  return NULL;
+}
+
+/* A free copy to take the discard of the release in the cycle, or else one
+   that holds another discard, which in turn moves on to a free copy. Returns
+   the free copy and gives in taken the cycle of the discard it takes. */
+static struct copy *place_discard(const struct mpacket *like, int qid, long long cycle, int depth,
+                                  struct mpacket **owner, long long *taken)
+{
+  struct copy *found = free_discard_copy(like, qid, cycle, owner);
+  int index, port;
+
+  if (found != NULL) {
+    *taken = cycle;
+    return found;
+  }
+  if (depth == PLACE_DEPTH)
+    return NULL;
+  for (index = mc.count - 1; index >= mc.first_open; index--) {
+    struct mpacket *other = &mc.packets[index];
+
+    if (other == like || other->admitted == 0 || other->framing_error || !alike_packets(like, other))
+      continue;
+    for (port = 0; port < PORTS; port++) {
+      struct copy *holder = &other->copies[port];
+
+      if (!holder->admitted || !holder->released || holder->received || holder->qid != qid ||
+          holder->visit == mc.visit || !gm_cmds_discardable(qid, other->sent_cycle, cycle))
+        continue;
+      holder->visit = mc.visit;
+      found = place_discard(like, qid, holder->released_cycle, depth + 1, owner, taken);
+      if (found != NULL) {
+        holder->released_cycle = cycle;
+        return found;
+      }
+    }
+  }
+  return NULL;
+}
+
 /* A copy whose queue release was taken as a discard has left, so that
-   release belonged to a younger copy of its queue that has not left, with
-   the same counts. That copy takes the release, and this one takes its own
-   egress release. */
+   release belonged to another copy of its queue that has not left, with the
+   same counts, and that the flush or delete can have discarded at the cycle
+   of the release. The youngest such copy takes the release, as for unicast
+   packets, and this one takes its own egress release. */
 static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy)
 {
   struct mpacket *other;
-  int index, port;
+  struct copy *younger;
+  long long taken;
 
-  for (index = mc.first_open; index < mc.count; index++) {
-    other = &mc.packets[index];
-    if (other == packet || other->admitted == 0 || other->shared_released ||
-        other->framing_error || other->iport != packet->iport || other->prio != packet->prio ||
-        other->cells != packet->cells || other->headroom != packet->headroom)
-      continue;
-    for (port = 0; port < PORTS; port++) {
-      struct copy *younger = &other->copies[port];
-
-      if (!younger->admitted || younger->released || younger->received ||
-          younger->qid != copy->qid || !gm_cmds_flushable(copy->qid, other->sent_cycle))
-        continue;
-      copy->released = 0;
-      packet->done--;
-      if (packet->shared_released) {
-        packet->shared_released = 0;
-        other->shared_owed = 1;
-      }
-      packet->uncertain = 1;
-      other->uncertain = 1;
-      younger->released = 1;
-      other->done++;
-      note_flushed(cycle, other, port);
-      note_done(other, port, copy->released_cycle);
-      return 1;
-    }
+  mc.visit++;
+  younger = place_discard(packet, copy->qid, copy->released_cycle, 0, &other, &taken);
+  if (younger == NULL)
+    return 0;
+  copy->released = 0;
+  packet->done--;
+  if (packet->shared_released) {
+    packet->shared_released = 0;
+    other->shared_owed = 1;
   }
-  return 0;
+  packet->uncertain = 1;
+  other->uncertain = 1;
+  younger->released = 1;
+  other->done++;
+  note_flushed(cycle, other, (int)(younger - other->copies));
+  note_done(other, (int)(younger - other->copies), taken);
+  mc.discards_handed++;
+  return 1;
 }
 
 /* Returns the errors found, or -1 for a unicast packet */
@@ -942,7 +1095,7 @@ int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int d
     gmc_error(cycle, "copy of multicast seq %d left by port %d after a younger copy of queue %d on "
               "that port", seq, port, copy->qid);
 
-  leave_queue(cycle, packet, copy, port);
+  leave_queue(cycle, packet, copy, port, 1);
   return 0;
 }
 
@@ -1031,6 +1184,11 @@ void gm_mcast_final(long long cycle)
          "%d cycles after the last beat\n", mc.count, mc.copies_admitted, mc.copies_dropped,
          mc.copies_received, mc.copies_flushed, mc.empty_groups, mc.departures_handed,
          mc.discards_handed, mc.egress_releases, EGRESS_RELEASE_LAG);
+}
+
+int gm_mcast_discards_handed(void)
+{
+  return mc.discards_handed;
 }
 
 int gm_mcast_copies(int which)

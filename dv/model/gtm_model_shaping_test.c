@@ -256,6 +256,11 @@ static void xoff(void)
   gm_init(QUEUES, CELLS);
   gm_pfc_init(1, 1);
   create(9, 1, 3, 1);
+
+  /* The releases below stand for discards, so a flush of the queue runs */
+  gm_cmds_build(1);
+  write_reg(0x80, 9);
+  write_reg(0x90, 4 | 2 << 8);
   write_reg(0x460, 1 | 0x100);
   write_reg(0x504, 100);
   write_reg(0x468, 50);
@@ -312,6 +317,7 @@ static void xoff(void)
   admit(9, 4, 3, 30, 1);
   xoff_cycle(0);
   expect(xoff_cycle(0) == 0 && !gm_pfc_xoff_level(4, 3), "no XOFF where flow control is not built");
+  gm_cmds_build(0);
 }
 
 static void commands(void)

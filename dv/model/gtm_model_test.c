@@ -71,6 +71,7 @@ static int packet(int qid, int iport, int prio, int length, int code, int headro
 
 static void feature_selftest(void);
 static void mcast_selftest(void);
+static void pairing_selftest(void);
 
 int gm_selftest(void)
 {
@@ -197,7 +198,10 @@ int gm_selftest(void)
   gm_adm(now++, adm_record(2, 0, 0, 2, 0, 0));
   expect(gm_errors() == errors + 1 && gm_outstanding() > 0, "request differs from the sent packet");
 
-  /* Releases */
+  /* Releases, as discards of a flush that runs */
+  gm_cmds_build(1);
+  write_reg(0x80, 2);
+  write_reg(0x90, 4 | 9 << 8);
   errors = gm_errors();
   gm_rel(now++, rel_record(2, 4, 3, 40, 1));
   gm_rel(now++, rel_record(2, 4, 3, 40, 1));
@@ -206,6 +210,7 @@ int gm_selftest(void)
   expect(gm_errors() == errors, "releases of admitted packets");
   gm_rel(now++, rel_record(2, 5, 3, 40, 0));
   expect(gm_errors() > errors, "release of nothing is an error");
+  gm_cmds_build(0);
 
   /* Order at egress */
   gm_init(QUEUES, CELLS);
@@ -329,6 +334,7 @@ int gm_selftest(void)
 
   feature_selftest();
   mcast_selftest();
+  pairing_selftest();
 
   gm_report();
   printf("gm self-test: %d passed, %d failed\n", passed, failed);
@@ -540,4 +546,115 @@ static void mcast_selftest(void)
   now += EGRESS_LAG + 1;
   gm_rel(now++, rel_record(102, 6, 0, 1, 0) & ~1);
   expect(gm_errors() == errors + 2, "a queue release one cycle late is missed and matches no copy");
+}
+
+/* Discards taken for packets that wait at the egress */
+
+static void flush_push(int qid, int tag)
+{
+  write_reg(0x80, qid);
+  write_reg(0x90, 4 | tag << 8);
+  now += 2;
+}
+
+static void flush_read(int tag)
+{
+  now += 2;
+  gm_cmd_cpl(now++, (int)(0x80000000u | (unsigned)(tag << 16) | 4u << 8));
+}
+
+static void unicast_leaves(int port, int seq, int qid, int iport, int length)
+{
+  gm_pkt_recv(now, port, seq, qid, length, 1);
+  now += EGRESS_LAG;
+  gm_rel(now++, rel_record(qid, iport, 0, (length + 127) / 128, 0));
+}
+
+static void pairing_selftest(void)
+{
+  static const int queues[16] = {0, 100, 101, 102};
+  int errors, seq0, handed, i;
+
+  /* Two packets wait at the egress while a flush discards three and, after
+     its completion was read, a second flush the two sent since. The first
+     flush's discards may only take the first five packets, so when the two
+     waiting ones leave, their discards move on through the second flush's. */
+  gm_init(QUEUES, CELLS);
+  gm_cmds_build(1);
+  create(7, 2, 0, 1000, 0, 1);
+  seq0 = next_seq;
+  for (i = 0; i < 5; i++)
+    packet(7, 1, 0, 100, 0, 0);
+  errors = gm_errors();
+  flush_push(7, 2);
+  for (i = 0; i < 3; i++)
+    gm_rel(now++, rel_record(7, 1, 0, 1, 0));
+  flush_read(2);
+  packet(7, 1, 0, 100, 0, 0);
+  packet(7, 1, 0, 100, 0, 0);
+  flush_push(7, 3);
+  gm_rel(now++, rel_record(7, 1, 0, 1, 0));
+  gm_rel(now++, rel_record(7, 1, 0, 1, 0));
+  flush_read(3);
+  unicast_leaves(2, seq0, 7, 1, 100);
+  unicast_leaves(2, seq0 + 1, 7, 1, 100);
+  expect(gm_errors() == errors && gm_final(now) == 0 && gm_check_idle(now, CELLS) == 0,
+         "discards of two flushes move to the packets each flush can have discarded");
+  expect(gm_discards_handed(0) == 2, "two discards handed on");
+
+  /* The packet taken as discarded keeps its place, so a younger one that
+     leaves before it is reported, and its own departure is still checked */
+  gm_init(QUEUES, CELLS);
+  gm_cmds_build(1);
+  create(7, 2, 0, 1000, 0, 1);
+  seq0 = next_seq;
+  for (i = 0; i < 3; i++)
+    packet(7, 1, 0, 100, 0, 0);
+  flush_push(7, 2);
+  gm_rel(now++, rel_record(7, 1, 0, 1, 0));
+  flush_read(2);
+  errors = gm_errors();
+  unicast_leaves(2, seq0 + 1, 7, 1, 100);
+  expect(gm_errors() == errors + 1, "a packet leaving before an older one taken as discarded");
+  unicast_leaves(2, seq0, 7, 1, 100);
+  expect(gm_errors() == errors + 1 && gm_final(now) == 0, "the older one leaves, its discard moves on");
+
+  /* A discard release after the flush's completion was read */
+  gm_init(QUEUES, CELLS);
+  gm_cmds_build(1);
+  create(7, 2, 0, 1000, 0, 1);
+  packet(7, 1, 0, 100, 0, 0);
+  flush_push(7, 2);
+  flush_read(2);
+  errors = gm_errors();
+  gm_rel(now++, rel_record(7, 1, 0, 1, 0));
+  expect(gm_errors() == errors + 1, "a discard release after the flush completed");
+
+  /* Three alike multicast packets to ports 1 and 2. The flush of queue 101
+     discards the third one's copy, and the model takes the release for the
+     first one's. The second one's copy then leaves before the first one's. */
+  gm_init(QUEUES, CELLS);
+  gm_features(0, 1, 0);
+  gm_cmds_build(1);
+  for (i = 1; i < 3; i++) {
+    write_reg(0x100 + 4 * i, 1);
+    create(queues[i], i, 0, 1000, 0, i);
+    write_reg(0x800 + 32 * i, queues[i] | 1 << 15);
+  }
+  write_reg(0xA00, 1);
+  write_reg(0xA04, 0x6);
+  now += 3;
+  seq0 = next_seq;
+  for (i = 0; i < 3; i++)
+    expect(mcast_packet(1, 0x6, queues, 0, 100), "copies of the alike packets admitted");
+  flush_push(101, 3);
+  gm_rel(now++, rel_record(101, 0, 0, 1, 0) & ~1);
+  flush_read(3);
+  errors = gm_errors();
+  handed = gm_discards_handed(1);
+  copy_leaves(2, seq0 + 1, 1, 100, 101, 0);
+  expect(gm_errors() == errors + 1, "a copy leaving before an older one taken as discarded");
+  copy_leaves(2, seq0, 1, 100, 101, 0);
+  expect(gm_errors() == errors + 2 && gm_discards_handed(1) == handed + 1,
+         "the older copy leaves after the younger one, and its discard moves to the third packet's");
 }

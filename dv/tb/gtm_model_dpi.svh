@@ -105,6 +105,7 @@ import "DPI-C" function longint gm_stats_total(
   input int index
 );
 import "DPI-C" function int gm_mcast_copies(input int which);
+import "DPI-C" function int gm_discards_handed(input int mcast);
 
 // Flow control and shaping
 import "DPI-C" function int gm_shared_cells(
