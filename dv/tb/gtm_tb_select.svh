@@ -92,6 +92,8 @@
 `GTM_TB_TEST("cmds_edges", test_cmds_edges())
 `GTM_TB_TEST("flush_pace", test_flush_pace())
 `GTM_TB_TEST("flush_arrivals", test_flush_arrivals())
+`GTM_TB_TEST("pair_flush", test_pair_flush())
+`GTM_TB_TEST("pair_mcast", test_pair_mcast())
 
 `undef GTM_TB_FLOW_TEST
 `undef GTM_TB_TEST

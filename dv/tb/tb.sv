@@ -225,6 +225,7 @@ module tb
 `include "gtm_tb_tests_mcast.svh"
 `include "gtm_tb_tests_wred.svh"
 `include "gtm_tb_tests_cmds.svh"
+`include "gtm_tb_tests_pairing.svh"
 `include "gtm_tb_tests_timing.svh"
 `include "gtm_tb_cover.svh"
 `include "gtm_tb_select.svh"
