@@ -220,6 +220,32 @@ may take. The reference model checks the releases in every top-level test.
        release of every packet. Which cycle a flush reached the queue in is
        not seen at the ports, so the case of a head peeked in the pop cycle
        of an accepted packet is met by chance only.
+   * - A release in any other cycle is the discard of a malformed packet,
+       or of a packet or copy that a ``FLUSH`` or ``DELETE`` of its queue
+       had ahead, and comes before that command completes
+     - ``pair_flush``, ``pair_mcast`` (also on seed 2), every top-level
+       test with flushes or deletes, ``model_selftest``
+     - The model takes such a release for an alike packet or copy of the
+       queue that has not left and that a flush or delete pushed before it,
+       with its completion not yet read, can have had ahead, and reports a
+       release that none explains. A completion is seen only when software
+       reads it, so a release between the completion and that read passes.
+       A copy of the design that held one flush release back by 3,000
+       cycles failed ``pair_flush``, which the model without this rule
+       passed.
+   * - A flush discards only packets that have not been dequeued, so every
+       packet or copy that leaves keeps the order of its queue on its port
+     - ``pair_flush``, ``pair_mcast`` (also on seed 2)
+     - Up to eight alike packets or copies wait at a stalled port while a
+       flush discards the rest, so the discards are first taken for
+       packets that then leave. These stay in their queue's order, a
+       younger packet may pass one only where a flush can have had it ahead
+       and the younger one behind, and each is checked when it leaves. A
+       copy of the design that swapped two such departures on the stalled
+       port failed both tests, which the model without this check passed.
+       With the queues of both members of a group flushed
+       (``pair_mcast_members``) the model reports shared releases out of
+       order (see the known issues).
    * - A ``SET_SHAPER`` of a queue bucket holds all decisions for 6 cycles
      - ``set_hold``
      - Unshaped settings, one at a time, under back-to-back 64-byte
