@@ -8,27 +8,37 @@ the make target named, on seed 1.
 Reference model
 ---------------
 
-No registered test is a known failure. The model has these limits.
+One registered test is a known failure, and the model has these limits.
 
+* ``top_pair_mcast_members`` (``pair_mcast`` with ``+member_flushes``, seed
+  1) fails with 6 model errors: shared releases out of order, the first at
+  cycle 5339 (sequence 43 before 46), and a shared release naming queue 2096.
+  Both members' queues are flushed while their ports are stalled, and which
+  alike copies a flush discarded is not seen at the ports, so whether the
+  model or the block is wrong is not decided.
 * The reference model tells apart multicast copies alike in ingress port,
   priority, cells and headroom bit by the queue release that follows each
   last beat by exactly 2 cycles (Gunma-TM interface, Releases), and reports
-  an error when that release does not come. Other queue releases are taken
-  as discards of the oldest alike copy that has not left, and a shared
-  release that no done packet explains moves a discard from an older alike
-  copy to the one copy left of a younger packet. That copy is in the
-  release's queue, or the discard came before the younger packet's last
-  queue release and that release named the queue. When a departure is
-  handed to another copy, the older copies that the first guess marked as
-  overtaken on the port are cleared again, but those it took as discarded
-  ahead of it stay so, and a false order error is still possible in
-  principle. None was seen in ``top_mcast_cmds_any`` or
-  ``top_mcast_cmds_any_seed2``, which pass.
-* The model takes a unicast release outside the cycle 2 after a last beat
-  as a discard of the oldest alike packet of its queue that has not left.
-  When that packet leaves later, the discard moves to a younger alike
-  packet, and the packet that left is not checked against the order of its
-  queue.
+  an error when that release does not come. A shared release that no done
+  packet explains moves a discard from an older alike copy to the one copy
+  left of a younger packet. That copy is in the release's queue, or the
+  discard came before the younger packet's last queue release and that
+  release named the queue.
+* Other queue releases are taken as discards of the oldest alike packet or
+  copy that has not left and that a malformed packet or a flush or delete
+  of its queue can explain. That flush or delete must have been pushed and
+  its completion not yet read, and the packet must have been sent before
+  that read. A completion is seen only when software reads it, so a release
+  that comes between the completion and that read passes unreported.
+* When a packet or copy taken as discarded leaves, its discard moves to the
+  youngest allowed alike one. If none is free, held discards are moved
+  along, up to 8 steps. A longer chain would give a false error, and none
+  was seen.
+* A copy that leaves within the 2 cycles before an egress release undoes a
+  wrong guess that had skipped it is still reported. This is possible only
+  when two copies of one packet share a port, and none was seen.
+* The order of shared releases is not checked for packets whose discard
+  was in doubt.
 * The release delay that ``top_smoke`` was shown to catch was a register on
   the release event port, which delays every release, not the egress
   releases alone.
