@@ -288,22 +288,51 @@ module tb_sched;
   real                         fair_worst;
 
   // Service bound: each wait from a pop, or from an activation to the first
-  // pop, against the bound of its queue. An activation reaches its first
-  // decision within the 5 cycles of a queue back from the wheel and the 32
-  // cycles it can wait for the append port.
+  // pop, against the bound of its queue. W counts the queues that held
+  // packets at some time in the wait, and a wait not yet ended is held to
+  // the W of every queue of the set. Every cycle held for an activation's
+  // append adds one, and an activation gets H + 1 more for each one ahead of
+  // it in the lane that was appended.
   localparam int SERVICE_SHORTEST = 256;
   localparam int SERVICE_LONGEST = 1500;
-  localparam int ACTIVATION_WAY = 5 + 32;
+  localparam int APPEND_BOUND = 32;
+  localparam int APPEND_WAIT = 29;
+  localparam int ACTIVATION_WAY = 6 + APPEND_BOUND;
+  localparam int LANE_PLACES = 8;
   bit                          service_on;
   int                          service_queues        [         $];
+  int                          service_shortest;
   int                          service_bound         [NUM_QUEUES];
-  longint                      service_due           [NUM_QUEUES];
+  bit                          service_open          [NUM_QUEUES];
   longint                      service_from          [NUM_QUEUES];
+  longint                      service_held_from     [NUM_QUEUES];
+  longint                      service_busy          [NUM_QUEUES];
   bit                          service_first         [NUM_QUEUES];
+  longint                      service_lane_index    [NUM_QUEUES];
+  longint                      service_lane_base     [NUM_QUEUES];
+  int                          service_lane_ahead    [NUM_QUEUES];
   int                          service_worst         [NUM_QUEUES];
   int                          service_worst_first   [NUM_QUEUES];
+  int                          service_margin        [NUM_QUEUES];
+  int                          service_margin_first  [NUM_QUEUES];
   int                          service_waits         [NUM_QUEUES];
   int                          service_firsts        [NUM_QUEUES];
+  int                          lane_checks           [LANE_PLACES+1];
+  int                          lane_margin           [LANE_PLACES+1];
+  int                          lane_worst            [LANE_PLACES+1];
+
+  // Activations and moves in the scheduler's lane, in the order taken
+  act_t                        lane                  [         $];
+  longint                      lane_taken;
+  longint                      lane_out;
+  longint                      lane_appended;
+
+  // Cycles held for an activation's append, and forced visits meeting them
+  longint                      held_total;
+  longint                      held_start;
+  longint                      held_last;
+  bit                          held_after_visit;
+  longint                      visit_meets;
 
   // Coverage of the directed cases
   int                          act_blocked_by_rotate;
@@ -313,7 +342,6 @@ module tb_sched;
   int                          empty_meets_append;
 
   // Waits of activations at the append port, and the slots forced for them
-  localparam int APPEND_BOUND = 32;
   bit                          append_on;
   int                          append_gap;
   int                          append_worst;
@@ -442,73 +470,155 @@ module tb_sched;
     end
   endtask
 
-  // W of Queues and scheduling (Service bound) for a queue among the given
-  // ones, all of them holding packets: P ports, R from the other weighted
-  // classes of its port, S from the other queues of its class
-  function automatic int service_wait(int qid, int queues[$]);
+  // W of Queues and scheduling (Service bound) for a queue of the set: P
+  // ports, R from the other weighted classes of its port, S from the other
+  // queues of its class. Only the queues that held packets from cycle since
+  // on count, and every queue of the set when since is negative.
+  function automatic int service_wait(int qid, longint since);
     bit port_seen[NUM_PORTS];
     bit class_seen[NUM_CLASSES];
     int ports = 0;
     int classes = 1;
     int others = 0;
-    foreach (queues[i]) begin
-      int other = queues[i];
+    foreach (service_queues[i]) begin
+      int other = service_queues[i];
       node_t node = qnode(other);
+      if (other != qid && since >= 0 && service_busy[other] < since && qm_q[other].size() == 0)
+        continue;
       if (!port_seen[q_port[other]]) ports++;
       port_seen[q_port[other]] = 1'b1;
       if (q_port[other] != q_port[qid]) continue;
       if (q_cls[other] == q_cls[qid]) begin
-        if (other != qid) others += (q_quantum[other] + SERVICE_SHORTEST - 1) / SERVICE_SHORTEST;
+        if (other != qid) others += (q_quantum[other] + service_shortest - 1) / service_shortest;
       end else if (!class_seen[q_cls[other]]) begin
         class_seen[q_cls[other]] = 1'b1;
-        classes += (int'(cfg.node[node].quantum) + SERVICE_SHORTEST - 1) / SERVICE_SHORTEST + 1;
+        classes += (int'(cfg.node[node].quantum) + service_shortest - 1) / service_shortest + 1;
       end
     end
     return (ports + 1) * classes * (1 + others);
   endfunction
 
+  // Appended activations ahead of a queue's activation in the lane. Until
+  // the activation leaves the lane, the ones still ahead count as appended.
+  function automatic int lane_ahead(int qid);
+    longint still_ahead = service_lane_index[qid] - lane_out;
+    if (service_lane_ahead[qid] >= 0) return service_lane_ahead[qid];
+    return int'(lane_appended - service_lane_base[qid] + (still_ahead > 0 ? still_ahead : 0));
+  endfunction
+
+  // Cycles allowed for the open wait of a queue with the given W
+  function automatic int service_allowed(int qid, int bound);
+    int held = int'(held_total - service_held_from[qid]);
+    if (!service_first[qid]) return 1 + bound + held;
+    return ACTIVATION_WAY + bound + held + (APPEND_BOUND + 1) * lane_ahead(qid);
+  endfunction
+
+  task automatic service_open_wait(int qid, bit first);
+    service_open[qid] = 1'b1;
+    service_from[qid] = cyc;
+    service_held_from[qid] = held_total;
+    service_first[qid] = first;
+  endtask
+
   // A pop closes the queue's wait, and one that leaves a packet enqueued
   // before its cycle opens the next
   task automatic service_pop(int qid);
     if (service_bound[qid] == 0) return;
-    if (service_due[qid] >= 0) begin
+    if (service_open[qid]) begin
       int waited = int'(cyc - service_from[qid]);
+      int allowed = service_allowed(qid, service_wait(qid, service_from[qid]));
+      if (waited > allowed)
+        fail($sformatf("queue %0d popped %0d cycles after its %s in cycle %0d, bound %0d", qid,
+                       waited, service_first[qid] ? "activation" : "pop", service_from[qid],
+                       allowed));
       if (service_first[qid]) begin
+        int ahead = service_lane_ahead[qid];
         service_firsts[qid]++;
         if (waited > service_worst_first[qid]) service_worst_first[qid] = waited;
+        if (allowed - waited < service_margin_first[qid]) service_margin_first[qid] = allowed - waited;
+        if (ahead >= 0 && ahead <= LANE_PLACES) begin
+          lane_checks[ahead]++;
+          if (allowed - waited < lane_margin[ahead]) lane_margin[ahead] = allowed - waited;
+          if (waited > lane_worst[ahead]) lane_worst[ahead] = waited;
+        end
       end else begin
         service_waits[qid]++;
         if (waited > service_worst[qid]) service_worst[qid] = waited;
+        if (allowed - waited < service_margin[qid]) service_margin[qid] = allowed - waited;
       end
     end
-    service_due[qid] = -1;
-    if (qm_q[qid].size() > 1 || qm_q[qid].size() == 1 && enq_cycle[qid] < cyc) begin
-      service_due[qid] = cyc + 1 + service_bound[qid];
-      service_from[qid] = cyc;
-      service_first[qid] = 1'b0;
-    end
+    service_open[qid] = 1'b0;
+    if (qm_q[qid].size() > 1 || qm_q[qid].size() == 1 && enq_cycle[qid] < cyc)
+      service_open_wait(qid, 1'b0);
   endtask
 
   task automatic service_activation(int qid);
     if (service_bound[qid] == 0) return;
-    service_due[qid] = cyc + ACTIVATION_WAY + 1 + service_bound[qid];
-    service_from[qid] = cyc;
-    service_first[qid] = 1'b1;
+    service_open_wait(qid, 1'b1);
+    service_lane_index[qid] = lane_taken;
+    service_lane_base[qid] = lane_appended;
+    service_lane_ahead[qid] = -1;
   endtask
 
   task automatic service_overdue();
     foreach (service_queues[i]) begin
       int qid = service_queues[i];
-      if (service_due[qid] >= 0 && cyc > service_due[qid]) begin
-        if (service_first[qid])
-          fail($sformatf("queue %0d not popped within %0d cycles of its activation in cycle %0d", qid,
-                         service_due[qid] - service_from[qid], service_from[qid]));
-        else
-          fail($sformatf("queue %0d not popped within %0d cycles of its pop in cycle %0d", qid,
-                         service_due[qid] - service_from[qid], service_from[qid]));
-        service_due[qid] = -1;
+      if (qm_q[qid].size() != 0) service_busy[qid] = cyc;
+      if (service_open[qid] && cyc - service_from[qid] > service_allowed(qid, service_bound[qid])) begin
+        fail($sformatf("queue %0d not popped within %0d cycles of its %s in cycle %0d", qid,
+                       service_allowed(qid, service_bound[qid]),
+                       service_first[qid] ? "activation" : "pop", service_from[qid]));
+        service_open[qid] = 1'b0;
       end
     end
+  endtask
+
+  // Start the service bound over the queues of the set, with L the shortest
+  // packet of the set
+  task automatic service_start(int shortest);
+    service_shortest = shortest;
+    foreach (service_queues[i]) begin
+      int qid = service_queues[i];
+      service_open[qid] = 1'b0;
+      service_busy[qid] = -1;
+      service_lane_ahead[qid] = -1;
+      service_worst[qid] = 0;
+      service_worst_first[qid] = 0;
+      service_margin[qid] = 1 << 30;
+      service_margin_first[qid] = 1 << 30;
+      service_waits[qid] = 0;
+      service_firsts[qid] = 0;
+    end
+    foreach (service_queues[i]) service_bound[service_queues[i]] = service_wait(service_queues[i], -1);
+    for (int ahead = 0; ahead <= LANE_PLACES; ahead++) begin
+      lane_checks[ahead] = 0;
+      lane_margin[ahead] = 1 << 30;
+      lane_worst[ahead] = 0;
+    end
+  endtask
+
+  // Least margins of the set, and the worst wait of each queue when asked
+  task automatic service_report(string name, longint held, bit each);
+    int least = 1 << 30;
+    int least_first = 1 << 30;
+    foreach (service_queues[i]) begin
+      int qid = service_queues[i];
+      if (each) $display("MEASURED %s, queue %0d (port %0d, class %0d, quantum %0d): W = %0d with every queue of the set, %0d waits after a pop of at most %0d cycles (least margin %0d), %0d first pops at most %0d cycles after their activation (least margin %0d)",
+               name, qid, q_port[qid], q_cls[qid], q_quantum[qid], service_bound[qid],
+               service_waits[qid], service_worst[qid], service_waits[qid] != 0 ? service_margin[qid] : 0,
+               service_firsts[qid], service_worst_first[qid],
+               service_firsts[qid] != 0 ? service_margin_first[qid] : 0);
+      if (service_waits[qid] != 0 && service_margin[qid] < least) least = service_margin[qid];
+      if (service_firsts[qid] != 0 && service_margin_first[qid] < least_first)
+        least_first = service_margin_first[qid];
+    end
+    $display("MEASURED %s: least margin %0d cycles after a pop and %0d after an activation, %0d cycles held for appends",
+             name, least, least_first, held);
+  endtask
+
+  task automatic service_stop();
+    service_on = 1'b0;
+    foreach (service_queues[i]) service_bound[service_queues[i]] = 0;
   endtask
 
   // Cycle model of the queue manager and the egress
@@ -587,6 +697,30 @@ module tb_sched;
         if (service_on) service_pop(qid);
       end
     end
+
+    // Cycles held for an activation's append. Each makes no decision, comes
+    // after a wait of 29 cycles at the append port and at least 32 cycles
+    // after the last, and follows at once a forced visit that met the forced
+    // slot of a waiting activation.
+    if (dut.u_queue_sched.append_slot) begin
+      if (peek_valid) fail("a decision in a cycle held for an append");
+      if (append_gap < APPEND_WAIT)
+        fail($sformatf("a cycle held for an activation that had waited %0d cycles", append_gap));
+      if (held_last >= 0 && cyc - held_last < APPEND_BOUND)
+        fail($sformatf("cycles held for appends %0d cycles apart", cyc - held_last));
+      held_total++;
+      held_last = cyc;
+      if (append_on) append_forced++;
+    end else if (held_after_visit) begin
+      fail("no held cycle after a forced visit that met a forced append");
+    end
+    held_after_visit = 1'b0;
+    if (dut.u_queue_sched.append_force && dut.u_queue_sched.visit_force) begin
+      held_after_visit = dut.u_queue_sched.u_act.act_wants && !dut.u_queue_sched.u_act.act_append;
+      visit_meets++;
+      if (append_on) append_after_visit++;
+    end
+
     if (service_on) service_overdue();
     desc_next = pop_valid;
 
@@ -643,6 +777,25 @@ module tb_sched;
       end
     end
 
+    // Activations and moves leave the lane in the order they were taken
+    if (dut.u_queue_sched.u_act.act_pop) begin
+      act_t head = dut.u_queue_sched.u_act.act_head;
+      if (lane.size() == 0) begin
+        fail($sformatf("queue %0d left the activation lane, which held nothing", head.qid));
+      end else begin
+        act_t expect_act = lane.pop_front();
+        if (expect_act.qid != head.qid || expect_act.op != head.op)
+          fail($sformatf("queue %0d left the activation lane, expected queue %0d", head.qid,
+                         expect_act.qid));
+      end
+      if (head.op == ACT_QUEUE && service_lane_index[head.qid] == lane_out
+          && service_lane_ahead[head.qid] < 0) begin
+        service_lane_ahead[head.qid] = int'(lane_appended - service_lane_base[head.qid]);
+      end
+      if (dut.u_queue_sched.u_act.act_append) lane_appended++;
+      lane_out++;
+    end
+
     // Activation handshake
     if (act_valid && act_ready) begin
       act_t taken = act_pend.pop_front();
@@ -653,21 +806,22 @@ module tb_sched;
         q_port[taken.qid] = taken.port;
         q_cls[taken.qid]  = taken.cls;
       end
+      lane.push_back(taken);
+      lane_taken++;
     end
 
-    // Waits at the append port
-    if (append_on) begin
-      if (dut.u_queue_sched.u_act.act_append) begin
-        append_count++;
-        if (append_gap > append_worst) append_worst = append_gap;
-      end
-      if (dut.u_queue_sched.u_act.act_wants && !dut.u_queue_sched.u_act.act_append) begin
-        append_gap++;
-      end else begin
-        append_gap = 0;
-      end
-      if (dut.u_queue_sched.append_slot) append_forced++;
-      if (dut.u_queue_sched.append_force && dut.u_queue_sched.visit_force) append_after_visit++;
+    // Waits at the append port, each within the bound
+    if (append_on && dut.u_queue_sched.u_act.act_append) begin
+      append_count++;
+      if (append_gap > append_worst) append_worst = append_gap;
+    end
+    if (dut.u_queue_sched.u_act.act_wants && !dut.u_queue_sched.u_act.act_append) begin
+      append_gap++;
+      if (append_gap == APPEND_BOUND + 1)
+        fail($sformatf("an activation of queue %0d waits more than %0d cycles at the append port",
+                       dut.u_queue_sched.u_act.act_head.qid, APPEND_BOUND));
+    end else begin
+      append_gap = 0;
     end
 
     // Coverage of link port meetings
@@ -800,6 +954,30 @@ module tb_sched;
     end
   end
 
+  // A packet in the coming cycle for the least filled of the queues below
+  // the depth, when no other enqueue is due
+  task automatic top_up(int queues[$], int depth);
+    int least = -1;
+    if (sched_enq.size() != 0) return;
+    foreach (queues[i]) begin
+      int qid = queues[i];
+      if (qm_q[qid].size() < depth && (least < 0 || qm_q[qid].size() < qm_q[least].size()))
+        least = qid;
+    end
+    if (least >= 0) sched_enq.push_back('{cycle: cyc + 1, qid: least, len: pick_len(q_len_profile[least])});
+  endtask
+
+  function automatic bit enqueue_due(int qid);
+    foreach (sched_enq[i]) if (sched_enq[i].qid == qid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit moves_waiting();
+    foreach (act_pend[i]) if (act_pend[i].op == ACT_MOVE) return 1'b1;
+    foreach (lane[i]) if (lane[i].op == ACT_MOVE) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
@@ -894,6 +1072,11 @@ module tb_sched;
     act_pend.delete();
     free_list.delete();
     sched_enq.delete();
+    lane.delete();
+    lane_out = lane_taken;
+    append_gap = 0;
+    held_last = -1;
+    held_after_visit = 1'b0;
     for (int node = 0; node < NUM_NODES; node++) begin
       resv[node] = 0;
       egress_pend[node] = 0;
@@ -1165,7 +1348,13 @@ module tb_sched;
       act_waiting[qid] = 1'b0;
       act_taken[qid]   = 0;
       enq_cycle[qid]   = 0;
+      service_lane_index[qid] = -1;
     end
+    lane_taken = 0;
+    lane_out = 0;
+    lane_appended = 0;
+    held_total = 0;
+    visit_meets = 0;
     for (int offset = -3; offset <= 3; offset++) begin
       dr1_hits[offset] = 0;
       dr2_hits[offset] = 0;
@@ -1610,21 +1799,14 @@ module tb_sched;
     create(2522, 13, 7, 4500, LEN_FULL);
     create(2523, 13, 3, 1500, LEN_SMALL);
     service_queues = '{2500, 2501, 2502, 2503, 2510, 2511, 2512, 2520, 2521, 2522, 2523};
-    foreach (service_queues[i]) begin
-      int qid;
-      qid = service_queues[i];
-      service_bound[qid] = service_wait(qid, service_queues);
-      service_due[qid] = -1;
-      service_worst[qid] = 0;
-      service_worst_first[qid] = 0;
-      service_waits[qid] = 0;
-      service_firsts[qid] = 0;
-      if (qid != 2503 && qid != 2523) gen_queues.push_back(qid);
-    end
+    service_start(SERVICE_SHORTEST);
+    foreach (service_queues[i])
+      if (service_queues[i] != 2503 && service_queues[i] != 2523) gen_queues.push_back(service_queues[i]);
     for (int port = 11; port <= 13; port++) cfg.port[port].enable = 1'b0;
     gen_mode = GEN_DEEP;
     gen_depth = 32;
     wait_cycles(400);
+    held_start = held_total;
     service_on = 1'b1;
     @(negedge clk);
     for (int port = 11; port <= 13; port++) cfg.port[port].enable = 1'b1;
@@ -1635,14 +1817,10 @@ module tb_sched;
           sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: pick_len(q_len_profile[qid])});
       end
     end
-    service_on = 1'b0;
+    service_report("service bound", held_total - held_start, 1'b1);
     foreach (service_queues[i]) begin
       int qid;
       qid = service_queues[i];
-      $display("MEASURED service bound of queue %0d (port %0d, class %0d, quantum %0d): W = %0d, %0d waits after a pop of at most %0d cycles (bound %0d), %0d first pops at most %0d cycles after their activation (bound %0d)",
-               qid, q_port[qid], q_cls[qid], q_quantum[qid], service_bound[qid], service_waits[qid],
-               service_worst[qid], 1 + service_bound[qid], service_firsts[qid], service_worst_first[qid],
-               ACTIVATION_WAY + 1 + service_bound[qid]);
       if (qid == 2503 || qid == 2523) begin
         if (service_firsts[qid] < 100)
           fail($sformatf("queue %0d was popped after only %0d activations", qid, service_firsts[qid]));
@@ -1650,16 +1828,104 @@ module tb_sched;
         fail($sformatf("queue %0d was popped again after only %0d pops", qid, service_waits[qid]));
       end
     end
+    service_stop();
     drain("service bound");
 
-    // Activations against a rotation in every cycle. Eight ports each keep
-    // two deep queues in one class with a quantum of 64 bytes and packets of
-    // 1,500, so nearly every pick rotates its head without a pop and takes
-    // the link port two cycles later. Two more queues of those classes get a
-    // packet only when they are empty, and their activations must be
-    // appended within the bound all the same. A queue on port 8, which is
-    // never ready, is moved between two of its classes every 96 cycles, so
-    // that forced visits meet the forced appends now and then.
+    // Activations queued in the lane against a rotation in every cycle.
+    // Eight ports each keep two deep queues in one class, with quanta and
+    // packets of 1,500 bytes, so that every pick sends a packet and rotates
+    // its head. One more queue on each port gets 12 packets, the first ones
+    // of all eight in consecutive cycles, each time all of them are empty
+    // again. Each of these activations waits for its forced slot behind the
+    // ones ahead of it in the lane, because a queue that empties would free
+    // the link port, and none does before the last of them is appended.
+    // Every pop and first pop is held to the service bound, with the held
+    // cycles and the places ahead in the lane counted.
+    gen_queues.delete();
+    @(negedge clk);
+    set_default_cfg();
+    free_min = 1;
+    free_max = 1;
+    begin
+      int deep[$];
+      int burst[$];
+      int trials;
+      int rest;
+      for (int port = 0; port < 8; port++) begin
+        create(2700 + 2 * port, port, 0, SERVICE_LONGEST, LEN_FULL);
+        create(2701 + 2 * port, port, 0, SERVICE_LONGEST, LEN_FULL);
+        create(2720 + port, port, 0, SERVICE_LONGEST, LEN_FULL);
+        deep.push_back(2700 + 2 * port);
+        deep.push_back(2701 + 2 * port);
+        burst.push_back(2720 + port);
+      end
+      service_queues = deep;
+      foreach (burst[i]) service_queues.push_back(burst[i]);
+      service_start(SERVICE_LONGEST);
+      @(negedge clk);
+      for (int port = 0; port < 8; port++) cfg.port[port].enable = 1'b0;
+      gen_queues = deep;
+      gen_mode = GEN_DEEP;
+      gen_depth = 24;
+      wait_cycles(deep.size() * gen_depth + 20);
+      gen_mode = GEN_IDLE;
+      held_start = held_total;
+      service_on = 1'b1;
+      @(negedge clk);
+      for (int port = 0; port < 8; port++) cfg.port[port].enable = 1'b1;
+      trials = 0;
+      rest = -1;
+      for (int step = 0; step < 16000; step++) begin
+        bit idle;
+        @(negedge clk);
+        top_up(deep, 24);
+        idle = 1'b1;
+        foreach (burst[i])
+          if (qm_q[burst[i]].size() != 0 || act_waiting[burst[i]] || enqueue_due(burst[i])) idle = 1'b0;
+        if (!idle) continue;
+        if (rest < 0) rest = $urandom_range(40);
+        if (rest-- > 0) continue;
+        for (int index = 0; index < 12 * burst.size(); index++)
+          sched_enq.push_back('{cycle: cyc + 1 + index, qid: burst[(trials + index) % burst.size()],
+                                len: SERVICE_LONGEST});
+        trials++;
+        rest = -1;
+      end
+      service_report("activations queued in the lane", held_total - held_start, 1'b0);
+      for (int ahead = 0; ahead <= LANE_PLACES; ahead++) begin
+        if (lane_checks[ahead] == 0) continue;
+        $display("MEASURED activations queued in the lane: %0d first pops with %0d appended activations ahead, at most %0d cycles after their activation (least margin %0d)",
+                 lane_checks[ahead], ahead, lane_worst[ahead], lane_margin[ahead]);
+      end
+      if (trials < 20) fail($sformatf("only %0d bursts of activations", trials));
+      for (int ahead = 0; ahead <= 4; ahead++) begin
+        if (lane_checks[ahead] < trials / 2)
+          fail($sformatf("%0d first pops with %0d activations ahead in the lane", lane_checks[ahead],
+                         ahead));
+      end
+      if (held_total - held_start < 6 * trials)
+        fail($sformatf("only %0d held cycles in %0d bursts", held_total - held_start, trials));
+      foreach (deep[i]) begin
+        if (service_waits[deep[i]] < 100)
+          fail($sformatf("queue %0d was popped again after only %0d pops", deep[i],
+                         service_waits[deep[i]]));
+      end
+      service_stop();
+    end
+    drain("activations queued in the lane");
+
+    // Activations against a rotation in every cycle, with returns and forced
+    // visits. Eight ports each keep two deep queues in one class with a
+    // quantum of 64 bytes and packets of 1,500, so nearly every pick rotates
+    // its head without a pop and takes the link port two cycles later. Port
+    // 8 is never ready, and its 16 queues are moved between two of its
+    // classes in rounds. Only the visits can take them out of their old
+    // list, and no cycle is free of picks, so a visit is forced every 32
+    // cycles. Each migration then waits in the return lane, which goes first
+    // at the append port, until the free link of the next visit. Queue 2620
+    // gets a packet 0 to 31 cycles after a forced visit, one offset after the
+    // other, so that its forced slot meets a forced visit in some of them,
+    // and queue 2621 gets one at random when it is empty.
     gen_queues.delete();
     @(negedge clk);
     set_default_cfg();
@@ -1673,37 +1939,69 @@ module tb_sched;
     end
     create(2620, 0, 0, 1500, LEN_FULL);
     create(2621, 5, 0, 1500, LEN_FULL);
-    create(2630, 8, 0, 1500, LEN_FULL);
+    for (int qid = 2630; qid < 2646; qid++) create(qid, 8, 0, 1500, LEN_FULL);
     port_ok_want[8] = 1'b0;
-    for (int index = 0; index < 4; index++)
-      sched_enq.push_back('{cycle: cyc + 2 + index, qid: 2630, len: SERVICE_LONGEST});
+    for (int qid = 2630; qid < 2646; qid++)
+      sched_enq.push_back('{cycle: cyc + 2 + qid - 2630, qid: qid, len: SERVICE_LONGEST});
     gen_mode = GEN_DEEP;
     gen_depth = 16;
     wait_cycles(1000);
     append_on = 1'b1;
-    append_gap = 0;
     append_worst = 0;
     append_count = 0;
     append_forced = 0;
     append_after_visit = 0;
-    for (int step = 0; step < 20000; step++) begin
-      @(negedge clk);
-      if (step % 96 == 0)
-        act_pend.push_back('{op: ACT_MOVE, qid: qid_t'(2630), port: port_t'(8),
-                             cls: class_t'((step / 96) % 2 == 0 ? 1 : 0)});
-      for (int qid = 2620; qid <= 2621; qid++) begin
-        if (qm_q[qid].size() == 0 && !act_waiting[qid] && $urandom_range(7) == 0)
-          sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: SERVICE_LONGEST});
+    begin
+      int rounds;
+      int offset;
+      int delay;
+      int sweeps;
+      int return_gap;
+      int return_worst;
+      rounds = 0;
+      offset = 0;
+      delay = -1;
+      sweeps = 0;
+      return_gap = 0;
+      return_worst = 0;
+      for (int step = 0; step < 20000; step++) begin
+        @(negedge clk);
+        if (!moves_waiting() && dut.u_queue_sched.u_visit.moved_held_r == '0) begin
+          rounds++;
+          for (int qid = 2630; qid < 2646; qid++)
+            act_pend.push_back('{op: ACT_MOVE, qid: qid_t'(qid), port: port_t'(8),
+                                 cls: class_t'(rounds % 2)});
+        end
+        if (delay < 0 && dut.u_queue_sched.visit_force && qm_q[2620].size() == 0
+            && !act_waiting[2620] && !enqueue_due(2620)) begin
+          delay = offset;
+        end
+        if (delay == 0) begin
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2620, len: SERVICE_LONGEST});
+          offset = (offset + 1) % APPEND_BOUND;
+          sweeps++;
+        end
+        if (delay >= 0) delay--;
+        if (qm_q[2621].size() == 0 && !act_waiting[2621] && !enqueue_due(2621)
+            && $urandom_range(7) == 0)
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2621, len: SERVICE_LONGEST});
+        if (dut.u_queue_sched.u_act.ret_wants && !dut.u_queue_sched.u_act.ret_append) begin
+          return_gap++;
+          if (return_gap > return_worst) return_worst = return_gap;
+        end else begin
+          return_gap = 0;
+        end
       end
+      append_on = 1'b0;
+      $display("MEASURED activations against a rotation in every cycle: %0d appends, worst wait at the append port %0d cycles (bound %0d), %0d forced slots, %0d of them after a forced visit",
+               append_count, append_worst, APPEND_BOUND, append_forced, append_after_visit);
+      $display("MEASURED returns and forced visits at the append port: %0d rounds of 16 moves, %0d packets after a forced visit, longest wait of a return %0d cycles",
+               rounds, sweeps, return_worst);
+      if (append_count < 100) fail($sformatf("only %0d activations were appended", append_count));
+      if (append_forced == 0) fail("no activation waited for a forced slot");
+      if (append_after_visit == 0) fail("no forced append slot met a forced visit");
+      if (rounds < 10) fail($sformatf("only %0d rounds of moves", rounds));
     end
-    append_on = 1'b0;
-    $display("MEASURED activations against a rotation in every cycle: %0d appends, worst wait at the append port %0d cycles (bound %0d), %0d forced slots, %0d of them after a forced visit",
-             append_count, append_worst, APPEND_BOUND, append_forced, append_after_visit);
-    if (append_count < 100) fail($sformatf("only %0d activations were appended", append_count));
-    if (append_forced == 0) fail("no activation waited for a forced slot");
-    if (append_worst > APPEND_BOUND)
-      fail($sformatf("an activation waited %0d cycles at the append port, bound %0d", append_worst,
-                     APPEND_BOUND));
     drain("activations against rotations");
 
     // Queue buckets, run with +shape. A lone shaped queue on each of six
@@ -1777,6 +2075,8 @@ module tb_sched;
 
     $display("%0d enqueues, %0d dequeues (the rest cleared by the reset), %0d cycles", enqs_total,
              deqs_total, cyc);
+    $display("%0d cycles held for appends, %0d forced visits that met a forced append", held_total,
+             visit_meets);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
