@@ -153,27 +153,37 @@ pop.
        again by cycle ``u + 1 + W``
      - Unit test ``sched`` (also ``sched_seed2`` and ``sched_shape``),
        ``service``, formal task ``service`` at two queues
-     - Every pop of 9 backlogged queues on three ports in the unit test, and
-       every first beat of 10 backlogged queues on four ports at the top
-       level, where the bound is widened by the 39 cycles by which two
-       first beats can differ in delay. Strict classes, pauses, shapers and
-       ports that are not ready are outside the bound and not tested with it.
+     - Every pop in the unit test, of 9 backlogged queues on three ports and
+       of 16 on eight ports whose picks all rotate. There ``W`` counts the
+       queues that held packets during the wait, and each cycle held for an
+       append adds one. At the top level every first beat of 10 backlogged
+       queues on four ports, where the bound is widened by the 39 cycles by
+       which two first beats can differ in delay. Strict classes, pauses,
+       shapers and ports that are not ready are outside the bound and not
+       tested with it.
    * - A queue whose activation reaches the scheduler in cycle ``a`` is
        popped first by cycle ``a + 6 + H + W``
      - Unit test ``sched``, ``service``
-     - Every activation of two queues that get a packet only when empty,
-       beside the backlog. At the top level the activation is not seen, and
-       the first beat is compared with that of a lone packet on the idle
-       block, taking the way in to be the same.
+     - Every activation in the unit test, of two queues that get a packet
+       only when empty, beside the backlog, and of eight queues that get a
+       packet each in eight consecutive cycles against a rotation in every
+       cycle. Each appended activation ahead in the lane adds ``H + 1``, and
+       every place from 0 to 4 ahead is reached. At the top level the
+       activation is not seen, and the first beat is compared with that of a
+       lone packet on the idle block, taking the way in to be the same.
    * - An activation waits at most ``H`` = 32 cycles for the append port
      - Unit test ``sched`` (also ``sched_seed2`` and ``sched_shape``), the
        assertions ``a_append_within_wait`` and ``a_forced_append_taken`` in
        every test
-     - Activations of two queues into class lists of eight ports whose heads
-       rotate at every pick, so that the link port is taken in every cycle.
-       The worst wait and the forced slots are measured. Returns that keep
-       the append port busy are met only in the shaped top-level tests,
-       where the assertions watch them.
+     - Every activation in the unit test. Two queues go into class lists of
+       eight ports whose heads rotate at every pick, so that the link port
+       is taken in every cycle, while 16 moved queues on a port that is
+       never ready migrate one per forced visit and wait in the return lane.
+       One of the two gets its packet at each offset from a forced visit in
+       turn, and the test fails unless a forced slot meets a forced visit.
+       Every held cycle must make no decision, come after a wait of 29
+       cycles and at least 32 cycles after the last, and follow at once a
+       forced visit that met it.
 
 Releases and flushes
 --------------------
