@@ -513,6 +513,11 @@ module tb_sched;
     return ACTIVATION_WAY + bound + held + (APPEND_BOUND + 1) * lane_ahead(qid);
   endfunction
 
+  function automatic string service_kind(int qid);
+    if (service_first[qid]) return "activation";
+    return "pop";
+  endfunction
+
   task automatic service_open_wait(int qid, bit first);
     service_open[qid] = 1'b1;
     service_from[qid] = cyc;
@@ -529,8 +534,7 @@ module tb_sched;
       int allowed = service_allowed(qid, service_wait(qid, service_from[qid]));
       if (waited > allowed)
         fail($sformatf("queue %0d popped %0d cycles after its %s in cycle %0d, bound %0d", qid,
-                       waited, service_first[qid] ? "activation" : "pop", service_from[qid],
-                       allowed));
+                       waited, service_kind(qid), service_from[qid], allowed));
       if (service_first[qid]) begin
         int ahead = service_lane_ahead[qid];
         service_firsts[qid]++;
@@ -566,8 +570,8 @@ module tb_sched;
       if (qm_q[qid].size() != 0) service_busy[qid] = cyc;
       if (service_open[qid] && cyc - service_from[qid] > service_allowed(qid, service_bound[qid])) begin
         fail($sformatf("queue %0d not popped within %0d cycles of its %s in cycle %0d", qid,
-                       service_allowed(qid, service_bound[qid]),
-                       service_first[qid] ? "activation" : "pop", service_from[qid]));
+                       service_allowed(qid, service_bound[qid]), service_kind(qid),
+                       service_from[qid]));
         service_open[qid] = 1'b0;
       end
     end
