@@ -165,10 +165,11 @@ pop.
        popped first by cycle ``a + 6 + H + W``
      - Unit test ``sched``, ``service``
      - Every activation in the unit test, of two queues that get a packet
-       only when empty, beside the backlog, and of eight queues that get a
-       packet each in eight consecutive cycles against a rotation in every
-       cycle. Each appended activation ahead in the lane adds ``H + 1``, and
-       every place from 0 to 4 ahead is reached. At the top level the
+       only when empty, beside the backlog, and of eight queues whose first
+       packets come in eight consecutive cycles against a rotation in every
+       cycle. ``W`` and the held cycles are counted as above, each appended
+       activation ahead in the lane adds ``H + 1``, and every place from 0
+       to 4 ahead is reached. At the top level the
        activation is not seen, and the first beat is compared with that of a
        lone packet on the idle block, taking the way in to be the same.
    * - An activation waits at most ``H`` = 32 cycles for the append port
