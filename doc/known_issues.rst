@@ -152,12 +152,23 @@ Scheduling and the egress
   list, because its class is read from the scheduler's own copy of the queue
   settings. A closed loop that keeps at most two activations waiting then
   sees fewer than one decision per cycle.
-* The forced append slot meeting a forced migration visit (the one extra
-  cycle in the 32-cycle append bound) was not reached by any test. ``sched``
-  counts 0 such cycles, so that case rests on the design and the assertion
-  ``a_append_within_wait``. The unit test's append phase has no returns
-  that hold the append port, and the shaped top-level tests, where returns
-  meet it, measure no worst wait.
+* A forced append slot meeting a forced migration visit is reached only by
+  the unit test ``sched`` (154 times, worst wait at the append port 32
+  cycles, the bound). The shaped top-level tests, where returns meet the
+  append port, measure no worst wait.
+* A return has no forced slot at the append port. While every pick rotates
+  its head, a return waits for a cycle without a pick that no forced append
+  takes, and a move or delete of its queue waits behind it. ``sched``
+  measured returns waiting up to 49 cycles. The design has no bound for it,
+  where Activations and returns in the specification says a few cycles. No
+  test shows an unbounded wait.
+* The service bound does not count the cycles held by forced migration
+  visits (at most one in 32), and ``sched`` checks it only in phases
+  without moves.
+* ``sched`` checks the ``H + 1`` per appended activation ahead for up to
+  five ahead. The lane holds six activations (two stages and a FIFO of
+  four), so an activation that it takes can find five ahead, one more than
+  the four places in the scheduler that Activations and returns gives.
 * ``top_service`` allows one held append cycle per 32 cycles of a wait, at
   most one for each packet in flight that can bring an activation, and
   ``H + 1`` cycles for each earlier such packet that had not left, up to 8.
