@@ -17,6 +17,8 @@ module gtm_queue_sched_checks
     input node_t                 i_visit_node,
     input logic                  i_front_hold_nxt,
     input node_t                 i_front_node_nxt,
+    input logic                  i_ret_front,
+    input node_t                 i_ret_node,
     input logic [ NUM_NODES-1:0] i_backlog,
     input logic [NUM_QUEUES-1:0] i_member,
     input logic                  i_upd_valid,
@@ -39,6 +41,11 @@ module gtm_queue_sched_checks
       front_node_r <= i_front_node_nxt;
     end
   end
+
+  // The front hold names the node of the return waiting to go to its front
+  a_front_hold_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ret_front |-> front_hold_r && front_node_r == i_ret_node);
 
   int                   member_total;
   logic [NUM_NODES-1:0] member_nodes;
@@ -88,6 +95,8 @@ bind gtm_queue_sched gtm_queue_sched_checks #(
     .i_visit_node    (u_loop.upd_node_r),
     .i_front_hold_nxt(front_hold_nxt),
     .i_front_node_nxt(front_node_nxt),
+    .i_ret_front     (u_act.ret_front),
+    .i_ret_node      (u_act.ret_r.node),
     .i_backlog       (o_backlog),
     .i_member        (u_away.append_tog_r ^ u_away.leave_tog_r),
     .i_upd_valid     (u_loop.upd_valid_r),

@@ -1,7 +1,6 @@
 -f rtl/gtm_lite.f
 +incdir+dv/tb
 dv/bind/gtm_queue_sched_checks.sv
-dv/bind/gtm_queue_sched_act_checks.sv
 dv/bind/gtm_queue_sched_moved.sv
 dv/bind/gtm_queue_shaper_checks.sv
 dv/bind/gtm_queue_pops.sv

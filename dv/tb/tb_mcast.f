@@ -1,6 +1,5 @@
 -f rtl/gtm_reduced.f
 dv/bind/gtm_queue_sched_checks.sv
-dv/bind/gtm_queue_sched_act_checks.sv
 dv/bind/gtm_queue_sched_moved.sv
 dv/bind/gtm_queue_shaper_checks.sv
 dv/bind/gtm_queue_pops.sv

@@ -2,7 +2,6 @@
 -GTIME_W=16
 +incdir+dv/tb
 dv/bind/gtm_queue_sched_checks.sv
-dv/bind/gtm_queue_sched_act_checks.sv
 dv/bind/gtm_queue_sched_moved.sv
 dv/bind/gtm_queue_shaper_checks.sv
 dv/bind/gtm_queue_pops.sv

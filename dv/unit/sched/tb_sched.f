@@ -21,6 +21,5 @@ rtl/gtm_sched.sv
 dv/unit/sched/tb_sched.sv
 dv/bind/gtm_queue_sched_lists.sv
 dv/bind/gtm_queue_sched_checks.sv
-dv/bind/gtm_queue_sched_act_checks.sv
 dv/bind/gtm_queue_sched_moved.sv
 dv/bind/gtm_queue_shaper_checks.sv
