@@ -976,27 +976,45 @@ static void hand_discard(long long cycle, struct packet *packet)
   gm.discards_handed++;
 }
 
+struct release {
+  int shared;
+  int queue_share;
+  int headroom;
+  int cells;
+  int prio;
+  int iport;
+  int qid;
+};
+
+static struct release decode_release(int rel)
+{
+  struct release release;
+
+  release.shared = rel & 1;
+  release.queue_share = (rel >> 1) & 1;
+  release.headroom = (rel >> 2) & 1;
+  release.cells = (rel >> 3) & 0x7F;
+  release.prio = (rel >> 10) & 7;
+  release.iport = (rel >> 13) & 0xF;
+  release.qid = (rel >> 17) & 0xFFF;
+  return release;
+}
+
 /* The release in the cycle due belongs to the packet that left. Returns 1
    when it does, and 0 after reporting a release that is not that packet's. */
-static int egress_release(long long cycle, int index, int rel)
+static int egress_release(long long cycle, int index, const struct release *release)
 {
   struct packet *packet = &gm.packets[index];
   struct queue *queue = &gm.queues[packet->qid];
-  int shared = rel & 1;
-  int queue_share = (rel >> 1) & 1;
-  int headroom = (rel >> 2) & 1;
-  int cells = (rel >> 3) & 0x7F;
-  int prio = (rel >> 10) & 7;
-  int iport = (rel >> 13) & 0xF;
-  int qid = (rel >> 17) & 0xFFF;
 
-  if (!shared || !queue_share || qid != packet->qid ||
-      !alike(packet, iport, prio, cells, headroom)) {
+  if (!release->shared || !release->queue_share || release->qid != packet->qid ||
+      !alike(packet, release->iport, release->prio, release->cells, release->headroom)) {
     error(cycle, "seq %d (queue %d, port %d, priority %d, %d cells, headroom %d) left %d cycles "
           "before a release with rel_shared %d and rel_queue %d of queue %d, port %d, priority "
           "%d, %d cells, headroom %d", packet->seq, packet->qid, packet->iport, packet->prio,
-          packet->cells, packet->headroom, EGRESS_RELEASE_LAG, shared, queue_share, qid, iport,
-          prio, cells, headroom);
+          packet->cells, packet->headroom, EGRESS_RELEASE_LAG, release->shared,
+          release->queue_share, release->qid, release->iport, release->prio, release->cells,
+          release->headroom);
     packet->release_missed = 1;
     return 0;
   }
@@ -1005,33 +1023,28 @@ static int egress_release(long long cycle, int index, int rel)
   gm.open_packets += is_open(packet);
   unlink_packet(&queue->unreleased, index, 0);
   gm.egress_releases++;
-  gmc_give(cycle, qid, iport, prio, cells, headroom, 1, 1);
+  gmc_give(cycle, release->qid, release->iport, release->prio, release->cells,
+           release->headroom, 1, 1);
   return 1;
 }
 
 int gm_rel(long long cycle, int rel)
 {
-  int shared = rel & 1;
-  int queue_share = (rel >> 1) & 1;
-  int headroom = (rel >> 2) & 1;
-  int cells = (rel >> 3) & 0x7F;
-  int prio = (rel >> 10) & 7;
-  int iport = (rel >> 13) & 0xF;
-  int qid = (rel >> 17) & 0xFFF;
-  struct queue *queue = &gm.queues[qid];
+  struct release release = decode_release(rel);
+  struct queue *queue = &gm.queues[release.qid];
   int errors = gm.errors;
   int index, found = -1;
 
   apply_due_settings(cycle);
   index = departure_due(cycle, 1);
-  if (index >= 0 && egress_release(cycle, index, rel))
+  if (index >= 0 && egress_release(cycle, index, &release))
     return gm.errors - errors;
   index = gm_mcast_rel(cycle, rel);
   if (index >= 0)
     return index;
-  if (!shared || !queue_share)
-    error(cycle, "unicast release for queue %d has rel_shared %d and rel_queue %d", qid, shared,
-          queue_share);
+  if (!release.shared || !release.queue_share)
+    error(cycle, "unicast release for queue %d has rel_shared %d and rel_queue %d", release.qid,
+          release.shared, release.queue_share);
 
   /* Any other release is a discard of a packet that has not left. The
      unreleased list is newest first, so take the last match. */
@@ -1039,12 +1052,13 @@ int gm_rel(long long cycle, int rel)
     const struct packet *packet = &gm.packets[index];
 
     if ((!packet->received || packet->release_missed) &&
-        alike(packet, iport, prio, cells, headroom))
+        alike(packet, release.iport, release.prio, release.cells, release.headroom))
       found = index;
   }
   if (found < 0) {
     error(cycle, "release (queue %d, port %d, priority %d, %d cells, headroom %d) matches no "
-          "admitted packet", qid, iport, prio, cells, headroom);
+          "admitted packet", release.qid, release.iport, release.prio, release.cells,
+          release.headroom);
   } else {
     gm.open_packets -= is_open(&gm.packets[found]);
     gm.packets[found].released = 1;
@@ -1053,17 +1067,17 @@ int gm_rel(long long cycle, int rel)
     unlink_packet(&queue->unreleased, found, 0);
   }
 
-  if (queue_share) {
-    give_back(cycle, "Q", &queue->cells, cells);
+  if (release.queue_share) {
+    give_back(cycle, "Q", &queue->cells, release.cells);
     give_back(cycle, "D", &gm.descriptors, 1);
   }
-  if (shared) {
-    give_back(cycle, "T", &gm.total, cells);
-    if (headroom) {
-      give_back(cycle, "H", &gm.headroom[iport][prio], cells);
+  if (release.shared) {
+    give_back(cycle, "T", &gm.total, release.cells);
+    if (release.headroom) {
+      give_back(cycle, "H", &gm.headroom[release.iport][release.prio], release.cells);
     } else {
-      give_back(cycle, "S", &gm.shared[iport][prio], cells);
-      give_back(cycle, "P", &gm.pool[gm.cfg.pool[prio]], cells);
+      give_back(cycle, "S", &gm.shared[release.iport][release.prio], release.cells);
+      give_back(cycle, "P", &gm.pool[gm.cfg.pool[release.prio]], release.cells);
     }
   }
   return gm.errors - errors;
