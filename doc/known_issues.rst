@@ -266,9 +266,10 @@ Verification
   cells, two or four queues, four descriptors, two-entry FIFOs), and their
   harnesses read internal signals of the units. The pending order of the
   egress gate has no proof.
-* The macro tiling of ``gtm_ram_1r1w`` (the split and packed columns) is
-  run only by the RAM unit test ``ram_macros``, which is not in the
-  coverage set, so ``make coverage`` counts 8 of its 35 lines.
+* The front hold check of the queue stage (``a_front_hold_node``) is
+  reached in the scheduler unit test only by ``sched_shape``. The plain
+  ``sched`` run brings no queue back to the front of its list, so a planted
+  fault in the front hold passed it.
 * Verilator puts no coverage point on continuous assignments, so the line
   and branch figures of ``make coverage`` leave them out.
 * The multicast unit testbench (``dv/tb/tb_mcast.sv``) checks against a
