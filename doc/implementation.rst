@@ -16,6 +16,32 @@ goes to the unit that holds them all (``gtm_top`` at the top). The placed
 macro area is each macro's LEF size with the halo of the layout settings
 (``MACRO_PLACE_HALO``) on every side.
 
+The units of the top take these shares of the two builds, the full build
+in the first three columns (``make synth``) and the reduced build in the
+last three (``make build/reduced/gtm_top.v``). The scheduler grows most
+with the queues, because its per-queue flags and counts stay in
+flip-flops. Arrays of 4,096 bits or less stay in flip-flops, so the reduced
+build keeps some arrays there that the full build puts in macros, such as
+the cell reference counts (12,109 flip-flops of ``u_cell_buffer``).
+
+===================== ========== ========== ======= ========== ========== =======
+Unit                  Cells      Flip-flops Macros  Cells      Flip-flops Macros
+===================== ========== ========== ======= ========== ========== =======
+``u_sched``           810,794    99,037     243     261,641    43,371     30
+``u_shaper``          159,349    29,854     6       146,432    29,846     6
+``u_egress``          155,022    9,152      26      101,478    9,152      26
+``u_ingress``         60,545     18,706     0       60,532     18,693     0
+``u_csr``             49,566     9,850      2       40,565     9,856      0
+``g_pfc.u_pfc``       46,164     7,932      0       46,436     7,932      0
+``u_admission``       39,224     6,883      26      45,705     8,935      3
+``u_cell_buffer``     31,253     3,026      348     63,515     12,999     44
+``u_stats``           13,658     1,509      128     7,112      1,387      16
+``u_queue_manager``   13,454     794        304     5,177      768        38
+``g_mcast.u_mcast``   13,058     2,850      2       12,520     2,850      2
+shared by units       5,144      0          0       3,870      0          0
+in all                1,397,231  189,593    1,085   794,983    145,789    165
+===================== ========== ========== ======= ========== ========== =======
+
 Memories
 --------
 

@@ -330,39 +330,33 @@ Mutants
 Synthesis, layout and equivalence
 ---------------------------------
 
-* The reduced build meets 425 MHz after synthesis at the slow corner by
-  +269.1 ps with no failing endpoint (``make build/reduced/gtm_top.v``).
-  The full build met it by +127.0 ps with no failing endpoint (``make
-  synth``) on the RTL before the two-column RAMs, the class and port shaper
-  area changes and the forced append slot, and has not been synthesized
-  since, so its closure on the present RTL and its macro count (1,085 by
-  the wrappers' rule) are not shown. These are estimates of synthesis
-  before layout, and the full build is not laid out.
+* Both builds meet 425 MHz after synthesis at the slow corner with no
+  failing endpoint, the full build by +135.0 ps (``make synth``) and the
+  reduced build by +269.1 ps (``make build/reduced/gtm_top.v``). These are
+  estimates of synthesis before layout, and the full build is not laid out.
 * The reduced build still holds 795,148 cells, of which 145,789 are
-  flip-flops (``make build/reduced/gtm_top.v``, area by unit in its
-  report). Moving the open cycles, pending bytes and class deficits of the
-  class and port shapers out of per-bucket arrays took it from 837,382
-  cells and 155,134 flip-flops, about 4.9 %, where the target is a layout
-  that fits the machine with room to spare. The largest parts left are the
-  queue scheduler (117,852 cells), the class and port shaper lanes (57,019,
-  57,925 and 29,327), the egress gate (73,603), the wheel (70,400) and the
-  ingress (54,748), and the margins, in-flight counts and flags of the
-  shaper buckets stay in flip-flops because every bucket reads them in
+  flip-flops (``make build/reduced/gtm_top.v``). Moving the open cycles,
+  pending bytes and class deficits of the class and port shapers out of
+  per-bucket arrays took it from 837,382 cells and 155,134 flip-flops,
+  about 4.9 %. Its layout peaks at 10.4 GB of the machine's 24 GiB (13.9 GB
+  with two corners), so no further area was moved. The largest parts left
+  are the queue scheduler (117,852 cells), the class and port shaper lanes
+  (57,019, 57,925 and 29,327), the egress gate (73,603), the wheel (70,400)
+  and the ingress (54,748), and the margins, in-flight counts and flags of
+  the shaper buckets stay in flip-flops because every bucket reads them in
   every cycle.
 * Gates have no instance in the flat netlist, so the report counts each in
   the unit of the nearest registers or macros that read it. Logic shared
   between units goes to the ``gtm_top`` row, and some of the split is
   uneven (the four cell data banks show 41 to 78 cells).
-* The summary's worst 20,000 endpoints have not been written by a
-  full-build run, whose last summary held 1,000 endpoints in four start and
-  end points. Placed macro area counts the layout's halo on every side of
+* Placed macro area counts the layout's halo on every side of
   every macro and ignores halos that overlap between neighbours.
 * One-read one-write RAMs wider than a macro word are split into two macro
   columns, and packed columns select their entry with a multiplexer after
   the macro, up to 64 entries to a word (the queue deficits' 1-bit column).
-  Synthesis of the reduced build shows these read paths within the clock,
-  the egress gate's pending dequeues at +316.8 ps. The full build has not
-  been synthesized with them.
+  Synthesis shows these read paths within the clock, the reduced build's
+  egress gate pending dequeues at +316.8 ps, and none of the full build's
+  among its ten worst start and end points (the tenth at +334.2 ps).
 * The layout of the reduced build does not route clean after its two
   attempts on the present netlist (``make pnr``, run alone on the machine).
   In the better one, timing met after global routing and its repair (setup
@@ -396,7 +390,8 @@ Synthesis, layout and equivalence
   test fails, so the macros' behaviour must be confirmed before tape-out.
 * At the full size the read multiplexer after the macros of the
   16,384-entry RAMs is 7 levels deep, against at most 5 in the reduced
-  build, whose synthesis therefore does not show these paths.
+  build, so only the full build's synthesis shows these paths, none of
+  them among its ten worst.
 * The parameters of each equivalence part are copied by hand in the
   Makefile and are not checked against the boxes of the ``top`` part. A
   part's verdict line does not name what the checker's pass let off.
