@@ -411,20 +411,17 @@ Synthesis, layout and equivalence
 CI
 --
 
-* ``bash .ci/run`` misses its time targets after two attempts, though the
-  mutant rows now run in ``make regress`` only. On a clean clone with an
-  empty ``HOME``, pinned to two cores with ``CI_JOBS=2``, the run had
-  finished 135 of its 170 checks (none failed) after 115
-  minutes and was not let run to its end, against the target of 90 minutes
-  and the 120-minute limit of CI, so a machine of two cores cannot land a
-  change. Beside it, a clone pinned to the other six cores with
-  ``CI_JOBS=6`` passed all 170 checks in 52.0 minutes and 267 minutes of
-  one core, against the 8-core target of 30 minutes. The best figure
-  measured on 8 cores is 49.3 minutes, for an earlier commit whose CI still
-  ran the mutant rows. The simulator runs take the largest part
-  (92 minutes of one core in the six-core run), and each of them compiles
-  the top-level testbench again (16 to 21 s), because the simulator keeps no
-  compile of a design that imports C over DPI.
+* ``bash .ci/run`` misses its two-core target after two attempts. On a
+  clean clone with an empty ``HOME`` and all eight cores it passed 176
+  checks in 27.2 minutes and 209 minutes of one core, within the 8-core
+  target of 30 minutes, so on two cores with ``CI_JOBS=2`` it needs more
+  than 100 minutes against the target of 90, and a machine of two cores may
+  not land a change within CI's limit of 120 minutes. The two-core run was
+  not measured on this commit. On an earlier commit it had finished 135 of
+  170 checks (none failed) after 115 minutes. The simulator runs take the
+  largest part, and each of them compiles the top-level testbench again (16
+  to 21 s), because the simulator keeps no compile of a design that imports
+  C over DPI.
 * ``make regress`` was not run as one command on the present RTL. Its
   checks were: CI's 170 in the six-core run above, then the 172 that CI
   leaves out (152 mutant rows and 20 simulator runs) in the same clone, in
