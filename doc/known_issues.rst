@@ -422,7 +422,7 @@ CI
   largest part, and each of them compiles the top-level testbench again (16
   to 21 s), because the simulator keeps no compile of a design that imports
   C over DPI.
-* ``make regress`` was not run as one command on the present RTL. Its
-  checks were: CI's 170 in the six-core run above, then the 172 that CI
-  leaves out (152 mutant rows and 20 simulator runs) in the same clone, in
-  27.4 minutes on six cores, all passed but the waived m72 and m76.
+* ``make regress`` was not run as one command on the present commit. Its
+  checks were: CI's 176 in the 8-core rehearsal above, then the 192 that CI
+  leaves out (171 mutant rows and 21 simulator runs) in the same clone, in
+  19.3 minutes on eight cores, all passed but the waived m72 and m76.
