@@ -1540,6 +1540,19 @@ void gmc_error(long long cycle, const char *format, ...)
   error(cycle, "%s", line);
 }
 
+void *gmc_grow(void *items, int count, int *capacity, int first, size_t size)
+{
+  if (count < *capacity)
+    return items;
+  *capacity = *capacity ? 2 * *capacity : first;
+  items = realloc(items, (size_t)*capacity * size);
+  if (items == NULL) {
+    printf("gm: out of memory\n");
+    exit(1);
+  }
+  return items;
+}
+
 int gmc_num_queues(void)
 {
   return gm.num_queues;

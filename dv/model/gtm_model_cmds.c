@@ -107,15 +107,8 @@ void gm_cmds_pushed(long long cycle, int opcode, int qid, int port, int cls)
 
   if (opcode != OP_CREATE && opcode != OP_DELETE && opcode != OP_FLUSH && opcode != OP_MOVE)
     return;
-  if (history->count == history->capacity) {
-    history->capacity = history->capacity ? 2 * history->capacity : 8;
-    history->steps = (struct step *)realloc(history->steps,
-                                            (size_t)history->capacity * sizeof *history->steps);
-    if (history->steps == NULL) {
-      printf("gm: out of memory\n");
-      exit(1);
-    }
-  }
+  history->steps = (struct step *)gmc_grow(history->steps, history->count, &history->capacity, 8,
+                                           sizeof *history->steps);
   step = &history->steps[history->count++];
   step->opcode = opcode;
   step->port = port;

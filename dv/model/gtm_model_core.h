@@ -2,6 +2,8 @@
 #ifndef GTM_MODEL_CORE_H
 #define GTM_MODEL_CORE_H
 
+#include <stddef.h>
+
 enum {
   GMC_ADMIT,
   GMC_MARK,
@@ -20,6 +22,10 @@ enum { GMC_PORT_DISABLED = 12 };
 
 /* Offered by the core */
 void gmc_error(long long cycle, const char *format, ...);
+
+/* Room for one more item of size bytes in an array of count items: a full
+   array grows to twice its capacity, or to first items when it has none */
+void *gmc_grow(void *items, int count, int *capacity, int first, size_t size);
 int gmc_num_queues(void);
 int gmc_num_cells(void);
 int gmc_queue_live(int qid);

@@ -135,14 +135,8 @@ static void fifo_push(int qid, int entry)
 {
   struct queue_fifo *fifo = &mc.fifos[qid & 0xFFF];
 
-  if (fifo->count == fifo->capacity) {
-    fifo->capacity = fifo->capacity ? 2 * fifo->capacity : 64;
-    fifo->entries = (int *)realloc(fifo->entries, (size_t)fifo->capacity * sizeof *fifo->entries);
-    if (fifo->entries == NULL) {
-      printf("gm: out of memory\n");
-      exit(1);
-    }
-  }
+  fifo->entries = (int *)gmc_grow(fifo->entries, fifo->count, &fifo->capacity, 64,
+                                  sizeof *fifo->entries);
   fifo->entries[fifo->count++] = entry;
 }
 
@@ -258,14 +252,8 @@ int gm_mcast_sent(long long cycle, int seq, long long tuser, int framing_error)
 
   if (!mc.built)
     return 0;
-  if (mc.count == mc.capacity) {
-    mc.capacity = mc.capacity ? 2 * mc.capacity : 1024;
-    mc.packets = (struct mpacket *)realloc(mc.packets, (size_t)mc.capacity * sizeof *mc.packets);
-    if (mc.packets == NULL) {
-      printf("gm: out of memory\n");
-      exit(1);
-    }
-  }
+  mc.packets = (struct mpacket *)gmc_grow(mc.packets, mc.count, &mc.capacity, 1024,
+                                          sizeof *mc.packets);
   packet = &mc.packets[mc.count++];
   memset(packet, 0, sizeof *packet);
   packet->seq = seq;
@@ -595,14 +583,8 @@ static int copy_entry(const struct mpacket *packet, const struct copy *copy)
 
 static void note_skip(int departure, int entry)
 {
-  if (mc.skip_count == mc.skip_capacity) {
-    mc.skip_capacity = mc.skip_capacity ? 2 * mc.skip_capacity : 64;
-    mc.skips = (struct skip *)realloc(mc.skips, (size_t)mc.skip_capacity * sizeof *mc.skips);
-    if (mc.skips == NULL) {
-      printf("gm: out of memory\n");
-      exit(1);
-    }
-  }
+  mc.skips = (struct skip *)gmc_grow(mc.skips, mc.skip_count, &mc.skip_capacity, 64,
+                                     sizeof *mc.skips);
   mc.skips[mc.skip_count].departure = departure;
   mc.skips[mc.skip_count++].entry = entry;
 }
