@@ -449,7 +449,10 @@ static void feature_selftest(void)
 
 enum { EGRESS_LAG = 2 };
 
-static int mcast_packet(int group, unsigned members, const int *queues, int iport, int length)
+/* Multicast queues of ports 1 to 3, entered in the port map */
+static const int mcast_queues[16] = {0, 100, 101, 102};
+
+static int mcast_packet(int group, unsigned members, int iport, int length)
 {
   int cells = (length + 127) / 128, port, first = 1, matched = 1;
 
@@ -457,7 +460,7 @@ static int mcast_packet(int group, unsigned members, const int *queues, int ipor
   for (port = 0; port < 16; port++) {
     if (!(members >> port & 1))
       continue;
-    matched &= gm_adm(now++, ((long long)queues[port] << 23) | ((long long)iport << 19) |
+    matched &= gm_adm(now++, ((long long)mcast_queues[port] << 23) | ((long long)iport << 19) |
                                  ((long long)cells << 9) | 1LL << 7 | (long long)first << 6 |
                                  (long long)(members >> (port + 1) == 0) << 5);
     first = 0;
@@ -481,19 +484,27 @@ static void command(int opcode, int arg0, int tag)
   gm_cmd_cpl(now++, (int)(0x80000000u | (unsigned)(tag << 16) | (unsigned)opcode << 8));
 }
 
-static void mcast_selftest(void)
+/* A fresh model with multicast and commands, ports 1 to last enabled and
+   their multicast queues created and mapped */
+static void mcast_ports(int last)
 {
-  static const int queues[16] = {0, 100, 101, 102};
-  int errors, port, first, moved, alike, late;
+  int port;
 
   gm_init(QUEUES, CELLS);
   gm_features(0, 1, 0);
   gm_cmds_build(1);
-  for (port = 1; port < 4; port++) {
+  for (port = 1; port <= last; port++) {
     write_reg(0x100 + 4 * port, 1);
-    create(queues[port], port, 0, 1000, 0, port);
-    write_reg(0x800 + 32 * port, queues[port] | 1 << 15);
+    create(mcast_queues[port], port, 0, 1000, 0, port);
+    write_reg(0x800 + 32 * port, mcast_queues[port] | 1 << 15);
   }
+}
+
+static void mcast_selftest(void)
+{
+  int errors, first, moved, alike, late;
+
+  mcast_ports(3);
   write_reg(0xA00, 1);
   write_reg(0xA04, 0x6);
   write_reg(0xA00, 2);
@@ -503,7 +514,7 @@ static void mcast_selftest(void)
 
   /* Group 1 on ports 1 and 2 */
   first = next_seq;
-  expect(mcast_packet(1, 0x6, queues, 0, 100), "copies of the first packet admitted");
+  expect(mcast_packet(1, 0x6, 0, 100), "copies of the first packet admitted");
   copy_leaves(1, first, 1, 100, 100, 0);
   copy_leaves(2, first, 1, 100, 101, 0);
   gm_rel(now++, rel_record(101, 0, 0, 1, 0) & ~2);
@@ -514,10 +525,10 @@ static void mcast_selftest(void)
      queue 101 behind it, and the flush of 101 discards that one, while the
      model takes the discard for the older copy, already dequeued. */
   moved = next_seq;
-  expect(mcast_packet(1, 0x6, queues, 5, 300), "copies of the moved packet admitted");
+  expect(mcast_packet(1, 0x6, 5, 300), "copies of the moved packet admitted");
   command(5, 100 | 2 << 16, 4);
   alike = next_seq;
-  expect(mcast_packet(2, 0xC, queues, 5, 300), "copies of the alike packet admitted");
+  expect(mcast_packet(2, 0xC, 5, 300), "copies of the alike packet admitted");
   write_reg(0x80, 101);
   write_reg(0x90, 4 | 5 << 8);
   now += 5;
@@ -539,7 +550,7 @@ static void mcast_selftest(void)
 
   /* Egress release one cycle late */
   late = next_seq;
-  expect(mcast_packet(2, 0xC, queues, 6, 100), "copies of the late packet admitted");
+  expect(mcast_packet(2, 0xC, 6, 100), "copies of the late packet admitted");
   copy_leaves(2, late, 2, 100, 101, 6);
   errors = gm_errors();
   gm_pkt_recv(now, 3, late, 2, 100, 1);
@@ -572,7 +583,6 @@ static void unicast_leaves(int port, int seq, int qid, int iport, int length)
 
 static void pairing_selftest(void)
 {
-  static const int queues[16] = {0, 100, 101, 102};
   int errors, seq0, handed, i;
 
   /* Two packets wait at the egress while a flush discards three and, after
@@ -633,20 +643,13 @@ static void pairing_selftest(void)
   /* Three alike multicast packets to ports 1 and 2. The flush of queue 101
      discards the third one's copy, and the model takes the release for the
      first one's. The second one's copy then leaves before the first one's. */
-  gm_init(QUEUES, CELLS);
-  gm_features(0, 1, 0);
-  gm_cmds_build(1);
-  for (i = 1; i < 3; i++) {
-    write_reg(0x100 + 4 * i, 1);
-    create(queues[i], i, 0, 1000, 0, i);
-    write_reg(0x800 + 32 * i, queues[i] | 1 << 15);
-  }
+  mcast_ports(2);
   write_reg(0xA00, 1);
   write_reg(0xA04, 0x6);
   now += 3;
   seq0 = next_seq;
   for (i = 0; i < 3; i++)
-    expect(mcast_packet(1, 0x6, queues, 0, 100), "copies of the alike packets admitted");
+    expect(mcast_packet(1, 0x6, 0, 100), "copies of the alike packets admitted");
   flush_push(101, 3);
   gm_rel(now++, rel_record(101, 0, 0, 1, 0) & ~1);
   flush_read(3);
