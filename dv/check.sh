@@ -50,7 +50,7 @@ else
   if ((seconds > 0 && rc == 124)); then
     cause="(timeout) no end within $seconds s"
   elif ((rc == 137)); then
-    cause="(killed) ended by signal 9, at the time limit of $seconds s or by the memory limit"
+    cause="(killed) ended by signal 9$( ((seconds > 0)) && echo ", at the time limit of $seconds s") or by the memory limit"
   elif [[ -n $error_re ]] && grep -q 'TEST FAILED' "$log"; then
     cause="(failed) $(grep -m1 'TEST FAILED' "$log")"
   elif [[ -n $error_re ]] && grep -Eq "$error_re" "$log"; then
