@@ -1058,19 +1058,9 @@ static void hand_discard(long long cycle, struct packet *packet)
   gm.discards_handed++;
 }
 
-struct release {
-  int shared;
-  int queue_share;
-  int headroom;
-  int cells;
-  int prio;
-  int iport;
-  int qid;
-};
-
-static struct release decode_release(int rel)
+struct gmc_release gmc_decode_release(int rel)
 {
-  struct release release;
+  struct gmc_release release;
 
   release.shared = rel & 1;
   release.queue_share = (rel >> 1) & 1;
@@ -1084,7 +1074,7 @@ static struct release decode_release(int rel)
 
 /* The release in the cycle due belongs to the packet that left. Returns 1
    when it does, and 0 after reporting a release that is not that packet's. */
-static int egress_release(long long cycle, int index, const struct release *release)
+static int egress_release(long long cycle, int index, const struct gmc_release *release)
 {
   struct packet *packet = &gm.packets[index];
   struct queue *queue = &gm.queues[packet->qid];
@@ -1112,7 +1102,7 @@ static int egress_release(long long cycle, int index, const struct release *rele
 
 int gm_rel(long long cycle, int rel)
 {
-  struct release release = decode_release(rel);
+  struct gmc_release release = gmc_decode_release(rel);
   struct queue *queue = &gm.queues[release.qid];
   int errors = gm.errors;
   int index, found = -1;
@@ -1121,7 +1111,7 @@ int gm_rel(long long cycle, int rel)
   index = departure_due(cycle, 1);
   if (index >= 0 && egress_release(cycle, index, &release))
     return gm.errors - errors;
-  index = gm_mcast_rel(cycle, rel);
+  index = gm_mcast_rel(cycle, &release);
   if (index >= 0)
     return index;
   if (!release.shared || !release.queue_share)

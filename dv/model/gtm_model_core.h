@@ -20,8 +20,20 @@ enum {
 
 enum { GMC_PORT_DISABLED = 12 };
 
+/* Fields of a release word of the release event port */
+struct gmc_release {
+  int shared;
+  int queue_share;
+  int headroom;
+  int cells;
+  int prio;
+  int iport;
+  int qid;
+};
+
 /* Offered by the core */
 void gmc_error(long long cycle, const char *format, ...);
+struct gmc_release gmc_decode_release(int rel);
 
 /* Room for one more item of size bytes in an array of count items: a full
    array grows to twice its capacity, or to first items when it has none */
@@ -62,7 +74,7 @@ void gm_mcast_write(long long cycle, int addr, int data);
 int gm_mcast_sent(long long cycle, int seq, long long tuser, int framing_error);
 int gm_mcast_adm(long long cycle, long long adm);
 void gm_mcast_unicast_decided(long long cycle, int arrival);
-int gm_mcast_rel(long long cycle, int rel);
+int gm_mcast_rel(long long cycle, const struct gmc_release *release);
 int gm_mcast_recv(long long cycle, int port, int seq, int qid, int length, int data_ok);
 int gm_mcast_open(void);
 void gm_mcast_final(long long cycle);

@@ -781,15 +781,15 @@ static int egress_release(long long cycle, struct mpacket *packet, struct copy *
 }
 
 /* Returns the errors found, or -1 for a release that is not multicast */
-int gm_mcast_rel(long long cycle, int rel)
+int gm_mcast_rel(long long cycle, const struct gmc_release *release)
 {
-  int shared = rel & 1;
-  int queue_share = rel >> 1 & 1;
-  int headroom = rel >> 2 & 1;
-  int cells = rel >> 3 & 0x7F;
-  int prio = rel >> 10 & 7;
-  int iport = rel >> 13 & 0xF;
-  int qid = rel >> 17 & 0xFFF;
+  int shared = release->shared;
+  int queue_share = release->queue_share;
+  int headroom = release->headroom;
+  int cells = release->cells;
+  int prio = release->prio;
+  int iport = release->iport;
+  int qid = release->qid;
   struct mpacket *due_packet = NULL, *taken = NULL, *stray = NULL;
   struct copy *due;
   int index, port, pass, errors, taken_port = 0, stray_port = 0;
