@@ -209,7 +209,8 @@ admitted, its reservation is released (one release event with
 ``rel_queue`` and ``rel_shared`` set and the full cell count of the request)
 and the cells already written return to the free lists. The malformed-packet
 counter and its interrupt status bit are set. A packet with a bad length field
-makes no admission request and no event. A packet never enters a queue unless
+makes no admission request and no event. Every other malformed packet makes
+its request, also when its fault shows on its first beat. A packet never enters a queue unless
 it arrived whole and well formed.
 
 ``o_s_tready`` is low in reset, during initialization, and while the global
@@ -542,7 +543,7 @@ every verdict exactly.
      - Meaning
    * - 0
      - ``verdict.headroom``
-     - The packet was admitted to headroom
+     - The packet was admitted to headroom. Free in a drop.
    * - 4:1
      - ``verdict.code``
      - ``adm_code_e``: 0 admit, 1 admit and mark, 2 disabled queue, 3
@@ -871,8 +872,9 @@ Service bound
 
 These rules bound how long a backlogged queue waits. Take a queue of a
 weighted class on a port where every port is ready, nothing is paused,
-nothing is shaped, no strict-priority class holds packets, and every queue
-and class quantum is at least the longest packet. Let ``P`` be the number of
+nothing is shaped, no strict-priority class holds packets, no port is held
+at its eight pending packets, and every queue and class quantum is at least
+the longest packet. Let ``P`` be the number of
 ports with packets to send, ``L`` the shortest packet, ``R`` one plus the sum
 of ``ceil(Q / L) + 1`` over the other weighted classes of the port that hold
 packets (``Q`` their class quanta), and ``S`` the sum of ``ceil(q / L)`` over
@@ -908,10 +910,10 @@ above, when no other activation waits for its append ahead of it in the
 activation lane. Each one that does adds at most ``H + 1`` cycles.
 
 For example, two queues of one class on one port, with quanta of 1,500 and
-packets of 1,000 bytes, give ``P = 1``, ``R = 1`` and ``S = 2``, so ``W = 6``
-and each queue is popped again at most 7 cycles after its previous pop. When
-one of them runs empty and a packet comes in again, that packet is popped at
-most 44 cycles after its activation.
+packets of one beat (128 bytes), give ``P = 1``, ``R = 1`` and ``S = 12``, so
+``W = 26`` and each queue is popped again at most 27 cycles after its
+previous pop. When one of them runs empty and a packet comes in again, that
+packet is popped at most 64 cycles after its activation.
 
 Activations and returns
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1451,62 +1453,6 @@ each copy.
 .. list-table::
    :header-rows: 1
 
-   * - Address
-     - Name
-     - Reset
-   * - 0x1000 + 4n
-     - ``CIR_RATE[n]``
-     - 0
-   * - 0x1200 + 4n
-     - ``CIR_BURST[n]``
-     - 0
-   * - 0x1400 + 4n
-     - ``CIR_LEVEL[n]``
-     - 0
-   * - 0x1600 + 4n
-     - ``EIR_RATE[n]``
-     - 0
-   * - 0x1800 + 4n
-     - ``EIR_BURST[n]``
-     - 0
-   * - 0x1A00 + 4n
-     - ``EIR_LEVEL[n]``
-     - 0
-   * - 0x1C00 + 4p
-     - ``PORT_RATE[p]``
-     - 0
-   * - 0x1C40 + 4p
-     - ``PORT_BURST[p]``
-     - 0
-   * - 0x1C80 + 4p
-     - ``PORT_LEVEL[p]``
-     - 0
-
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Bits
-     - Field
-     - Meaning
-   * - ``*_RATE``
-     - 29:0, 31
-     - ``RATE``, ``SHAPED``
-     - Rate and shaped flag as last set
-   * - ``*_BURST``
-     - 23:0
-     - ``BURST``
-     - Burst in bytes as last set
-   * - ``*_LEVEL``
-     - 31:0
-     - ``LEVEL``
-     - Level in whole bytes, signed, rounded down, as refreshed by the read.
-       Zero for an unshaped bucket.
-
-A read of a level refreshes that bucket and returns the level at a cycle
-between the start of the access phase and its end, so that a bucket left
-idle reads as its burst. Such a read takes up to 40 cycles.
-
    * - Counter
      - Code
      - Adds
@@ -1531,8 +1477,9 @@ idle reads as its burst. Such a read takes up to 40 cycles.
 
 A copy is dequeued some cycles before its first beat leaves, and every
 dequeued copy leaves, so at idle ``TX_PACKETS`` and ``TX_BYTES`` count the
-copies that have left. A malformed packet is not counted on its queue (it is
-counted in ``LEN_ERROR_COUNT``). A decision for a queue number of
+copies that have left. A malformed packet adds nothing to ``TX_PACKETS`` and
+``TX_BYTES``, and its decision counts in ``DROPS`` or ``MARKS`` like any
+other. A decision for a queue number of
 ``NUM_QUEUES`` or above, or for a copy of a disabled multicast queue entry,
 counts nowhere. The counters wrap at 2^64. The
 initialization walk clears every counter, and a counter takes an event within
@@ -1655,12 +1602,6 @@ Where requests meet
        from the second cycle after the access phase use the new sequence.
    * - Mark of a multicast copy
      - Only that copy leaves with CE. The shared cells are not changed.
-   * - ``SET_SHAPER`` of a bucket that is being charged
-     - A decision in the 24 cycles before the completion is charged to the
-       old setting or not at all. Every decision after the completion is
-       charged to the new setting.
-   * - Read of a bucket level during traffic
-     - The level read includes or misses the charges of the last 24 cycles.
    * - Pause and a packet being committed on the same port
      - The packet's first beat does not leave later than 12 cycles after the
        pause frame. If it has not left by then, it is cancelled and fetched
@@ -1701,7 +1642,7 @@ four strobes. These transfers complete with ``o_pslverr`` high and have no
 effect at all:
 
 * an address that is not a multiple of 4;
-* an address that is neither a register below nor in a reserved range;
+* an address that is not a register below;
 * a write with ``i_pstrb`` other than ``4'b1111``;
 * a write to a read-only register;
 * a write of an alpha code above 9 to ``PROFILE_ALPHA``;
@@ -1904,7 +1845,9 @@ The words 0x0414 to 0x041C in each priority's block of 32 bytes are unmapped.
    * - ``CTRL``
      - 0
      - ``ENABLE``
-     - Global enable. While 0 the ingress holds ``o_s_tready`` low
+     - Global enable. While 0 the ingress holds ``o_s_tready`` low before
+       the first beat of a packet, from the cycle after the access phase
+       that clears it.
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - 0
      - ``CMD_DONE``
@@ -2024,7 +1967,9 @@ cleared.
 The three counters count malformed packets (``LEN_ERROR_COUNT``), headroom
 overflows (``HEADROOM_FAULT_COUNT``) and every packet or copy that is
 dropped, by an admission verdict, as malformed or for an empty multicast
-group (``DROP_COUNT``). They
+group (``DROP_COUNT``). A packet or copy counts once in ``DROP_COUNT``, at
+its verdict when admission dropped it, and otherwise when it is found
+malformed. The counters
 saturate at 0xFFFFFFFF. Reading has no side effect. Any write sets the
 counter to zero. An event that arrives during the access phase of the
 clearing write is counted after the clear, and one that arrives in its setup
@@ -2195,7 +2140,8 @@ picked, therefore joins its new class within
 four moved queues each gives ``n`` = 8, and the last of them joins within
 1,060 cycles. A queue that is shaped out when it is moved joins its new
 class when its shaper makes it eligible again. A ``MOVE`` to the node that
-the queue already has completes with ``OK`` and changes nothing.
+the queue already has passes the checks as any ``MOVE``, and then completes
+with ``OK`` and changes nothing.
 
 These commands never stall the enqueue or dequeue of other queues. A flush
 takes at most one decision slot in four from the scheduler while it

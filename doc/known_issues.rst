@@ -246,11 +246,10 @@ Verification
   to be that of a queue back from the timing wheel. The top-level check
   compares with a lone packet on the idle block, so it assumes the way from
   the last ingress beat to the activation is the same under load.
-* The specification states no service bound for a port held at its eight
-  pending packets, which longer packets and ports that are not ready bring
-  about. Its example of two queues of 1,000-byte packets popped at most 7
-  cycles apart cannot hold in steady state, because the port sends one such
-  packet in 8 cycles. ``top_service_mixed`` (64 to 1,500 bytes, quanta 12
+* The service bound of the specification holds only while no port is held
+  at its eight pending packets, and no bound is stated for a port that is.
+  Longer packets and ports that are not ready bring that about, because such
+  a port sends one 1,000-byte packet in 8 cycles. ``top_service_mixed`` (64 to 1,500 bytes, quanta 12
   times larger) only measures the waits. Every backlogged wait was within
   the one-beat bound (least margin 14 cycles), but one queue's first beat
   after an activation came up to 104 cycles past it in 26 of 119
