@@ -554,3 +554,29 @@ $(foreach test,$(PAIR_TESTS),$(eval top_$(test)_TOP := tb)\
 top_pair_mcast_seed2_SEED := 2
 top_pair_mcast_members_ARGS += +member_flushes
 top_pair_mcast_members_KNOWN := with the queues of both members flushed the model reports shared releases of alike copies out of order, and which copies a flush discarded is not seen at the ports
+
+# A lone shaped queue of 64- to 1,518-byte packets at 100 Gb/s with a burst
+# of one 64-byte charge, over a window long enough for its departures to
+# drift, and the same at 63.3 Gb/s
+TESTS += top_shape_alone100_mixed top_shape_alone63g3_mixed
+$(foreach test,alone100_mixed alone63g3_mixed,$(eval top_shape_$(test)_TOP := tb)\
+  $(eval top_shape_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_shape_$(test)_C := $(GM_C))\
+  $(eval top_shape_$(test)_SIMS := sim))
+top_shape_alone100_mixed_ARGS := +TEST=shape_alone +window=12000
+top_shape_alone63g3_mixed_ARGS := +TEST=shape_alone +kbits=63300000 +window=12000
+
+# A shaped queue beside a backlogged queue of its class and a backlogged
+# class, sent a short, a long and a short packet whenever its bucket is full,
+# with the port stalled after each long one, and at 25 Gb/s with a burst of
+# 10,000 bytes and such triples kept backlogged
+TESTS += top_shape_shared top_shape_shared_backlogged
+$(foreach test,shared shared_backlogged,$(eval top_shape_$(test)_TOP := tb)\
+  $(eval top_shape_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_shape_$(test)_C := $(GM_C))\
+  $(eval top_shape_$(test)_SIMS := sim))
+top_shape_shared_ARGS := +TEST=shape_shared
+top_shape_shared_backlogged_ARGS := +TEST=shape_shared +backlogged +kbits=25000000 +burst=10000
+top_shape_alone100_mixed_KNOWN := departure 20 of queue 72 came 14 cycles after its ideal time and the worst 222 cycles after, and the rate was 1.84 % low over 12,000 cycles
+top_shape_alone63g3_mixed_KNOWN := departure 56 of queue 72 came 14 cycles after its ideal time and the worst 64 cycles after, and the rate was 0.51 % low over 12,000 cycles
+top_shape_shared_backlogged_KNOWN := departure 68 of queue 803 left from a closed bucket at least 882 cycles before it could open, and the assertion a_charge_from_open_bucket fired on it

@@ -70,6 +70,9 @@
 `GTM_TB_FLOW_TEST("shape_meet", 1, test_shape_meet())
 `GTM_TB_FLOW_TEST("set_hold", 1, test_set_hold())
 `GTM_TB_FLOW_TEST("shape_short_waits", 1, test_shape_short_waits())
+`GTM_TB_FLOW_TEST("shape_alone", 1, test_shape_alone())
+`GTM_TB_FLOW_TEST("shape_shared", 1, test_shape_shared())
+`GTM_TB_FLOW_TEST("shape_class_mix", 1, test_shape_class_mix())
 
 // Multicast, WRED, statistics and commands
 `GTM_TB_TEST("mcast", test_mcast())

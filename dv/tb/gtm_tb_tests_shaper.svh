@@ -41,6 +41,7 @@ function automatic void stop_stream(int index);
 endfunction
 
 function automatic void record_departure(int qid, int port, int cls, int length);
+  watch_departure(qid, port, length);
   for (int index = 0; index < STREAMS; index++)
     if ((stream_queue[index] >= 0 ? stream_queue[index] == qid
          : stream_port[index] == port && (stream_class[index] < 0 || stream_class[index] == cls))

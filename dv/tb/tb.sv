@@ -202,6 +202,7 @@ module tb
       check_reset_outputs();
       if (rst_n_prev) gm_reset(cycle);
     end
+    watch_egress();
     monitor_flow_control();
     monitor_egress();
     rst_n_prev = rst_n;
@@ -228,6 +229,7 @@ module tb
 `include "gtm_tb_tests_pairing.svh"
 `include "gtm_tb_tests_timing.svh"
 `include "gtm_tb_tests_rejoin.svh"
+`include "gtm_tb_tests_buckets.svh"
 `include "gtm_tb_cover.svh"
 `include "gtm_tb_select.svh"
 

@@ -1,0 +1,442 @@
+// Lone and class-sharing shaped queues, each against its own exact bucket
+
+localparam int WATCHES = 8;
+localparam int PENDING_LIMIT = 8;
+
+// Watched queues. A lone queue is checked against its ideal times I(k). A
+// queue that shares its port is checked against the earliest cycle at which
+// its bucket can be open, from bounds on its decisions that the egress shows.
+int watch_count;
+int watch_qid[WATCHES];
+bit watch_ideal[WATCHES];
+longint watch_rate[WATCHES];
+longint watch_burst[WATCHES];
+int watch_variation[WATCHES];
+int watch_departures[WATCHES];
+longint watch_level[WATCHES];
+longint watch_time[WATCHES];
+longint watch_first[WATCHES];
+longint watch_last[WATCHES];
+longint watch_charged[WATCHES];
+longint watch_ideal_time[WATCHES];
+longint watch_worst_late[WATCHES];
+longint watch_worst_early[WATCHES];
+int watch_off[WATCHES];
+string watch_first_off[WATCHES];
+int watch_closed[WATCHES];
+longint watch_worst_closed[WATCHES];
+longint watch_naive_level[WATCHES];
+longint watch_naive_time[WATCHES];
+int watch_naive_closed[WATCHES];
+longint watch_naive_worst[WATCHES];
+longint watch_earliest_first[WATCHES];
+longint watch_latest_last[WATCHES];
+
+// Egress of each port: the last cycle in which it could take a beat and
+// none came, the first beats of its last eight packets, and the stalls that
+// the tests hold its ready low for
+longint port_idle[NUM_PORTS];
+longint port_beats[NUM_PORTS][PENDING_LIMIT];
+longint port_packets_seen[NUM_PORTS];
+int port_stall[NUM_PORTS];
+int stall_qid = -1;
+int stall_length;
+int stall_min;
+int stall_max;
+longint stalls;
+
+function automatic longint bucket_refill(longint level, longint rate, longint elapsed, longint burst);
+  longint cap = burst << 24;
+  if (elapsed <= 0 || level >= cap) return level;
+  if (elapsed > (cap - level) / rate + 1) return cap;
+  level += rate * elapsed;
+  return level > cap ? cap : level;
+endfunction
+
+function automatic int watch_add(int qid, longint rate, int burst, bit ideal, int variation);
+  int slot = watch_count++;
+  watch_qid[slot] = qid;
+  watch_ideal[slot] = ideal;
+  watch_rate[slot] = rate;
+  watch_burst[slot] = burst;
+  watch_variation[slot] = variation;
+  watch_departures[slot] = 0;
+  watch_level[slot] = longint'(burst) << 24;
+  watch_time[slot] = -(longint'(1) << 40);
+  watch_naive_level[slot] = longint'(burst) << 24;
+  watch_naive_time[slot] = watch_time[slot];
+  watch_charged[slot] = 0;
+  watch_worst_late[slot] = 0;
+  watch_worst_early[slot] = 0;
+  watch_off[slot] = 0;
+  watch_first_off[slot] = "";
+  watch_closed[slot] = 0;
+  watch_worst_closed[slot] = 0;
+  watch_naive_closed[slot] = 0;
+  watch_naive_worst[slot] = 0;
+  return slot;
+endfunction
+
+// Each cycle, before the first beats of the cycle are taken
+function automatic void watch_egress();
+  if (watch_count == 0) return;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    if (ready_prev[port] && !(m_tvalid === 1'b1 && m_tdest == port)) port_idle[port] = cycle;
+    if (port_stall[port] > 0 && --port_stall[port] == 0) ready_mode[port] = READY_ALWAYS;
+  end
+endfunction
+
+// A lone queue: the decision of packet k is at most 8 cycles after I(k) and
+// never before it, seen at the first beats with the egress variation
+function automatic void watch_ideal_departure(int slot, int length);
+  longint charge = longint'(length + CHARGE_OVERHEAD) << 24;
+  longint deviation;
+  longint wait_cycles;
+  longint late_bound = 8 + watch_variation[slot];
+
+  if (watch_departures[slot] == 0) begin
+    watch_first[slot] = cycle;
+    watch_ideal_time[slot] = 0;
+  end else begin
+    wait_cycles = gm_shape_wait(watch_level[slot], watch_rate[slot]);
+    if (wait_cycles < 1) wait_cycles = 1;
+    watch_level[slot] = bucket_refill(watch_level[slot], watch_rate[slot], wait_cycles, watch_burst[slot]);
+    watch_ideal_time[slot] += wait_cycles;
+    deviation = cycle - watch_first[slot] - watch_ideal_time[slot];
+    if (deviation > watch_worst_late[slot]) watch_worst_late[slot] = deviation;
+    if (deviation < watch_worst_early[slot]) watch_worst_early[slot] = deviation;
+    if (deviation > late_bound || deviation < -watch_variation[slot]) begin
+      if (watch_off[slot] == 0)
+        watch_first_off[slot] = $sformatf("queue %0d: departure %0d (%0d bytes) at cycle %0d, %0d cycles from its ideal time (bound %0d early, %0d late)",
+                                          watch_qid[slot], watch_departures[slot], length, cycle, deviation,
+                                          watch_variation[slot], late_bound);
+      watch_off[slot]++;
+    end
+  end
+  watch_level[slot] -= charge;
+endfunction
+
+// A queue that shares its port. Its decision D(k) is at most the first beat
+// F(k) less the shortest delay to the egress, and packet j was decided no
+// earlier than both the first beat of the packet eight places ahead on its
+// port (a port takes a packet only while it has fewer than eight pending)
+// and the delay before the last cycle in which the port could take a beat
+// and had none. Counted from the shortest delay, the charge of j is made no
+// earlier than E(j) below, and the bucket refilled from those charges is at
+// least the true level. A departure that finds even that level below zero
+// left from a closed bucket. The bucket with every charge at its first beat
+// is kept beside it for the figures.
+function automatic void watch_shared_departure(int slot, int port, int length);
+  longint charge = longint'(length + CHARGE_OVERHEAD) << 24;
+  longint earliest = port_idle[port] - 8;
+  longint level;
+  longint ahead;
+
+  if (port_packets_seen[port] >= PENDING_LIMIT) begin
+    ahead = port_beats[port][port_packets_seen[port] % PENDING_LIMIT] - 2;
+    if (ahead > earliest) earliest = ahead;
+  end
+  if (earliest > cycle) earliest = cycle;
+  if (earliest < watch_time[slot]) earliest = watch_time[slot];
+
+  level = bucket_refill(watch_level[slot], watch_rate[slot], cycle - watch_time[slot], watch_burst[slot]);
+  if (level < 0) begin
+    longint early = gm_shape_wait(level, watch_rate[slot]);
+    if (watch_closed[slot] == 0)
+      watch_first_off[slot] = $sformatf("queue %0d: departure %0d (%0d bytes) at cycle %0d left from a closed bucket, at least %0d cycles before it could open",
+                                        watch_qid[slot], watch_departures[slot], length, cycle, early);
+    watch_closed[slot]++;
+    if (early > watch_worst_closed[slot]) watch_worst_closed[slot] = early;
+  end
+  level = bucket_refill(watch_level[slot], watch_rate[slot], earliest - watch_time[slot], watch_burst[slot]);
+  watch_level[slot] = level - charge;
+  watch_time[slot] = earliest;
+
+  level = bucket_refill(watch_naive_level[slot], watch_rate[slot], cycle - watch_naive_time[slot], watch_burst[slot]);
+  if (level < 0) begin
+    longint early = gm_shape_wait(level, watch_rate[slot]);
+    watch_naive_closed[slot]++;
+    if (early > watch_naive_worst[slot]) watch_naive_worst[slot] = early;
+  end
+  watch_naive_level[slot] = level - charge;
+  watch_naive_time[slot] = cycle;
+
+  if (watch_departures[slot] == 0) watch_earliest_first[slot] = earliest;
+endfunction
+
+// Every first beat, from record_departure
+function automatic void watch_departure(int qid, int port, int length);
+  if (watch_count == 0) return;
+  for (int slot = 0; slot < watch_count; slot++)
+    if (watch_qid[slot] == qid) begin
+      if (watch_ideal[slot]) watch_ideal_departure(slot, length);
+      else watch_shared_departure(slot, port, length);
+      if (watch_departures[slot] == 0) watch_first[slot] = cycle;
+      else watch_charged[slot] += watch_last[slot];
+      watch_latest_last[slot] = cycle;
+      watch_last[slot] = length + CHARGE_OVERHEAD;
+      watch_departures[slot]++;
+    end
+  port_beats[port][port_packets_seen[port] % PENDING_LIMIT] = cycle;
+  port_packets_seen[port]++;
+
+  // The MAC holds its ready low after the first beat of a long packet
+  if (qid == stall_qid && length >= stall_length) begin
+    port_stall[port] = random_range(RNG_TEST, stall_min, stall_max);
+    ready_mode[port] = READY_NEVER;
+    stalls++;
+  end
+endfunction
+
+// Whether the watched queue's bucket, charged at the first beats, is full
+function automatic bit watch_full(int slot);
+  return bucket_refill(watch_naive_level[slot], watch_rate[slot], cycle - watch_naive_time[slot],
+                       watch_burst[slot]) >= longint'(watch_burst[slot]) << 24;
+endfunction
+
+function automatic void watch_stop();
+  watch_count = 0;
+  stall_qid = -1;
+  for (int port = 0; port < NUM_PORTS; port++)
+    if (port_stall[port] > 0) begin
+      port_stall[port] = 0;
+      ready_mode[port] = READY_ALWAYS;
+    end
+endfunction
+
+// Bytes per cycle of a watched queue between its first and last departure
+function automatic real watch_bps(int slot);
+  longint span = watch_latest_last[slot] - watch_first[slot];
+  return span <= 0 ? 0.0 : 8.0 * CLOCK_HZ * watch_charged[slot] / span;
+endfunction
+
+// A lone shaped queue of mixed or fixed lengths, kept backlogged, against
+// its ideal times and its long-run rate
+task automatic test_shape_alone();
+  int qid = 72;
+  int port = 1;
+  int cls = 3;
+  int quantum = 9216;
+  int burst = 84;
+  int length_min = 64;
+  int length_max = 1518;
+  int window = 10000;
+  int variation = 4;
+  int depth = 64;
+  int kbits = 100000000;
+  real rate;
+  longint code;
+  int slot;
+  longint start;
+  real measured_bps;
+  real error;
+  real spread = 0.0;
+  real allowed;
+  int held;
+
+  void'($value$plusargs("qid=%d", qid));
+  void'($value$plusargs("port=%d", port));
+  void'($value$plusargs("class=%d", cls));
+  void'($value$plusargs("kbits=%d", kbits));
+  void'($value$plusargs("burst=%d", burst));
+  void'($value$plusargs("length_min=%d", length_min));
+  void'($value$plusargs("length_max=%d", length_max));
+  void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("depth=%d", depth));
+  rate = kbits * 1.0e3;
+  code = gm_shape_rate_code(rate);
+
+  stop_traffic = 1'b0;
+  backlog_members = 0;
+  backlog_turn = 0;
+  enable_ports(NUM_PORTS'(1) << port);
+  create_queue(qid, port, cls, quantum, 0);
+  set_shaper(SHAPER_QUEUE, qid, 0, 0, code, burst);
+  cmd_collect(0);
+
+  // The class is paused while the queue fills, so that it is backlogged
+  // from its first decision, which I(0) assumes
+  pfc_send(port, NUM_CLASSES'(1) << cls, 65535);
+  wait_cycles(4);
+  prefill_queue(qid, port, cls, length_min, length_max, depth, burst + 2 * (length_max + CHARGE_OVERHEAD));
+  wait_ingress_idle();
+  wait_cycles(50);
+  gm_shape_track(qid, code, burst, CHARGE_OVERHEAD, longint'(burst) << 24, variation);
+  slot = watch_add(qid, code, burst, 1'b1, variation);
+  fork
+    keep_backlogged(qid, port, cls, length_min, length_max, depth);
+  join_none
+  pfc_send(port, NUM_CLASSES'(1) << cls, 0);
+  start = cycle;
+  phase = "lone shaped queue";
+  wait_cycles(window);
+  stop_traffic = 1'b1;
+  wait fork;
+
+  measured_bps = gm_shape_measured_bps(qid);
+  error = measured_bps / rate - 1.0;
+  held = gm_shape_bound_departures(qid);
+  // Over a short window the two ends of the rate window can each move by
+  // the departure bound, which the measure is allowed on top of 0.05 %
+  if (gm_shape_span(qid) > 0) spread = real'(9 + 2 * variation) / gm_shape_span(qid);
+  allowed = 0.0005 + (spread > 0.00005 ? spread : 0.0);
+  measured($sformatf("queue %0d on port %0d, class %0d, shaped to %.3f Mb/s (code %0d), burst %0d bytes, %0d- to %0d-byte packets, %0d cycles: %0d departures, worst lateness %0d cycles (bound 8 plus %0d at the first beats), worst earliness %0d cycles (bound %0d), %0d departures off",
+                     qid, port, cls, rate / 1.0e6, code, burst, length_min, length_max, window,
+                     watch_departures[slot], watch_worst_late[slot], variation, -watch_worst_early[slot], variation,
+                     watch_off[slot]));
+  measured($sformatf("queue %0d: %.4f Mb/s over %0d held-back departures and %0d cycles, rate error %.4f %% (target 0.05 %%%0s)",
+                     qid, measured_bps / 1.0e6, held, gm_shape_span(qid), 100.0 * error,
+                     allowed > 0.0005 ? $sformatf(", plus %.4f %% for the departure bound over this window", 100.0 * (allowed - 0.0005)) : ""));
+  if (watch_worst_late[slot] != gm_shape_worst(qid, 1) || watch_worst_early[slot] != gm_shape_worst(qid, 0))
+    tb_error($sformatf("queue %0d: the testbench's ideal times give %0d to %0d cycles and the model's %0d to %0d",
+                       qid, watch_worst_early[slot], watch_worst_late[slot], gm_shape_worst(qid, 0),
+                       gm_shape_worst(qid, 1)));
+  gm_shape_untrack(qid);
+  watch_stop();
+  if (watch_off[slot] != 0) fail(watch_first_off[slot]);
+  if (held < 2) fail($sformatf("queue %0d had %0d held-back departures, too few to measure", qid, held));
+  if (error > allowed || error < -allowed)
+    fail($sformatf("queue %0d sent %.4f Mb/s against %.4f Mb/s, %.4f %% off", qid, measured_bps / 1.0e6,
+                   rate / 1.0e6, 100.0 * error));
+
+  set_shaper(SHAPER_QUEUE, qid, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+endtask
+
+// Figures of a watched queue that shares its port, with the first packet
+// that left from a closed bucket
+function automatic void report_shared(int slot, string what, output string first_off);
+  int qid = watch_qid[slot];
+  longint span = watch_latest_last[slot] - watch_earliest_first[slot];
+  real allowed_bytes = real'(watch_burst[slot]) + real'(watch_rate[slot]) * span / real'(1 << 24);
+  measured($sformatf("queue %0d %0s shaped to %.3f Mb/s, burst %0d bytes: %0d departures, %0d left from a closed bucket (worst %0d cycles before it could open), %0d with every charge at its first beat (worst %0d cycles), %.4f Mb/s between its first and last departure",
+                     qid, what, gm_shape_rate_bps(watch_rate[slot]) / 1.0e6, watch_burst[slot],
+                     watch_departures[slot], watch_closed[slot], watch_worst_closed[slot],
+                     watch_naive_closed[slot], watch_naive_worst[slot], watch_bps(slot) / 1.0e6));
+  first_off = watch_first_off[slot];
+  if (watch_departures[slot] >= 2 && real'(watch_charged[slot]) > allowed_bytes && first_off == "")
+    first_off = $sformatf("queue %0d sent %0d bytes in %0d cycles, above its burst and rate (%.0f bytes)", qid,
+                          watch_charged[slot], span, allowed_bytes);
+endfunction
+
+// A shaped queue that shares its class with a backlogged queue, and its port
+// with a backlogged class, sent short, long and short packets. The MAC
+// stalls after the first beat of each long packet. +backlogged keeps the
+// shaped queue full of such triples rather than waiting for its bucket.
+task automatic test_shape_shared();
+  localparam int PORT = 2;
+  localparam int SHAPED = 803;
+  localparam int SAME_CLASS = 810;
+  localparam int OTHER_CLASS = 811;
+  int burst = 84;
+  int kbits = 12000000;
+  int window = 20000;
+  int long_min = 4000;
+  longint code;
+  int slot;
+  int triples = 0;
+  string first_off;
+
+  void'($value$plusargs("kbits=%d", kbits));
+  void'($value$plusargs("burst=%d", burst));
+  void'($value$plusargs("window=%d", window));
+  code = gm_shape_rate_code(kbits * 1.0e3);
+
+  stop_traffic = 1'b0;
+  backlog_members = 0;
+  backlog_turn = 0;
+  enable_ports(NUM_PORTS'(1) << PORT);
+  reg_write(reg_node_cfg(PORT, 1), 9216);
+  reg_write(reg_node_cfg(PORT, 2), 9216);
+  create_queue(SHAPED, PORT, 1, 9216);
+  create_queue(SAME_CLASS, PORT, 1, 9216);
+  create_queue(OTHER_CLASS, PORT, 2, 9216);
+  set_shaper(SHAPER_QUEUE, SHAPED, 0, 0, code, burst);
+  cmd_collect(0);
+
+  slot = watch_add(SHAPED, code, burst, 1'b0, 4);
+  stall_qid = SHAPED;
+  stall_length = long_min;
+  stall_min = 20;
+  stall_max = 120;
+  phase = "shaped queue beside backlogged queues";
+  fork
+    keep_backlogged(SAME_CLASS, 0, 1, 64, 256, 16);
+    keep_backlogged(OTHER_CLASS, 1, 2, 64, 256, 16);
+    while (!stop_traffic) begin
+      bit backlogged = $test$plusargs("backlogged");
+      if (backlogged ? gm_queue_cells(SHAPED) < 80
+          : watch_departures[slot] == 3 * triples && watch_full(slot)) begin
+        send_queue.push_back(make_packet(SHAPED, 3, 1, random_range(RNG_TEST, 64, 76), FAULT_NONE));
+        send_queue.push_back(make_packet(SHAPED, 3, 1, random_range(RNG_TEST, long_min, 9216), FAULT_NONE));
+        send_queue.push_back(make_packet(SHAPED, 3, 1, random_range(RNG_TEST, 64, 76), FAULT_NONE));
+        triples++;
+      end
+      @(posedge clk);
+    end
+  join_none
+  wait_cycles(window);
+  stop_traffic = 1'b1;
+  wait fork;
+
+  report_shared(slot, $sformatf("in class 1 beside queue %0d, %0d triples", SAME_CLASS, triples), first_off);
+  measured($sformatf("port %0d stalled %0d times for 20 to 120 cycles, %0d cycles", PORT, stalls, window));
+  watch_stop();
+  set_shaper(SHAPER_QUEUE, SHAPED, 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+  if (first_off != "") fail(first_off);
+endtask
+
+// Four shaped and two unshaped queues in one class, on a port whose ready
+// is high in 60 % of cycles
+task automatic test_shape_class_mix();
+  localparam int PORT = 2;
+  int shaped[4] = '{803, 804, 805, 806};
+  real rates[4] = '{12.0e9, 60.0e6, 400.0e6, 2.0e9};
+  int unshaped[2] = '{810, 811};
+  int slots[4];
+  int window = 60000;
+  int ready_duty = 600;
+  string first_off;
+  string off;
+
+  void'($value$plusargs("window=%d", window));
+  stop_traffic = 1'b0;
+  backlog_members = 0;
+  backlog_turn = 0;
+  enable_ports(NUM_PORTS'(1) << PORT);
+  foreach (shaped[index]) create_queue(shaped[index], PORT, 1, 1500);
+  foreach (unshaped[index]) create_queue(unshaped[index], PORT, 1, 1500);
+  foreach (shaped[index]) begin
+    longint code = gm_shape_rate_code(rates[index]);
+    int burst = index == 0 ? 84 : random_range(RNG_TEST, 84, 184);
+    set_shaper(SHAPER_QUEUE, shaped[index], 0, 0, code, burst);
+    slots[index] = watch_add(shaped[index], code, burst, 1'b0, 4);
+  end
+  cmd_collect(0);
+  set_ready(PORT, READY_DUTY, ready_duty);
+
+  phase = "four shaped and two unshaped queues in one class";
+  fork
+    keep_backlogged(803, 0, 1, 64, 600, 24);
+    keep_backlogged(804, 1, 1, 64, 600, 24);
+    keep_backlogged(805, 2, 1, 64, 600, 24);
+    keep_backlogged(806, 3, 1, 64, 600, 24);
+    keep_backlogged(810, 4, 1, 64, 1500, 48);
+    keep_backlogged(811, 5, 1, 64, 1500, 48);
+  join_none
+  wait_cycles(window);
+  stop_traffic = 1'b1;
+  wait fork;
+
+  foreach (shaped[index]) begin
+    report_shared(slots[index], "in class 1 of six", off);
+    if (first_off == "") first_off = off;
+  end
+  measured($sformatf("port %0d ready in %0d per mille of cycles, %0d cycles", PORT, ready_duty, window));
+  watch_stop();
+  set_ready(PORT, READY_ALWAYS);
+  foreach (shaped[index]) set_shaper(SHAPER_QUEUE, shaped[index], 0, 0, 0, 0, 1'b0);
+  cmd_collect(0);
+  if (first_off != "") fail(first_off);
+endtask
