@@ -328,12 +328,14 @@ gates_list: $(GATES_DUMP)
 	  dv/gates/unreset_review.txt >$(BUILD)/unreset.txt && mv $(BUILD)/unreset.txt dv/gates/unreset.txt
 
 # Everything that CI runs, with one closing count. To shorten the run on two
-# cores, CI leaves two kinds of check to make regress: the simulator run of a
-# test that also runs under Verilator, and the mutant rows.
+# cores, CI leaves three kinds of check to make regress: the simulator run of
+# a test that also runs under Verilator, the long runs that set _REGRESS in
+# dv/tests.mk, and the mutant rows.
 REGRESS_SIM_CHECKS := $(foreach test,$(TESTS),\
   $(if $(filter verilator,$(call test_sims,$(test))),$(filter test.$(test).sim,$(TEST_CHECKS))))
-REGRESS_ONLY_CHECKS := $(REGRESS_SIM_CHECKS) $(MUTANT_CHECKS)
-CI_TEST_CHECKS := $(filter-out $(REGRESS_SIM_CHECKS),$(TEST_CHECKS))
+REGRESS_LONG_CHECKS := $(foreach test,$(TESTS),$(if $($(test)_REGRESS),$(filter test.$(test).%,$(TEST_CHECKS))))
+REGRESS_ONLY_CHECKS := $(REGRESS_SIM_CHECKS) $(REGRESS_LONG_CHECKS) $(MUTANT_CHECKS)
+CI_TEST_CHECKS := $(filter-out $(REGRESS_SIM_CHECKS) $(REGRESS_LONG_CHECKS),$(TEST_CHECKS))
 CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(CI_TEST_CHECKS) \
   $(COVERAGE_TESTS:%=coverage.%) coverage $(FORMAL_CHECKS)
 REGRESS_CHECKS := $(CI_CHECKS) $(REGRESS_ONLY_CHECKS)
@@ -350,13 +352,15 @@ CI_COUNTS = ran $(words $(LINT_CHECKS)) lint and $(words $(ELAB_CHECKS)) elabora
   on $(words $(VERILATOR_BENCHES)) builds, $(words $(SIM_TEST_CHECKS)) in the simulator), \
   $(words $(COVERAGE_TESTS)) coverage runs on $(words $(COVERAGE_BENCHES)) builds with their merge, \
   and $(words $(FORMAL_CHECKS)) proofs
-REGRESS_COUNTS = $(CI_COUNTS), plus the $(words $(REGRESS_SIM_CHECKS)) runs in the simulator and the \
-  $(words $(MUTANT_CHECKS)) mutant rows that CI leaves out
+REGRESS_COUNTS = $(CI_COUNTS), plus the $(words $(REGRESS_SIM_CHECKS)) runs in the simulator, the \
+  $(words $(REGRESS_LONG_CHECKS)) long runs and the $(words $(MUTANT_CHECKS)) mutant rows that CI leaves out
 
 ci: check-tools
 	@$(MAKE) --no-print-directory $(CI_CHECKS:%=$(RESULTS)/%)
 	@echo "left to make regress: the simulator runs of $(words $(REGRESS_SIM_CHECKS)) tests that ran under Verilator:"
 	@echo "$(patsubst test.%.sim,%,$(REGRESS_SIM_CHECKS))" | fold -s -w 100 | sed 's/^/    /'
+	@echo "left to make regress: $(words $(REGRESS_LONG_CHECKS)) long runs:"
+	@echo "$(patsubst test.%,%,$(REGRESS_LONG_CHECKS))" | fold -s -w 100 | sed 's/^/    /'
 	@echo "left to make regress: all $(words $(MUTANT_CHECKS)) mutant rows (make mutants runs them alone):"
 	@echo "$(patsubst mutant.%,%,$(MUTANT_CHECKS))" | fold -s -w 100 | sed 's/^/    /'
 	@dv/summary.sh -n "$(strip $(CI_COUNTS))" $(CI_CHECKS:%=$(RESULTS)/%)

@@ -9,6 +9,7 @@
 #   _SIMS     verilator, sim (the simulator) or both (verilator if not set)
 #   _TIMEOUT  wall-clock limit in seconds (TEST_TIMEOUT if not set)
 #   _KNOWN    reason, for a test that is known to fail (no quote characters)
+#   _REGRESS  1 for a long run that make regress takes and make ci leaves out
 #   _RANDOM_START  module whose registers start from random values in the
 #             simulator (Verilator runs always start from random values)
 #
@@ -575,8 +576,43 @@ $(foreach test,shared shared_backlogged,$(eval top_shape_$(test)_TOP := tb)\
   $(eval top_shape_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_shape_$(test)_C := $(GM_C))\
   $(eval top_shape_$(test)_SIMS := sim))
-top_shape_shared_ARGS := +TEST=shape_shared
+top_shape_shared_ARGS := +TEST=shape_shared +window=80000
 top_shape_shared_backlogged_ARGS := +TEST=shape_shared +backlogged +kbits=25000000 +burst=10000
 top_shape_alone100_mixed_KNOWN := departure 20 of queue 72 came 14 cycles after its ideal time and the worst 222 cycles after, and the rate was 1.84 % low over 12,000 cycles
 top_shape_alone63g3_mixed_KNOWN := departure 56 of queue 72 came 14 cycles after its ideal time and the worst 64 cycles after, and the rate was 0.51 % low over 12,000 cycles
+top_shape_shared_KNOWN := departure 98 of queue 803 left from a closed bucket at least 990 cycles before it could open, 2 of 122 did, and the assertion a_charge_from_open_bucket fired on both
 top_shape_shared_backlogged_KNOWN := departure 68 of queue 803 left from a closed bucket at least 882 cycles before it could open, and the assertion a_charge_from_open_bucket fired on it
+
+# Four shaped queues at 12 Gb/s, 60 Mb/s, 400 Mb/s and 2 Gb/s and two
+# unshaped queues in one class, on a port ready in 60 % of cycles, at three
+# seeds
+TESTS += top_shape_class_mix top_shape_class_mix_seed2 top_shape_class_mix_seed3
+$(foreach test,class_mix class_mix_seed2 class_mix_seed3,$(eval top_shape_$(test)_TOP := tb)\
+  $(eval top_shape_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_shape_$(test)_C := $(GM_C))\
+  $(eval top_shape_$(test)_ARGS := +TEST=shape_class_mix)\
+  $(eval top_shape_$(test)_SIMS := sim))
+top_shape_class_mix_seed2_SEED := 2
+top_shape_class_mix_seed3_SEED := 3
+top_shape_class_mix_seed3_KNOWN := the assertion a_charge_from_open_bucket fired on queue 803 near cycle 23,860, where the bounds taken at the egress show no departure from a closed bucket
+
+# Lone queues at rates that are not round, 64-byte packets over the whole
+# 850,000 cycles, each name with its rate, and 64- to 1,518-byte packets at
+# 63.3 Gb/s. Only make regress runs them.
+SHAPE_LONE_KBITS := 3m7:3700 777m:777000 17g6:17600000 63g3:63300000
+TESTS += $(foreach rate,$(SHAPE_LONE_KBITS),$(call lone_test,$(rate))) top_shape_lone63g3_mixed
+$(foreach rate,$(SHAPE_LONE_KBITS),$(eval $(call lone_test,$(rate))_TOP := tb)\
+  $(eval $(call lone_test,$(rate))_FILES := dv/tb/tb.f)\
+  $(eval $(call lone_test,$(rate))_C := $(GM_C))\
+  $(eval $(call lone_test,$(rate))_ARGS := +TEST=shape_loop +kbits=$(lastword $(subst :, ,$(rate))) \
+    +window=850000 +watchdog=1500000)\
+  $(eval $(call lone_test,$(rate))_SIMS := sim)\
+  $(eval $(call lone_test,$(rate))_TIMEOUT := 1200)\
+  $(eval $(call lone_test,$(rate))_REGRESS := 1))
+top_shape_lone63g3_mixed_TOP := tb
+top_shape_lone63g3_mixed_FILES := dv/tb/tb.f
+top_shape_lone63g3_mixed_C := $(GM_C)
+top_shape_lone63g3_mixed_ARGS := +TEST=shape_alone +kbits=63300000 +window=850000 +watchdog=1500000
+top_shape_lone63g3_mixed_SIMS := sim
+top_shape_lone63g3_mixed_TIMEOUT := 1200
+top_shape_lone63g3_mixed_REGRESS := 1

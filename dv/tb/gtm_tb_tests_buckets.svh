@@ -32,10 +32,8 @@ longint watch_naive_worst[WATCHES];
 longint watch_earliest_first[WATCHES];
 longint watch_latest_last[WATCHES];
 
-// Egress of each port: the last cycle in which it could take a beat and
-// none came, the first beats of its last eight packets, and the stalls that
-// the tests hold its ready low for
-longint port_idle[NUM_PORTS];
+// Egress of each port: the first beats of its last eight packets, and the
+// stalls that the tests hold its ready low for
 longint port_beats[NUM_PORTS][PENDING_LIMIT];
 longint port_packets_seen[NUM_PORTS];
 int port_stall[NUM_PORTS];
@@ -81,7 +79,6 @@ endfunction
 function automatic void watch_egress();
   if (watch_count == 0) return;
   for (int port = 0; port < NUM_PORTS; port++) begin
-    if (ready_prev[port] && !(m_tvalid === 1'b1 && m_tdest == port)) port_idle[port] = cycle;
     if (port_stall[port] > 0 && --port_stall[port] == 0) ready_mode[port] = READY_ALWAYS;
   end
 endfunction
@@ -116,19 +113,20 @@ function automatic void watch_ideal_departure(int slot, int length);
   watch_level[slot] -= charge;
 endfunction
 
-// A queue that shares its port. Its decision D(k) is at most the first beat
-// F(k) less the shortest delay to the egress, and packet j was decided no
-// earlier than both the first beat of the packet eight places ahead on its
-// port (a port takes a packet only while it has fewer than eight pending)
-// and the delay before the last cycle in which the port could take a beat
-// and had none. Counted from the shortest delay, the charge of j is made no
-// earlier than E(j) below, and the bucket refilled from those charges is at
-// least the true level. A departure that finds even that level below zero
-// left from a closed bucket. The bucket with every charge at its first beat
-// is kept beside it for the figures.
+// A queue that shares its port. Its decision D(k) is at most its first beat
+// F(k) less the shortest delay to the egress. Packet j was decided no
+// earlier than the first beat of the packet eight places ahead on its port,
+// because a port takes a packet only while it has fewer than eight pending,
+// and no earlier than the packet before it of its queue. So counted from the
+// shortest delay its charge is made no earlier than E(j) below, and the
+// bucket refilled from those charges is never below the true level. A
+// departure that finds even that level below zero left from a closed
+// bucket. We take no bound from idle cycles of the port, because the
+// delay to the egress is bounded only for a port that takes every beat. The
+// bucket with every charge at its first beat is kept beside it for figures.
 function automatic void watch_shared_departure(int slot, int port, int length);
   longint charge = longint'(length + CHARGE_OVERHEAD) << 24;
-  longint earliest = port_idle[port] - 8;
+  longint earliest = watch_time[slot];
   longint level;
   longint ahead;
 

@@ -330,14 +330,15 @@ endfunction
 // window (a queue that opens within it stays in its class list) and one
 // cycle past the rejoin lead. Each runs alone for the window, one after the
 // other, or all at once on their own ports with +together, where each has
-// a burst of one charge plus +round_robin cycles of its rate. +gbits=N or
-// +mbits=N runs one lone queue at N Gb/s or N Mb/s instead.
+// a burst of one charge plus +round_robin cycles of its rate. +gbits=N,
+// +mbits=N or +kbits=N runs one lone queue at N Gb/s, Mb/s or kb/s instead.
 task automatic test_shape_loop();
   int soon_window = 15;
   int rejoin_lead = 8;
   int window = 850000;
   int gbits = 0;
   int mbits = 0;
+  int kbits = 0;
   real rates[$];
   int longest[$] = '{64, 64, 64, 64, 64};
   int depth[$] = '{32, 32, 32, 32, 32};
@@ -347,13 +348,15 @@ task automatic test_shape_loop();
   void'($value$plusargs("window=%d", window));
   void'($value$plusargs("gbits=%d", gbits));
   void'($value$plusargs("mbits=%d", mbits));
+  void'($value$plusargs("kbits=%d", kbits));
   if (gbits > 0) mbits = gbits * 1000;
+  if (mbits > 0) kbits = mbits * 1000;
   rates = '{25.0e9, 50.0e9, 100.0e9, rate_for_wait(soon_window + 1), rate_for_wait(rejoin_lead + 1)};
-  if (mbits > 0) begin
-    if ($test$plusargs("together")) tb_error("+gbits and +mbits run one lone queue and take no +together");
-    rates = '{mbits * 1.0e6};
+  if (kbits > 0) begin
+    if ($test$plusargs("together")) tb_error("+gbits, +mbits and +kbits run one lone queue and take no +together");
+    rates = '{kbits * 1.0e3};
   end
-  if (mbits == 0)
+  if (kbits == 0)
     measured($sformatf("soon window %0d cycles and rejoin lead %0d cycles, waits of %0d and %0d cycles%0s",
                        soon_window, rejoin_lead, soon_window + 1, rejoin_lead + 1,
                        $test$plusargs("together") ? ", all queues at once" : ", one queue at a time"));
