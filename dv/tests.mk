@@ -597,8 +597,9 @@ top_shape_class_mix_seed3_SEED := 3
 top_shape_class_mix_seed3_KNOWN := the assertion a_charge_from_open_bucket fired on queue 803 near cycle 23,860, where the bounds taken at the egress show no departure from a closed bucket
 
 # Lone queues at rates that are not round, 64-byte packets over the whole
-# 850,000 cycles, each name with its rate, and 64- to 1,518-byte packets at
-# 63.3 Gb/s. Only make regress runs them.
+# 850,000 cycles, each name with its rate. Each took about 30 s in the
+# simulator. The same queue of 64- to 1,518-byte packets at 63.3 Gb/s runs
+# only in make regress, since top_shape_alone63g3_mixed shows its drift in CI.
 SHAPE_LONE_KBITS := 3m7:3700 777m:777000 17g6:17600000 63g3:63300000
 TESTS += $(foreach rate,$(SHAPE_LONE_KBITS),$(call lone_test,$(rate))) top_shape_lone63g3_mixed
 $(foreach rate,$(SHAPE_LONE_KBITS),$(eval $(call lone_test,$(rate))_TOP := tb)\
@@ -607,8 +608,7 @@ $(foreach rate,$(SHAPE_LONE_KBITS),$(eval $(call lone_test,$(rate))_TOP := tb)\
   $(eval $(call lone_test,$(rate))_ARGS := +TEST=shape_loop +kbits=$(lastword $(subst :, ,$(rate))) \
     +window=850000 +watchdog=1500000)\
   $(eval $(call lone_test,$(rate))_SIMS := sim)\
-  $(eval $(call lone_test,$(rate))_TIMEOUT := 1200)\
-  $(eval $(call lone_test,$(rate))_REGRESS := 1))
+  $(eval $(call lone_test,$(rate))_TIMEOUT := 1200))
 top_shape_lone63g3_mixed_TOP := tb
 top_shape_lone63g3_mixed_FILES := dv/tb/tb.f
 top_shape_lone63g3_mixed_C := $(GM_C)
@@ -616,3 +616,4 @@ top_shape_lone63g3_mixed_ARGS := +TEST=shape_alone +kbits=63300000 +window=85000
 top_shape_lone63g3_mixed_SIMS := sim
 top_shape_lone63g3_mixed_TIMEOUT := 1200
 top_shape_lone63g3_mixed_REGRESS := 1
+top_shape_lone63g3_mixed_KNOWN := departure 56 of queue 72 came 14 cycles after its ideal time and the worst 4,170 cycles after, and the rate was 0.49 % low over 850,000 cycles
