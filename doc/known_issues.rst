@@ -46,6 +46,39 @@ One registered test is a known failure, and the model has these limits.
 Shaping
 -------
 
+* A lone queue of mixed lengths drifts behind its bucket. Queue 72 shaped to
+  100 Gb/s with a burst of 84 bytes and sent 64- to 1,518-byte packets left
+  departure 20 at 14 cycles after its ideal time, and 222 cycles after by
+  12,000 cycles, with its rate 1.84 % low (``top_shape_alone100_mixed``).
+  At 63.3 Gb/s it was 64 cycles late and 0.51 % low over 12,000 cycles
+  (``top_shape_alone63g3_mixed``) and 4,170 cycles late and 0.49 % low over
+  850,000 (``top_shape_lone63g3_mixed``, regression only). The bound is 8
+  cycles plus 4 for the egress, and 0.05 %. The same queue of 64-byte
+  packets meets both at every rate tested.
+* A shaped queue that shares its class with a backlogged queue can be
+  charged from a closed bucket. In ``top_shape_shared`` (12 Gb/s, burst 84
+  bytes, triples of short, long and short packets, 80,000 cycles) 2 of 122
+  departures of queue 803 left from a closed bucket, the first (departure
+  98) at least 990 cycles before the bucket could open, and the assertion
+  ``a_charge_from_open_bucket`` fired on both. Over 20,000 cycles seeds 1 to
+  4 showed none, so the test runs 80,000. In ``top_shape_shared_backlogged``
+  (25 Gb/s, burst 10,000 bytes) departure 68 left at least 882 cycles early.
+* ``top_shape_class_mix_seed3`` fails on the assertion
+  ``a_charge_from_open_bucket`` for queue 803 near cycle 23,860, while the
+  bound that the testbench takes at the egress shows no early departure.
+  On a port ready in 60 % of cycles a decision can wait long behind the
+  port's pending packets, so the egress hides an early decision of up to
+  that wait. Seeds 1 and 2 pass, and ``a_one_void_per_closing`` did not
+  fire at any of the three seeds.
+* The closed-bucket check of a queue that shares its port takes the earliest
+  cycle of each decision from the limit of eight pending packets per port
+  and assumes that a port sends its packets in the order of their
+  decisions. It takes no bound from idle cycles of the port, whose delay to
+  the egress the specification bounds only for a port that takes every
+  beat. With that bound added, ``top_shape_class_mix`` flagged 12
+  departures of queue 803 up to 31 cycles early at seed 1, which the design's
+  assertion did not confirm, so it is left out.
+
 * At 17.6, 30.9 and 50 Gb/s ``top_shape_loop`` follows a lone queue for
   40,000 cycles per rate only (0 to 1 cycles late). The whole 850,000 cycles
   are run at 1, 10 and 100 Mb/s, 1, 10, 25 and 100 Gb/s. At 1 Mb/s only two

@@ -40,11 +40,29 @@ issues).
        time and never before it, and keeps its rate
      - ``shape_lone1m``, ``shape_lone10m``, ``shape_lone100m``,
        ``shape_lone1g``, ``shape_lone10g``, ``shape_lone25``,
-       ``shape_lone100``, each alone over 850,000 cycles
+       ``shape_lone100``, and at rates that are not round
+       ``shape_lone3m7``, ``shape_lone777m``, ``shape_lone17g6``,
+       ``shape_lone63g3``, each alone over 850,000 cycles.
+       ``shape_alone100_mixed`` and ``shape_alone63g3_mixed`` (12,000
+       cycles) and ``shape_lone63g3_mixed`` (850,000, regression only) with
+       64- to 1,518-byte packets.
      - Every departure within 8 cycles (plus 4 of the egress either way) of
        its ideal time, and the long-run rate within 0.05 %. At 1 Mb/s only
        two departures are held back by the bucket, and the departure bound
-       is what bounds the rate there.
+       is what bounds the rate there. The runs of mixed lengths fail on the
+       present RTL (see the known issues).
+   * - A packet is sent only from a node whose buckets are open
+     - ``shape_shared``, ``shape_shared_backlogged``, ``shape_class_mix``
+       (seeds 1 to 3), assertion ``a_charge_from_open_bucket``
+     - Every departure of a shaped queue that shares its class and port,
+       against the exact bucket charged at the earliest cycle each decision
+       can have had, from the first beats and the limit of eight pending
+       packets per port. A departure that waited behind the port's pending
+       packets can hide an early decision, which the assertion then
+       catches. The rate of each queue never above its setting is implied
+       and checked over the whole window. ``shape_shared``,
+       ``shape_shared_backlogged`` and ``shape_class_mix`` at seed 3 fail on
+       the present RTL (see the known issues).
    * - Soon window: a lone queue whose bucket opens within 15 cycles stays
        at its class head, and the class's next decision is this queue's, in
        the open cycle
