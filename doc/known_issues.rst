@@ -62,7 +62,11 @@ Shaping
   98) at least 990 cycles before the bucket could open, and the assertion
   ``a_charge_from_open_bucket`` fired on both. Over 20,000 cycles seeds 1 to
   4 showed none, so the test runs 80,000. In ``top_shape_shared_backlogged``
-  (25 Gb/s, burst 10,000 bytes) departure 68 left at least 882 cycles early.
+  (25 Gb/s, burst 10,000 bytes) the assertion fired on queue 803 near cycle
+  24,063. With every charge at its first beat departure 68 left 891 cycles
+  before the bucket could open, but with the queue kept backlogged up to
+  three long packets and their stalls can be pending ahead of a decision,
+  so the bound taken at the egress does not show it.
 * ``top_shape_class_mix_seed3`` fails on the assertion
   ``a_charge_from_open_bucket`` for queue 803 near cycle 23,860, while the
   bound that the testbench takes at the egress shows no early departure.

@@ -581,7 +581,7 @@ top_shape_shared_backlogged_ARGS := +TEST=shape_shared +backlogged +kbits=250000
 top_shape_alone100_mixed_KNOWN := departure 20 of queue 72 came 14 cycles after its ideal time and the worst 222 cycles after, and the rate was 1.84 % low over 12,000 cycles
 top_shape_alone63g3_mixed_KNOWN := departure 56 of queue 72 came 14 cycles after its ideal time and the worst 64 cycles after, and the rate was 0.51 % low over 12,000 cycles
 top_shape_shared_KNOWN := departure 98 of queue 803 left from a closed bucket at least 990 cycles before it could open, 2 of 122 did, and the assertion a_charge_from_open_bucket fired on both
-top_shape_shared_backlogged_KNOWN := departure 68 of queue 803 left from a closed bucket at least 882 cycles before it could open, and the assertion a_charge_from_open_bucket fired on it
+top_shape_shared_backlogged_KNOWN := the assertion a_charge_from_open_bucket fired on queue 803 near cycle 24,063, and with every charge at its first beat departure 68 left 891 cycles before its bucket could open, which the pending packets ahead of it at the stalled port can hide
 
 # Four shaped queues at 12 Gb/s, 60 Mb/s, 400 Mb/s and 2 Gb/s and two
 # unshaped queues in one class, on a port ready in 60 % of cycles, at three
