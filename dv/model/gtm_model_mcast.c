@@ -62,6 +62,7 @@ struct mpacket {
   long long last_release;
   int uncertain;
   int shared_owed;
+  long long shared_cycle;
   long long done_order;
   struct copy copies[PORTS];
 };
@@ -441,10 +442,11 @@ static void note_done(struct mpacket *packet, int port, long long released)
    it is in the release's queue. Otherwise the discard came before the
    younger packet's last queue release, which named the release's queue.
    The discard is handed to the younger copy, and the older one waits to
-   leave again. */
+   leave again. A copy that has left and waits for its egress release is
+   taken first, because its discard must move anyway. */
 static int hand_discard_over(int qid, int iport, int prio, int cells, int headroom)
 {
-  int index, older, member;
+  int index, older, member, pass;
 
   for (index = mc.first_open; index < mc.count; index++) {
     struct mpacket *packet = &mc.packets[index];
@@ -461,40 +463,42 @@ static int hand_discard_over(int qid, int iport, int prio, int cells, int headro
       continue;
     if (copy->qid != qid && (packet->done == 0 || packet->last_qid != qid))
       continue;
-    for (older = mc.first_open; older < index; older++) {
-      struct mpacket *other = &mc.packets[older];
+    for (pass = 0; pass < 2; pass++) {
+      for (older = mc.first_open; older < index; older++) {
+        struct mpacket *other = &mc.packets[older];
 
-      if (other->admitted == 0 || other->shared_released || other->framing_error ||
-          other->iport != iport || other->prio != prio || other->cells != cells ||
-          other->headroom != headroom)
-        continue;
-      for (member = 0; member < PORTS; member++) {
-        struct copy *taken = &other->copies[member];
+        if (other->admitted == 0 || other->shared_released || other->framing_error ||
+            other->iport != iport || other->prio != prio || other->cells != cells ||
+            other->headroom != headroom)
+          continue;
+        for (member = 0; member < PORTS; member++) {
+          struct copy *taken = &other->copies[member];
 
-        if (!taken->admitted || !taken->flushed || taken->received || taken->skipped ||
-            taken->qid != copy->qid ||
-            !gm_cmds_discardable(copy->qid, packet->sent_cycle, taken->released_cycle))
-          continue;
-        if (copy->qid != qid && taken->released_cycle >= packet->last_release)
-          continue;
-        taken->flushed = 0;
-        taken->released = 0;
-        other->done--;
-        other->uncertain = 1;
-        if (fifo_position(taken) < 0)
-          fifo_insert(copy->qid, older * PORTS + member);
-        copy->released = 1;
-        copy->flushed = 1;
-        copy->released_cycle = taken->released_cycle;
-        packet->done++;
-        packet->uncertain = 1;
-        if (copy->qid == qid) {
-          packet->last_qid = qid;
-          packet->last_release = copy->released_cycle;
+          if (!taken->admitted || !taken->flushed || taken->skipped || taken->qid != copy->qid ||
+              (pass == 0 ? !taken->received || !taken->awaiting : taken->received) ||
+              !gm_cmds_discardable(copy->qid, packet->sent_cycle, taken->released_cycle))
+            continue;
+          if (copy->qid != qid && taken->released_cycle >= packet->last_release)
+            continue;
+          taken->flushed = 0;
+          taken->released = 0;
+          other->done--;
+          other->uncertain = 1;
+          if (!taken->received && fifo_position(taken) < 0)
+            fifo_insert(copy->qid, older * PORTS + member);
+          copy->released = 1;
+          copy->flushed = 1;
+          copy->released_cycle = taken->released_cycle;
+          packet->done++;
+          packet->uncertain = 1;
+          if (copy->qid == qid) {
+            packet->last_qid = qid;
+            packet->last_release = copy->released_cycle;
+          }
+          packet->done_order = mc.done_packets++;
+          mc.discards_handed++;
+          return 1;
         }
-        packet->done_order = mc.done_packets++;
-        mc.discards_handed++;
-        return 1;
       }
     }
   }
@@ -543,6 +547,7 @@ static int shared_release(long long cycle, int qid, int iport, int prio, int cel
     return 1;
   }
   match->shared_released = 1;
+  match->shared_cycle = cycle;
   if (match != first && first != NULL && !match->uncertain) {
     gmc_error(cycle, "shared release of multicast seq %d comes before that of seq %d, whose last "
               "copy was done earlier", match->seq, first->seq);
@@ -859,8 +864,10 @@ int gm_mcast_rel(long long cycle, const struct gmc_release *release)
     gmc_give(cycle, qid, iport, prio, cells, headroom, 1, shared);
     note_flushed(cycle, taken, taken_port);
     note_done(taken, taken_port, cycle);
-    if (shared)
+    if (shared) {
       taken->shared_released = 1;
+      taken->shared_cycle = cycle;
+    }
     return taken == stray;
   }
   if (shared && queue_share)
@@ -927,9 +934,10 @@ static int alike_packets(const struct mpacket *one, const struct mpacket *other)
 
 /* The youngest copy of the queue, of another packet alike in the counts,
    that has not left, holds no discard yet and that the rule allows for the
-   cycle of the release */
+   cycle of the release. With last set, only a copy that would be its
+   packet's last one done, after every other copy of it, is taken. */
 static struct copy *free_discard_copy(const struct mpacket *like, int qid, long long cycle,
-                                      struct mpacket **owner)
+                                      int last, struct mpacket **owner)
 {
   int index, port;
 
@@ -938,6 +946,9 @@ static struct copy *free_discard_copy(const struct mpacket *like, int qid, long 
 
     if (other == like || other->admitted == 0 || other->shared_released || other->framing_error ||
         !alike_packets(like, other))
+      continue;
+    if (last && (other->shared_owed || other->done + 1 != other->admitted ||
+                 (other->done > 0 && other->last_release > cycle)))
       continue;
     for (port = 0; port < PORTS; port++) {
       struct copy *copy = &other->copies[port];
@@ -958,7 +969,7 @@ static struct copy *free_discard_copy(const struct mpacket *like, int qid, long 
 static struct copy *place_discard(const struct mpacket *like, int qid, long long cycle, int depth,
                                   struct mpacket **owner, long long *taken)
 {
-  struct copy *found = free_discard_copy(like, qid, cycle, owner);
+  struct copy *found = free_discard_copy(like, qid, cycle, 0, owner);
   int index, port;
 
   if (found != NULL) {
@@ -989,6 +1000,27 @@ static struct copy *place_discard(const struct mpacket *like, int qid, long long
   return NULL;
 }
 
+/* A packet alike to the one given whose copies were all done by the cycle
+   of a shared release, the last in the queue the release named, and whose
+   own shared release has not come. The one done first is taken. */
+static struct mpacket *shared_holder(const struct mpacket *like, int qid, long long cycle)
+{
+  struct mpacket *found = NULL;
+  int index;
+
+  for (index = mc.first_open; index < mc.count; index++) {
+    struct mpacket *other = &mc.packets[index];
+
+    if (other == like || other->admitted == 0 || other->done != other->admitted ||
+        other->shared_released || other->shared_owed || other->framing_error ||
+        !alike_packets(like, other) || other->last_qid != qid || other->last_release > cycle)
+      continue;
+    if (found == NULL || other->done_order < found->done_order)
+      found = other;
+  }
+  return found;
+}
+
 /* A copy whose queue release was taken as a discard has left, so that
    release belonged to another copy of its queue that has not left, with the
    same counts, and that the flush or delete can have discarded at the cycle
@@ -996,20 +1028,26 @@ static struct copy *place_discard(const struct mpacket *like, int qid, long long
    packets, and this one takes its own egress release. */
 static int hand_release_on(long long cycle, struct mpacket *packet, struct copy *copy)
 {
-  struct mpacket *other;
-  struct copy *younger;
-  long long taken;
+  struct mpacket *other, *holder;
+  struct copy *younger = NULL;
+  long long taken = copy->released_cycle;
+  long long shared_cycle = packet->shared_cycle;
+  int shared_qid = packet->last_qid;
+  int shared = packet->shared_released;
 
+  /* A shared release taken for this packet must go to a packet that was done
+     when it came. Where no other packet can take it, the discard goes to a
+     copy that leaves its packet done, in the queue the release named. */
+  if (shared && shared_qid == copy->qid && shared_holder(packet, shared_qid, shared_cycle) == NULL)
+    younger = free_discard_copy(packet, copy->qid, copy->released_cycle, 1, &other);
   mc.visit++;
-  younger = place_discard(packet, copy->qid, copy->released_cycle, 0, &other, &taken);
+  if (younger == NULL)
+    younger = place_discard(packet, copy->qid, copy->released_cycle, 0, &other, &taken);
   if (younger == NULL)
     return 0;
   copy->released = 0;
   packet->done--;
-  if (packet->shared_released) {
-    packet->shared_released = 0;
-    other->shared_owed = 1;
-  }
+  packet->shared_released = 0;
   packet->uncertain = 1;
   other->uncertain = 1;
   younger->released = 1;
@@ -1017,6 +1055,21 @@ static int hand_release_on(long long cycle, struct mpacket *packet, struct copy 
   note_flushed(cycle, other, (int)(younger - other->copies));
   note_done(other, (int)(younger - other->copies), taken);
   mc.discards_handed++;
+  if (!shared)
+    return 1;
+
+  /* Where no packet was done in time, the release is owed by the one that
+     took the discard */
+  holder = shared_holder(packet, shared_qid, shared_cycle);
+  if (holder == NULL && other->done == other->admitted)
+    holder = other;
+  if (holder != NULL) {
+    holder->shared_released = 1;
+    holder->uncertain = 1;
+  } else {
+    other->shared_owed = 1;
+  }
+  (holder != NULL ? holder : other)->shared_cycle = shared_cycle;
   return 1;
 }
 
