@@ -542,10 +542,9 @@ $(foreach test,$(TIMING_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_ARGS := +TEST=$(test)))
 
 # Release pairing of packets and copies alike in everything a release names,
-# flushed or deleted while some of them wait at a stalled port. With the
-# other member's queue flushed too, the model pairs some shared releases
-# with an alike packet other than the one the block released.
-PAIR_TESTS := pair_flush pair_mcast pair_mcast_seed2 pair_mcast_members
+# flushed or deleted while some of them wait at a stalled port, in some rounds
+# with the other member's queue flushed too
+PAIR_TESTS := pair_flush pair_mcast pair_mcast_seed2 pair_mcast_members pair_mcast_members_seed2
 TESTS += $(PAIR_TESTS:%=top_%)
 $(foreach test,$(PAIR_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
@@ -553,4 +552,5 @@ $(foreach test,$(PAIR_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_ARGS := +TEST=$(subst _members,,$(firstword $(subst _seed, ,$(test))))))
 top_pair_mcast_seed2_SEED := 2
 top_pair_mcast_members_ARGS += +member_flushes
-top_pair_mcast_members_KNOWN := with the queues of both members flushed the model reports shared releases of alike copies out of order, and which copies a flush discarded is not seen at the ports
+top_pair_mcast_members_seed2_ARGS += +member_flushes
+top_pair_mcast_members_seed2_SEED := 2
