@@ -8,14 +8,20 @@ the make target named, on seed 1.
 Reference model
 ---------------
 
-One registered test is a known failure, and the model has these limits.
+The model has these limits.
 
-* ``top_pair_mcast_members`` (``pair_mcast`` with ``+member_flushes``, seed
-  1) fails with 6 model errors: shared releases out of order, the first at
-  cycle 5339 (sequence 43 before 46), and a shared release naming queue 2096.
-  Both members' queues are flushed while their ports are stalled, and which
-  alike copies a flush discarded is not seen at the ports, so whether the
-  model or the block is wrong is not decided.
+* Which alike copies a flush discarded is not seen at the ports, so the
+  model guesses, and it corrects a guess one step at a time.
+  ``top_pair_mcast_members`` passes on its seeds 1 and 2. Its testbench run
+  by hand with the same arguments on seeds 3 to 12 passed on seeds 3, 5, 6,
+  9 and 11 and failed with one to three model errors on seeds 4, 7, 8, 10
+  and 12 (shared releases out of order, or a shared release that no done
+  packet explains). On seed 4 the block's shared releases followed the
+  order in which the packets' last copies were really done, so the error is
+  the model's. A shared release taken for a packet whose discard then moves
+  goes to an alike packet done in time, but the model does not swap the
+  discards of two other packets to make one of them done in time. The other
+  four seeds were not traced.
 * The reference model tells apart multicast copies alike in ingress port,
   priority, cells and headroom bit by the queue release that follows each
   last beat by exactly 2 cycles (Gunma-TM interface, Releases), and reports
