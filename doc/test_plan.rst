@@ -272,18 +272,19 @@ may take. The reference model checks the releases in every top-level test.
        passed.
    * - A flush discards only packets that have not been dequeued, so every
        packet or copy that leaves keeps the order of its queue on its port
-     - ``pair_flush``, ``pair_mcast`` and ``pair_mcast_members`` (both also
-       on seed 2)
+     - ``pair_flush``, and ``pair_mcast`` and ``pair_mcast_members`` on
+       seeds 1 and 2
      - Up to eight alike packets or copies wait at a stalled port while a
        flush discards the rest, so the discards are first taken for
        packets that then leave. These stay in their queue's order, a
        younger packet may pass one only where a flush can have had it ahead
        and the younger one behind, and each is checked when it leaves. A
        copy of the design that swapped two such departures on the stalled
-       port failed both tests, which the model without this check passed.
-       ``pair_mcast_members`` also flushes the queue of the group's other
-       member while its port is stalled, so that the model must move
-       shared releases with the discards it moves.
+       port failed ``pair_flush`` and ``pair_mcast``, which the model
+       without this check passed. ``pair_mcast_members`` also flushes the
+       queue of the group's other member while its port is stalled, so
+       that the model must move shared releases with the discards it
+       moves.
    * - A ``SET_SHAPER`` of a queue bucket holds all decisions for 6 cycles
      - ``set_hold``
      - Unshaped settings, one at a time, under back-to-back 64-byte
