@@ -284,7 +284,10 @@ may take. The reference model checks the releases in every top-level test.
        without this check passed. ``pair_mcast_members`` also flushes the
        queue of the group's other member while its port is stalled, so
        that the model must move shared releases with the discards it
-       moves.
+       moves. A copy of the design that held the shared release of every
+       16th retired multicast packet behind the next one failed ``mcast``,
+       ``pair_mcast`` and ``pair_mcast_members`` (the last on seeds 1 and
+       2) with shared releases out of order.
    * - A ``SET_SHAPER`` of a queue bucket holds all decisions for 6 cycles
      - ``set_hold``
      - Unshaped settings, one at a time, under back-to-back 64-byte
