@@ -427,6 +427,7 @@ endtask
 task automatic test_reset();
   packet_t first;
   int data;
+  int reset_cycles;
   longint last_not_done = -1;
 
   set_ready_random();
@@ -446,14 +447,33 @@ task automatic test_reset();
       wait_cycles(random_range(RNG_TEST, 2000, 6000));
       stop_traffic = 1'b1;
       reset_request = random_range(RNG_TEST, 3, 20);
-      measured($sformatf("reset for %0d cycles at cycle %0d with %0d packets outstanding", reset_request - 1,
+      reset_cycles = reset_request - 1;
+      measured($sformatf("reset for %0d cycles at cycle %0d with %0d packets outstanding", reset_cycles,
                          cycle, gm_outstanding()));
 
       // The first packet waits in the classifier model through the reset
       send_queue.delete();
       first = make_packet(3, 1, 2, 300, FAULT_NONE);
       send_queue.push_back(first);
-      @(reset_released);
+
+      // A write of CTRL whose access phase is the last cycle of the reset.
+      // It must end at once with o_pslverr, and the access after reset
+      // follows it with no idle cycle.
+      @(negedge rst_n);
+      repeat (reset_cycles - 2) @(posedge clk);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= 1'b1;
+      paddr <= 16'(REG_CTRL);
+      pwdata <= 1;
+      pstrb <= 4'hF;
+      @(posedge clk);
+      penable <= 1'b1;
+      @(posedge clk);
+      if (pready !== 1'b1 || pslverr !== 1'b1 || prdata !== '0)
+        tb_error($sformatf("write of CTRL in reset ended with o_pready %b, o_pslverr %b, o_prdata 0x%08h",
+                           pready, pslverr, prdata));
+      wait (rst_n);
 
       // Fresh state behind the reset
       note_counter_base();
@@ -469,6 +489,7 @@ task automatic test_reset();
 
       // An APB access and an ingress beat from the first cycle after reset
       phase = "initialization after reset";
+      reg_expect(REG_CTRL, 0, "CTRL after a write in reset");
       reg_write(REG_CTRL, 1);
     end
   join

@@ -157,15 +157,16 @@ module tb
     end
   endtask
 
-  // From the first edge that samples i_rst_n low, no transfer is accepted and
-  // no event reported, so the first cycle of a reset is not checked. No event
-  // in reset is our reading, since the specification lists the outputs that
-  // reset holds but not the event valids.
+  // From the first edge that samples i_rst_n low up to the first that samples
+  // it high, no transfer is accepted and no event reported. So the first
+  // cycle of a reset is not checked, and the first cycle after it is. No
+  // event in reset is our reading, since the specification lists the outputs
+  // that reset holds but not the event valids.
   task automatic check_reset_outputs();
     if (rst_n_prev || cycle == 0) return;
     if (s_tready !== 1'b0) tb_error("o_s_tready not low in reset");
     if (m_tvalid !== 1'b0) tb_error("o_m_tvalid not low in reset");
-    if (pready !== 1'b1) tb_error("o_pready not high in reset");
+    if (pready !== 1'b1 || pslverr !== 1'b1) tb_error("o_pready or o_pslverr not high in reset");
     if (irq !== 1'b0) tb_error("o_irq not low in reset");
     if (occ_adm_valid === 1'b1 || occ_rel_valid === 1'b1) tb_error("occupancy event in reset");
   endtask
@@ -193,14 +194,14 @@ module tb
     cycle <= cycle + 1;
     if (cycle >= watchdog_cycles) fail($sformatf("watchdog, no end after %0d cycles", watchdog_cycles));
 
+    check_reset_outputs();
     if (rst_n) begin
       if ($isunknown(s_tready) || $isunknown(irq) || $isunknown(pready))
         tb_error("o_s_tready, o_irq or o_pready unknown");
       monitor_ingress();
       monitor_events();
-    end else begin
-      check_reset_outputs();
-      if (rst_n_prev) gm_reset(cycle);
+    end else if (rst_n_prev) begin
+      gm_reset(cycle);
     end
     monitor_flow_control();
     monitor_egress();

@@ -376,6 +376,27 @@ module tb_csr;
     if ($urandom_range(1, 0) == 1) @(negedge clk);
   endtask
 
+  // A transfer set up in reset. Its first access cycle must end it with an
+  // error, in reset or, with end_reset, in the first cycle after reset.
+  task automatic refused_in_reset(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                                  input bit end_reset);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    if (end_reset) rst_n = 1'b1;
+    if (pready !== 1'b1 || pslverr !== 1'b1 || prdata !== '0)
+      fail($sformatf("transfer to %h in reset ended with o_pready %b, o_pslverr %b, o_prdata %h", addr,
+                     pready, pslverr, prdata));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic idle(int n);
     psel    = 1'b0;
     penable = 1'b0;
@@ -971,7 +992,7 @@ module tb_csr;
     psel    = 1'b0;
     penable = 1'b0;
     repeat (3) begin
-      if (pready !== 1'b1 || pslverr !== 1'b0 || irq !== 1'b0 || qcfg_sched_valid !== 1'b0
+      if (pready !== 1'b1 || pslverr !== 1'b1 || irq !== 1'b0 || qcfg_sched_valid !== 1'b0
           || qcfg_adm_valid !== 1'b0)
         fail("outputs not idle in reset");
       @(negedge clk);
@@ -1013,6 +1034,39 @@ module tb_csr;
     wait_commands_idle();
     while (cpl_model.size() != 0) pop_completion();
     check_irq(4'b0001);
+
+    // Transfers that meet reset: one in its access phase when reset comes,
+    // writes and reads in reset, and one set up in the last cycle of reset
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = A_CTRL;
+    pwdata  = 32'h1;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    if (pready !== 1'b0) fail("no wait state in the first access cycle");
+    @(negedge clk);
+    if (pready !== 1'b1 || pslverr !== 1'b1) fail("a write in its access phase at reset ended without an error");
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    refused_in_reset(1'b1, A_CTRL, 32'h1, 1'b0);
+    refused_in_reset(1'b0, A_ID, '0, 1'b0);
+    refused_in_reset(1'b1, A_IRQ_ENABLE, 32'hF, 1'b0);
+    refused_in_reset(1'b0, A_CTRL, '0, 1'b0);
+    refused_in_reset(1'b1, A_CTRL, 32'h1, 1'b1);
+    expect_read(A_CTRL, 32'h0);
+    expect_read(A_IRQ_ENABLE, 32'h0);
+
+    // An access set up in the first cycle after reset works
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    expect_read(A_ID, 32'h4754_4D31);
+    write_ok(A_CTRL, 32'h1);
+    expect_read(A_CTRL, 32'h1);
 
     $display("MEASURED accesses %0d, cycles per access %0.2f, errors answered %0d", accesses,
              real'(access_cycles) / accesses, slverrs);
