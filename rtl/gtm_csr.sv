@@ -197,7 +197,8 @@ module gtm_csr
       commit_r      <= 1'b0;
       cpl_pop_r     <= 1'b0;
       prdata_r      <= '0;
-      pslverr_r     <= 1'b0;
+      // A transfer that meets reset ends at once with an error
+      pslverr_r     <= 1'b1;
       pready_r      <= 1'b1;
       win_sel_r     <= WIN_PORT_SPEED;
       win_valid_r   <= 1'b0;
@@ -337,6 +338,13 @@ module gtm_csr
   assign unused_pprot = ^i_pprot;
 
 `ifndef SYNTHESIS
+  // The first cycle after reset still gives the reset response
+  logic reset_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_seen_r <= !i_rst_n;
+  end
+
   a_decode_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       apb_r == APB_DECODE |-> i_psel && i_penable && i_paddr == addr_r && i_pwrite == write_r);
@@ -347,7 +355,7 @@ module gtm_csr
 
   a_setup_before_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      apb_r == APB_IDLE && i_psel |-> !i_penable);
+      !reset_seen_r && apb_r == APB_IDLE && i_psel |-> !i_penable);
 
   a_one_wait_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -383,7 +391,7 @@ module gtm_csr
 
   a_response_only_in_respond :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      apb_r != APB_RESPOND |-> !o_pslverr && o_prdata == '0);
+      !reset_seen_r && apb_r != APB_RESPOND |-> !o_pslverr && o_prdata == '0);
 
   a_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_push |-> !cmd_full);
