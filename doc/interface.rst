@@ -19,16 +19,20 @@ reset always resets the whole block.
 A reset discards every packet, queue, counter and register. A packet that is
 leaving on the egress when reset is asserted is cut off without ``tlast``, and
 the MAC must discard it. From the first clock edge at which ``i_rst_n`` is
-sampled low, and for as long as it stays low, ``o_s_tready`` and
-``o_m_tvalid`` are low, ``o_pready`` is high and ``o_irq`` is low.
+sampled low up to the first edge at which it is sampled high again,
+``o_s_tready`` and ``o_m_tvalid`` are low, ``o_pready`` and ``o_pslverr``
+are high and ``o_irq`` is low. So an APB transfer in its access phase
+during that time completes at once with an error and has no effect. That
+time includes the first cycle after ``i_rst_n`` rises, so a transfer set up
+in the last cycle of reset is refused as well.
 
 After reset the block clears its queue, scheduler and statistics memories and
 fills its free lists. This initialization walk takes at most ``NUM_QUEUES``
 + 300 cycles (4,396 cycles in the full build). During the walk
 ``o_s_tready`` stays low and the status register reports initialization not
-done. APB accesses work from the first cycle after reset ends, including
-during the walk. Commands written during the walk wait in the command queue
-and run when it ends.
+done. An APB transfer set up in the first cycle after reset ends, or later,
+works normally, also during the walk. Commands written during the walk wait
+in the command queue and run when it ends.
 
 Build parameters
 ----------------
