@@ -42,12 +42,15 @@ elab: $(ELAB_CHECKS:%=$(RESULTS)/%)
 # Tests
 test_sims = $(or $($(1)_SIMS),verilator)
 test_seed = $(or $($(1)_SEED),1)
-test_flags = -s $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) $(if $($(1)_KNOWN),-k '$($(1)_KNOWN)')
+test_flags = -s $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) \
+  $(if $($(1)_KNOWN),-k '$($(1)_KNOWN)' -m '$($(1)_KNOWN_MATCH)')
 
 TEST_CHECKS := $(foreach test,$(TESTS),$(addprefix test.$(test).,$(call test_sims,$(test))))
 
 $(foreach test,$(TESTS),$(if $(filter 0,$($(test)_SEED)),\
   $(error $(test): seed 0 draws a new seed in every run)))
+$(foreach test,$(TESTS),$(if $($(test)_KNOWN),$(if $($(test)_KNOWN_MATCH),,\
+  $(error $(test): a known failure needs $(test)_KNOWN_MATCH, the pattern of its failure lines))))
 
 # Tests with the same top, file list and C files share one Verilator model
 empty :=
@@ -198,11 +201,8 @@ FORMAL_PROOFS := free_fifo:walk free_fifo:lazy free_fifo:empty cell_refs stats_r
 FORMAL_TIMEOUT ?= 1800
 FORMAL_CHECKS := $(subst :,.,$(FORMAL_PROOFS:%=formal.%))
 
-# A proof that is known to fail sets formal.NAME_KNOWN to its reason, where
-# NAME is its check name (queue_lists.barriers, for example)
-
 $(RESULTS)/formal.%: FORCE
-	@dv/check.sh $@ -s $(FORMAL_TIMEOUT) $(if $(formal.$*_KNOWN),-k '$(formal.$*_KNOWN)') -- \
+	@dv/check.sh $@ -s $(FORMAL_TIMEOUT) -- \
 	  dv/formal/run.sh $(FORMAL_DIR) $(subst ., ,$*)
 	@grep -h '^MEASURED' $@.log | sed 's/^/    /'
 

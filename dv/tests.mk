@@ -9,6 +9,13 @@
 #   _SIMS     verilator, sim (the simulator) or both (verilator if not set)
 #   _TIMEOUT  wall-clock limit in seconds (TEST_TIMEOUT if not set)
 #   _KNOWN    reason, for a test that is known to fail (no quote characters)
+#   _KNOWN_MATCH  extended regular expression of that failure (no quote
+#             characters, $$ for $), which a _KNOWN needs. The test counts as
+#             known only if it ended with TEST FAILED or a simulator error and
+#             these lines of its log, where there is one, each match it: the
+#             first that holds "error" in any case, the first TEST FAILED
+#             line and the first simulator error. Any other failure of the
+#             test is counted as a failure.
 #   _RANDOM_START  module whose registers start from random values in the
 #             simulator (Verilator runs always start from random values)
 #
@@ -554,3 +561,4 @@ $(foreach test,$(PAIR_TESTS),$(eval top_$(test)_TOP := tb)\
 top_pair_mcast_seed2_SEED := 2
 top_pair_mcast_members_ARGS += +member_flushes
 top_pair_mcast_members_KNOWN := with the queues of both members flushed the model reports shared releases of alike copies out of order, and which copies a flush discarded is not seen at the ports
+top_pair_mcast_members_KNOWN_MATCH := ^gm error at cycle [0-9]+: shared release of multicast seq [0-9]+ comes before that of seq [0-9]+, whose last copy was done earlier$$|^TEST FAILED: [0-9]+ model errors, 0 testbench errors \(end-of-test checks\)$$
