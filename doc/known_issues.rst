@@ -468,3 +468,7 @@ CI
   checks were: CI's 176 in the 8-core rehearsal above, then the 192 that CI
   leaves out (171 mutant rows and 21 simulator runs) in the same clone, in
   19.3 minutes on eight cores, all passed but the waived m72 and m76.
+* A test listed as a known failure is matched on three lines of its log:
+  the first that holds "error", the first ``TEST FAILED`` line and the first
+  simulator error. A failure of another kind that comes later in the same
+  run, after the listed ones, leaves the test counted as known.
