@@ -16,11 +16,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(GTM_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(GTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Setup is timed on the slow libraries and hold on the fast ones, in one
-# timing mode: timing.tcl reads the fast libraries for early delays. Two
-# corners would share one latency of the port clock, which the tree reaches
-# about 300 ps apart at the two corners, and every port would then miss hold
-# at one of them.
+# Both corners are timed for setup and hold, the slow (WC) and fast (BC)
+# libraries each in a timing mode of its own, which timing.tcl makes at every
+# step. The flow's own corners would share one mode.
 export CORNER = WC
 export LAYER_PARASITICS_FILE = $(GTM_PNR_DIR)/timing.tcl
 export GTM_FAST_LIB_FILES = $(BC_NLDM_LIB_FILES)
@@ -38,5 +36,5 @@ export MACRO_PLACE_HALO = 5 5
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= 5
 
-# Per-corner figures for the report
+# Figures of both corners for the report
 export POST_FINAL_REPORT_TCL = $(GTM_PNR_DIR)/figures.tcl
