@@ -1,13 +1,24 @@
-# Figures of the routed design for the layout report, one "name value" line
-# each, after the flow's own extraction. Setup is timed on the slow libraries
-# and hold on the fast ones.
+# Figures of the layout for the report, one "name value" line each, after the
+# flow's own extraction. GTM_FIGURES names the file where a step other than
+# the last writes them.
 
-set figures [open $::env(REPORTS_DIR)/6_figures.rpt w]
+set name 6_figures.rpt
+if {[info exists ::env(GTM_FIGURES)] && $::env(GTM_FIGURES) ne ""} {
+  set name $::env(GTM_FIGURES)
+}
+set figures [open $::env(REPORTS_DIR)/$name w]
 
-puts $figures "setup_wns [worst_slack -max]"
-puts $figures "setup_tns [total_negative_slack -max]"
-puts $figures "hold_wns [worst_slack -min]"
-puts $figures "hold_tns [total_negative_slack -min]"
+# Slacks of each corner. A corner that is missing is an error here, and one
+# without constrained paths gives no finite slack, which the report refuses.
+foreach {corner scene} {slow WC fast BC} {
+  if {[llength [get_scenes $scene]] != 1} {
+    error "no timing scene $scene for the $corner corner"
+  }
+  puts $figures "setup_wns_$corner [worst_slack -max -scene $scene]"
+  puts $figures "setup_tns_$corner [total_negative_slack -max -scene $scene]"
+  puts $figures "hold_wns_$corner [worst_slack -min -scene $scene]"
+  puts $figures "hold_tns_$corner [total_negative_slack -min -scene $scene]"
+}
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
@@ -33,9 +44,24 @@ foreach instance [$block getInsts] {
   }
 }
 
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
 puts $figures "core_area $core_area"
 puts $figures "utilization [expr {100.0 * $cell_area / $core_area}]"
 puts $figures "instances $instances"
 puts $figures "macros $macros"
 puts $figures "hold_buffers $hold_buffers"
+puts $figures "unrouted_nets $unrouted"
 close $figures

@@ -1,13 +1,17 @@
 #!/usr/bin/env python3
 """Print the layout figures from the flow's reports, and fail if any is missing."""
+import math
 import pathlib
 import re
 import sys
 
 FIGURES = "6_figures.rpt"
 DRC = "5_route_drc.rpt"
-NAMES = ("setup_wns", "setup_tns", "hold_wns", "hold_tns", "core_area", "utilization",
-         "instances", "macros", "hold_buffers")
+CORNERS = ("slow", "fast")
+SLACKS = tuple(f"{check}_{corner}" for corner in CORNERS for check in
+               ("setup_wns", "setup_tns", "hold_wns", "hold_tns"))
+NAMES = SLACKS + ("core_area", "utilization", "instances", "macros", "hold_buffers",
+                  "unrouted_nets")
 
 # Time and memory line that the flow writes at the end of each step's log
 STEP_TIME = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .*Peak memory: (\d+)KB\.")
@@ -35,9 +39,15 @@ def figures(path):
         if len(words) != 2 or words[0] not in NAMES:
             fail(f"unparsed line in {path}: {line}")
         try:
-            values[words[0]] = float(words[1])
+            value = float(words[1])
         except ValueError:
             fail(f"unparsed line in {path}: {line}")
+        # A corner without constrained paths reports an infinite slack
+        if not math.isfinite(value):
+            fail(f"no finite {words[0]} in {path}: {line}")
+        if words[0] in values:
+            fail(f"{words[0]} given twice in {path}")
+        values[words[0]] = value
     for name in NAMES:
         if name not in values:
             fail(f"no {name} in {path}")
@@ -77,24 +87,32 @@ def main(reports, logs):
     drc = violations(reports / DRC)
     wall, peak = steps(pathlib.Path(logs))
 
+    rows = []
+    for corner in CORNERS:
+        rows += [(f"Worst setup slack ({corner})", f"{values['setup_wns_' + corner]:.1f}", "ps"),
+                 (f"Total setup violation ({corner})", f"{values['setup_tns_' + corner]:.1f}", "ps"),
+                 (f"Worst hold slack ({corner})", f"{values['hold_wns_' + corner]:.1f}", "ps"),
+                 (f"Total hold violation ({corner})", f"{values['hold_tns_' + corner]:.1f}", "ps")]
+    rows += [("Core area", f"{values['core_area']:.1f}", "um2"),
+             ("Utilization", f"{values['utilization']:.1f}", "%"),
+             ("Instances", f"{int(values['instances'])}", ""),
+             ("Macros", f"{int(values['macros'])}", ""),
+             ("Hold buffers", f"{int(values['hold_buffers'])}", ""),
+             ("Wall time of the steps", f"{wall / 60:.1f}", "min"),
+             ("Peak memory of a step", f"{peak / 1048576:.1f}", "GB"),
+             ("Unrouted nets", f"{int(values['unrouted_nets'])}", ""),
+             ("DRC violations", f"{drc}", "")]
+
     print("Reduced build at 425 MHz after routing, as printed by make pnr")
     print()
-    print(f"Worst setup slack (slow)     {values['setup_wns']:12.1f} ps")
-    print(f"Total negative slack (slow)  {values['setup_tns']:12.1f} ps")
-    print(f"Worst hold slack (fast)      {values['hold_wns']:12.1f} ps")
-    print(f"Total hold violation (fast)  {values['hold_tns']:12.1f} ps")
-    print(f"Core area                    {values['core_area']:12.1f} um2")
-    print(f"Utilization                  {values['utilization']:12.1f} %")
-    print(f"Instances                    {int(values['instances']):12d}")
-    print(f"Macros                       {int(values['macros']):12d}")
-    print(f"Hold buffers                 {int(values['hold_buffers']):12d}")
-    print(f"Wall time of the steps       {wall / 60:12.1f} min")
-    print(f"Peak memory of a step        {peak / 1048576:12.1f} GB")
-    print(f"DRC violations               {drc:12d}")
+    for label, value, unit in rows:
+        print(f"{label:32s} {value:>12s} {unit}".rstrip())
 
-    met = values["setup_wns"] >= 0 and values["hold_wns"] >= 0 and drc == 0
+    met = (all(values[f"{check}_wns_{corner}"] >= 0 for check in ("setup", "hold") for corner in CORNERS)
+           and values["unrouted_nets"] == 0 and drc == 0)
     print()
-    print("Targets (setup and hold met, no DRC violation):", "met" if met else "missed")
+    print("Targets (no negative setup or hold slack at the slow and fast corners, every net routed,")
+    print("no DRC violation):", "met" if met else "missed")
 
 
 if __name__ == "__main__":
