@@ -37,10 +37,10 @@ SYNTH_RUN_STAGED = SYNTH_STAGES=$(1)/stages $(SYNTH_RUN)
 # place of OpenROAD. $(1) work folder, $(2) config, $(3) netlist, $(4) folder
 # of the config's SDC and hooks, $(5) threads. The flow's synthesis step only
 # copies the netlist. From clock tree synthesis on, the virtual clock of the
-# port delays follows the arrival of the tree at the registers, so that the
-# ports are timed against neighbours with a like tree. The router's own flow
-# variable for this did not act on a run resumed at that step, so a hook
-# does it.
+# port delays follows the arrival of the tree at the registers, at each
+# corner, so that the ports are timed against neighbours with a like tree.
+# The router's own flow variable for this did not act on a run resumed at
+# that step, so a hook does it.
 LAYOUT_RUN = env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp \
   OPENROAD_EXE=$$(command -v laypnr) PRE_CTS_TCL=$(abspath tools/pnr_align_ports.tcl) \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
