@@ -28,9 +28,13 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
-# The register files carry up to 212 pins on one edge, and a narrow halo left
-# the router too little room to reach them
-export MACRO_PLACE_HALO = 5 5
+# The register files have all 212 pins on M4 along one 33.6 um side edge. The
+# macro placer's halo keeps cells out only where they find room elsewhere,
+# and the platform cuts the rows 2 um from a macro. Beside the macros both are
+# 10 um, the platform's macro halo, so that the router has room to fan the
+# pins out. Above and below the placer keeps 5 um.
+export MACRO_PLACE_HALO = 10 5
+export MACRO_ROWS_HALO_X = 10
 
 # Margins that repair works to, in ps
 export SETUP_SLACK_MARGIN ?= 0
