@@ -391,23 +391,27 @@ the same constraints as ``make synth`` and lays the netlist out with the
 stock ASAP7 flow of OpenROAD-flow-scripts, driven by the router. The flow's
 settings are in ``pnr/config.mk`` and its constraints in ``pnr/gtm_top.sdc``.
 ``pnr/report.py`` reads the flow's reports and logs and prints the figures of
-the results table with the wall time and peak memory of the steps. It fails
-if a report, a section or a figure is missing or a line cannot be parsed,
-and a hook of the final step (``pnr/figures.tcl``) writes the slacks and the
-counts that it reads.
+the results table with the wall time and peak memory of the steps: the worst
+and total setup and hold slack at the slow and at the fast corner, the
+unrouted nets and the router's DRC violations among them. It fails if a
+report, a section or a figure is missing, a line cannot be parsed or a corner
+gives no finite slack, and a hook of the final step (``pnr/figures.tcl``)
+writes the slacks and the counts that it reads.
 
 ================= ==========================================================
 Setting           Value
 ================= ==========================================================
 Clock             ``core_clk`` on ``i_clk``, 2,353 ps (425 MHz)
-Timing            one mode: setup on the slow (SS) libraries, hold on the
-                  fast (FF) ones, early clock paths on the fast ones too
+Timing            setup and hold at the slow (SS) and at the fast (FF)
+                  corner, each corner in a timing mode of its own
 Input delays      588 ps maximum (a quarter of the cycle), 20 ps minimum, on
                   every input but the clock, against ``port_clk``
 Output delays     588 ps maximum, 20 ps minimum, on every output, against
                   ``port_clk``
 Memory macros     ``fakeram7`` (single port) and ``fakeregfile`` (one read,
-                  one write), one Liberty view for both, 5 um halo
+                  one write), one Liberty view for both corners
+Macro halo        10 um beside each macro and 5 um above and below it, no
+                  rows within 10 um beside a macro
 Floorplan         40 % core utilization, placement density 0.55
 ================= ==========================================================
 
@@ -421,14 +425,23 @@ the data inputs, while synthesis leaves it untimed, because before placement
 it has no buffer tree and its fanout of tens of thousands of registers would
 be timed as one unbuffered net.
 
-We time setup and hold in one mode (``pnr/timing.tcl``, which every step
-sources in place of the platform's wire values) rather than in two corners.
-The tree reaches the registers about 300 ps later on the slow libraries than
-on the fast ones, while the virtual clock has one latency for both corners.
-With two corners every input then missed hold at the slow corner and every
-output at the fast one, by about 330 ps each, and repair added 64,120 hold
-buffers. In one mode the hold checks take the fast libraries on both clock
-paths and the data path, and repair added 9,080.
+Every step times both corners (``pnr/timing.tcl``, which every step sources
+in place of the platform's wire values). Each corner has its own copy of the
+constraints, so that from clock tree synthesis on the virtual clock takes the
+arrival of the tree at that corner. The tree reaches the registers about
+300 ps later on the slow libraries than on the fast ones, so with one latency
+for both corners every input would miss hold at the slow corner and every
+output at the fast one, by about 330 ps each. At each corner the early
+latency is the soonest arrival of the tree at a register and the late one the
+latest early arrival.
+
+The register files (``fakeregfile_128x64``) have all 212 pins on M4 along one
+33.6 um side edge, at a pitch of 0.144 um. The macro placer's halo keeps
+cells out only where they find room elsewhere, and the platform cuts the rows
+2 um from a macro. Beside the macros both halos are 10 um, so no cell stands
+within 10 um of a pin edge and the router has room there to fan the pins out.
+Above and below, where the register files have no pins, the placer's halo is
+5 um and the rows' 2 um.
 
 Equivalence and gate-level runs
 -------------------------------

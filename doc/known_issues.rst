@@ -338,8 +338,9 @@ Synthesis, layout and equivalence
   flip-flops (``make build/reduced/gtm_top.v``). Moving the open cycles,
   pending bytes and class deficits of the class and port shapers out of
   per-bucket arrays took it from 837,382 cells and 155,134 flip-flops,
-  about 4.9 %. Its layout peaks at 10.4 GB of the machine's 24 GiB (13.9 GB
-  with two corners), so no further area was moved. The largest parts left
+  about 4.9 %. Its earlier one-mode layout peaked at 10.4 GB of the
+  machine's 24 GiB, so no further area was moved, and the layout at both
+  corners takes 12.8 GB by clock tree synthesis. The largest parts left
   are the queue scheduler (117,852 cells), the class and port shaper lanes
   (57,019, 57,925 and 29,327), the egress gate (73,603), the wheel (70,400)
   and the ingress (54,748), and the margins, in-flight counts and flags of
@@ -357,33 +358,66 @@ Synthesis, layout and equivalence
   Synthesis shows these read paths within the clock, the reduced build's
   egress gate pending dequeues at +316.8 ps, and none of the full build's
   among its ten worst start and end points (the tenth at +334.2 ps).
-* The layout of the reduced build does not route clean after its two
-  attempts on the present netlist (``make pnr``, run alone on the machine).
-  In the better one, timing met after global routing and its repair (setup
-  +191.8 ps on the slow libraries, hold +13.3 ps on the fast ones, 9,080
-  hold buffers, core 584,922 um2 at 40 % utilization, 10.4 GB peak, 22.8
-  minutes on eight cores), but the router left 14,083 violations after its
-  five rounds, mostly M4 spacing and end-of-line rules, and 13,808 of them
-  lie within 6 um of the 128 ``fakeregfile_128x64`` macros. Each of these
-  has its 212 pins on M4 at a pitch of 0.144 um along one 33.6 um edge. The
-  flow's extraction then refuses the layout, so timing after routing, the
-  DRC count of a clean route and the final figures of ``pnr/report.py`` are
-  not known. The first attempt, with two corners and 2 um halos, left 12,054
+* The layout of the reduced build at both corners has not been run to
+  routing, so its target (no negative setup or hold slack at the slow and
+  fast corners, every net routed, no router DRC violation) is not known to
+  be met. It was run through clock tree synthesis only, with the flow of
+  ``make pnr`` stopped at its ``cts`` step on four cores, and there it missed
+  setup at the slow corner and hold at both:
+
+  ============== ================ ================ =================
+  Corner         Worst setup      Worst hold       Total hold
+  ============== ================ ================ =================
+  slow (SS)      -458.6 ps        -18.3 ps         -111.6 ps
+  fast (FF)      +485.9 ps        -107.5 ps        -18,169.4 ps
+  ============== ================ ================ =================
+
+  Repair had added 791 hold buffers by then. The steps took 17.7 minutes,
+  and clock tree synthesis with its repair peaked at 12.8 GB. The setup miss
+  is there after placement already (-1,100.7 ps on the ideal clock), on
+  paths from the read row register of a cell data bank through the egress
+  into the write data of the egress beat RAM, and repair at clock tree
+  synthesis left 932 endpoints failing. Later repair steps may still close
+  these. Every hold miss is at an output (15 at the slow corner, 229 at the
+  fast one). They came after repair, when the late latency of the port
+  clock, which follows the tree, rose from 727.6 to 887.9 ps at the slow
+  corner and from 498.9 to 628.3 ps at the fast one. The latest arrival of
+  the tree is at the clock pins of register files (642.0 ps at the fast
+  corner, against 401.4 ps at the soonest register).
+* The earlier one-mode layout (setup on the slow libraries, hold on the fast
+  ones, 5 um macro halos) did not route clean after its two attempts on the
+  present netlist (``make pnr``, run alone on the machine). In the better
+  one, timing met after global routing and its repair (setup +191.8 ps on
+  the slow libraries, hold +13.3 ps on the fast ones, 9,080 hold buffers,
+  core 584,922 um2 at 40 % utilization, 10.4 GB peak, 22.8 minutes on eight
+  cores), but the router left 14,083 violations after its five rounds,
+  mostly M4 spacing and end-of-line rules, and 13,808 of them lie within
+  6 um of the 128 ``fakeregfile_128x64`` macros. Each of these has its 212
+  pins on M4 at a pitch of 0.144 um along one 33.6 um edge. The flow's
+  extraction then refuses the layout. In that layout the rows reached to
+  2 um from every macro, and the placer's halo keeps cells out only where
+  they find room elsewhere, so cells could stand 2 um from the pin edges.
+  After placement at both corners, cells stand 2 um above and below 68 of
+  the register files, inside the 5 um halo there. The first attempt, with
+  two corners sharing one port clock latency and 2 um halos, left 12,054
   violations and missed setup by 295.6 ps after global routing, on a path
   from the descriptor free list to the write mask of a descriptor RAM tile
-  through a chain of about 40 buffers across the die. Not tried: the
-  platform's own 10 um halo, and larger macros in place of the register
-  files, which would change the wrappers' rule.
-* In the one timing mode of the layout the fast libraries' XOR and XNOR
-  cells lack an input-to-output arc of the slow ones, and the router says
-  it passes them by. How those four cells are timed early was not checked.
-* Hold repair of the layout still adds 9,080 buffers in 4,175 chains. Of
-  these, 467 start at an input port, 3,524 behind another cell (the port
-  buffers among them), 169 at a register and 15 at a macro, and 666 chains
-  end at an output. The virtual clock takes the soonest arrival of the tree
-  (477 ps on the fast libraries) as its early latency, so an input that a
-  register reached later by the tree captures is delayed by the difference.
-  The chains were not traced further.
+  through a chain of about 40 buffers across the die. The present settings
+  keep the rows 10 um clear beside every macro, and whether that clears the
+  violations is not known until the layout is routed. Not tried: larger
+  macros in place of the register files, which would change the wrappers'
+  rule.
+* At the fast corner the XOR and XNOR cells of one fast library have an
+  input-to-output arc that the slow cells lack, and the router says it
+  passes it by. How those four cells are timed at the fast corner was not
+  checked.
+* Hold repair of the earlier one-mode layout added 9,080 buffers in 4,175
+  chains. Of these, 467 start at an input port, 3,524 behind another cell
+  (the port buffers among them), 169 at a register and 15 at a macro, and
+  666 chains end at an output. The virtual clock takes the soonest arrival
+  of the tree as its early latency, so an input that a register reached
+  later by the tree captures is delayed by the difference. The chains were
+  not traced further.
 * Packed one-read one-write columns need the macro to return the old word
   when one word is read and written in the same cycle. With a macro model
   that returns an unknown word there, every packed shape of the RAM unit
