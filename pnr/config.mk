@@ -16,11 +16,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(GTM_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(GTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Setup is timed on the slow libraries and hold on the fast ones, in one
-# timing mode: timing.tcl reads the fast libraries for early delays. Two
-# corners would share one latency of the port clock, which the tree reaches
-# about 300 ps apart at the two corners, and every port would then miss hold
-# at one of them.
+# Both corners are timed for setup and hold, the slow (WC) and fast (BC)
+# libraries each in a timing mode of its own, which timing.tcl makes at every
+# step. The flow's own corners would share one mode.
 export CORNER = WC
 export LAYER_PARASITICS_FILE = $(GTM_PNR_DIR)/timing.tcl
 export GTM_FAST_LIB_FILES = $(BC_NLDM_LIB_FILES)
@@ -30,13 +28,17 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
-# The register files carry up to 212 pins on one edge, and a narrow halo left
-# the router too little room to reach them
-export MACRO_PLACE_HALO = 5 5
+# The register files have all 212 pins on M4 along one 33.6 um side edge. The
+# macro placer's halo keeps cells out only where they find room elsewhere,
+# and the platform cuts the rows 2 um from a macro. Beside the macros both are
+# 10 um, the platform's macro halo, so that the router has room to fan the
+# pins out. Above and below the placer keeps 5 um.
+export MACRO_PLACE_HALO = 10 5
+export MACRO_ROWS_HALO_X = 10
 
 # Margins that repair works to, in ps
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= 5
 
-# Per-corner figures for the report
+# Figures of both corners for the report
 export POST_FINAL_REPORT_TCL = $(GTM_PNR_DIR)/figures.tcl
