@@ -4,9 +4,10 @@
 // from flight or the wheel. The first stage of a lane reads the queue's node,
 // the second holds the queue with its node and membership until it is
 // appended to its list, absorbed or dropped. Both lanes share the one append
-// port, and the return lane goes first unless an activation has waited long
-// enough to force a slot. A queue back from the wheel passes a settle slot
-// ahead of the return lane's first stage.
+// port, and the return lane goes first. A lane that has waited long at the
+// port forces a slot, which goes to the activation lane when both are due. A
+// queue back from the wheel passes a settle slot ahead of the return lane's
+// first stage.
 module gtm_queue_sched_act
   import gtm_pkg::*;
 #(
@@ -69,8 +70,8 @@ module gtm_queue_sched_act
     output logic  o_append_front,
     input  logic  i_append_blocked,
 
-    // Slot taken from the picks for an activation that has waited long, and
-    // the forced visit that goes ahead of it
+    // Slot taken from the picks for a lane that has waited long, and the
+    // forced visit that goes ahead of it
     input  logic  i_visit_force,
     output logic  o_append_force,
     output logic  o_append_slot,
@@ -87,6 +88,7 @@ module gtm_queue_sched_act
 
   localparam int APPEND_WAIT = 29;
   localparam int APPEND_BOUND = APPEND_WAIT + 3;
+  localparam int RETURN_BOUND = APPEND_BOUND + 1;
   localparam int WAIT_W = $clog2(APPEND_WAIT + 1);
 
   typedef logic [QADDR_W-1:0] qaddr_t;
@@ -178,12 +180,18 @@ module gtm_queue_sched_act
   logic                           ret_front;
   logic                           ret_goes;
 
-  logic        [      WAIT_W-1:0] append_wait_r;
-  logic        [      WAIT_W-1:0] append_wait_nxt;
+  logic        [      WAIT_W-1:0] act_wait_r;
+  logic        [      WAIT_W-1:0] act_wait_nxt;
+  logic        [      WAIT_W-1:0] ret_wait_r;
+  logic        [      WAIT_W-1:0] ret_wait_nxt;
+  logic                           act_due;
+  logic                           ret_due;
   logic                           append_force_r;
+  logic                           append_for_act_r;
   logic                           append_slot;
   logic                           append_yield_r;
   logic                           append_yield_next_r;
+  logic                           ret_slot_next_r;
 
   logic                           merge_last;
   logic                           merge_read;
@@ -457,28 +465,41 @@ module gtm_queue_sched_act
   assign o_append_node = ret_goes ? ret_r.node : act_r.node;
   assign o_append_front = ret_goes && ret_front;
 
-  // Forced append slot. An activation that has waited APPEND_WAIT cycles
-  // holds the picks for one cycle, so that no rotation takes the link port
-  // two cycles later, and the return lane yields the append port in that
-  // cycle. A forced visit in the same cycle goes first, and the slot follows
-  // in the next cycle. The wait is counted in a register to keep the append
-  // decision off the pick enable.
-  assign append_wait_nxt = act_wants && !act_append
-      ? append_wait_r + WAIT_W'(append_wait_r != WAIT_W'(APPEND_WAIT)) : '0;
+  // Forced append slots. A lane that has waited APPEND_WAIT cycles holds the
+  // picks for one cycle, so that no rotation takes the link port two cycles
+  // later. A forced visit in the same cycle goes first and the slot follows.
+  // When both lanes are due, the activation lane takes the slot and the
+  // return lane the next one. The return lane yields the port in the cycle
+  // of an activation's slot, and goes first anyway in its own. Each lane
+  // counts its own wait, in a register to keep the append decision off the
+  // pick enable, and is due again only after its slot has come.
+  assign act_wait_nxt = act_wants && !act_append
+      ? act_wait_r + WAIT_W'(act_wait_r != WAIT_W'(APPEND_WAIT)) : '0;
+  assign ret_wait_nxt = ret_wants && !ret_append
+      ? ret_wait_r + WAIT_W'(ret_wait_r != WAIT_W'(APPEND_WAIT)) : '0;
   assign append_slot = append_force_r && !i_visit_force;
+  assign act_due = act_wait_nxt == WAIT_W'(APPEND_WAIT) && !(append_slot && append_for_act_r)
+      && !append_yield_next_r;
+  assign ret_due = ret_wait_nxt == WAIT_W'(APPEND_WAIT) && !(append_slot && !append_for_act_r)
+      && !ret_slot_next_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      append_wait_r       <= '0;
+      act_wait_r          <= '0;
+      ret_wait_r          <= '0;
       append_force_r      <= 1'b0;
+      append_for_act_r    <= 1'b0;
       append_yield_next_r <= 1'b0;
       append_yield_r      <= 1'b0;
+      ret_slot_next_r     <= 1'b0;
     end else begin
-      append_wait_r       <= append_wait_nxt;
-      append_force_r      <= append_wait_nxt == WAIT_W'(APPEND_WAIT) && !append_slot
-          && !append_yield_next_r;
-      append_yield_next_r <= append_slot;
+      act_wait_r          <= act_wait_nxt;
+      ret_wait_r          <= ret_wait_nxt;
+      append_force_r      <= act_due || ret_due;
+      append_for_act_r    <= act_due;
+      append_yield_next_r <= append_slot && append_for_act_r;
       append_yield_r      <= append_yield_next_r;
+      ret_slot_next_r     <= append_slot && !append_for_act_r;
     end
   end
 
@@ -562,8 +583,10 @@ module gtm_queue_sched_act
   ));
 
   // An activation waits at most APPEND_BOUND cycles for its append: the
-  // forced slot, one more for a forced visit, and two to the free link port
+  // forced slot, one more for a forced visit, and two to the free link port.
+  // A return can wait one cycle more, for the slot of an activation.
   int append_gap;
+  int return_gap;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !(act_wants && !act_append)) begin
@@ -571,10 +594,18 @@ module gtm_queue_sched_act
     end else begin
       append_gap <= append_gap + 1;
     end
+    if (!i_rst_n || !(ret_wants && !ret_append)) begin
+      return_gap <= 0;
+    end else begin
+      return_gap <= return_gap + 1;
+    end
   end
 
   a_append_within_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) append_gap <= APPEND_BOUND);
+
+  a_return_within_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) return_gap <= RETURN_BOUND);
 
   a_forced_append_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -290,15 +290,17 @@ module tb_sched;
   // Service bound: each wait from a pop, or from an activation to the first
   // pop, against the bound of its queue. W counts the queues that held
   // packets at some time in the wait, and a wait not yet ended is held to
-  // the W of every queue of the set. Every cycle held for an activation's
-  // append adds one, and an activation gets H + 1 more for each one ahead of
-  // it in the lane that was appended.
+  // the W of every queue of the set. Every cycle held for an append or a
+  // forced visit adds one, and an activation gets H + 1 more for each one
+  // ahead of it in the lane that was appended.
   localparam int SERVICE_SHORTEST = 256;
   localparam int SERVICE_LONGEST = 1500;
   localparam int APPEND_BOUND = 32;
+  localparam int RETURN_BOUND = APPEND_BOUND + 1;
   localparam int APPEND_WAIT = 29;
   localparam int ACTIVATION_WAY = 6 + APPEND_BOUND;
   localparam int LANE_PLACES = 8;
+  localparam int LANE_AHEAD = 5;
   bit                          service_on;
   int                          service_queues        [         $];
   int                          service_shortest;
@@ -327,10 +329,13 @@ module tb_sched;
   longint                      lane_out;
   longint                      lane_appended;
 
-  // Cycles held for an activation's append, and forced visits meeting them
+  // Cycles held for appends and forced visits, and forced visits meeting a
+  // forced append
   longint                      held_total;
   longint                      held_start;
-  longint                      held_last;
+  longint                      held_last_act;
+  longint                      held_last_ret;
+  longint                      held_visits;
   bit                          held_after_visit;
   longint                      visit_meets;
 
@@ -341,13 +346,18 @@ module tb_sched;
   int                          deficit_forwarded;
   int                          empty_meets_append;
 
-  // Waits of activations at the append port, and the slots forced for them
+  // Waits of both lanes at the append port, and the slots forced for them
   bit                          append_on;
   int                          append_gap;
   int                          append_worst;
   int                          append_count;
   int                          append_forced;
   int                          append_after_visit;
+  int                          return_gap;
+  int                          return_worst;
+  int                          return_count;
+  int                          return_forced;
+  int                          return_after_other;
   int                          dr1_hits              [      -3:3];
   int                          dr2_hits              [      -3:3];
   int                          watch_qid;
@@ -616,7 +626,7 @@ module tb_sched;
       if (service_firsts[qid] != 0 && service_margin_first[qid] < least_first)
         least_first = service_margin_first[qid];
     end
-    $display("MEASURED %s: least margin %0d cycles after a pop and %0d after an activation, %0d cycles held for appends",
+    $display("MEASURED %s: least margin %0d cycles after a pop and %0d after an activation, %0d cycles held for appends and forced visits",
              name, least, least_first, held);
   endtask
 
@@ -702,25 +712,44 @@ module tb_sched;
       end
     end
 
-    // Cycles held for an activation's append. Each makes no decision, comes
-    // after a wait of 29 cycles at the append port and at least 32 cycles
-    // after the last, and follows at once a forced visit that met the forced
-    // slot of a waiting activation.
+    // Cycles held for appends. Each makes no decision and comes after a wait
+    // of 29 cycles of its lane at the append port, at least 32 cycles after
+    // the last of that lane. One follows at once a forced visit that met the
+    // forced slot of a lane that still waits. A forced visit holds its cycle
+    // too.
     if (dut.u_queue_sched.append_slot) begin
+      bit for_act = dut.u_queue_sched.u_act.append_for_act_r;
       if (peek_valid) fail("a decision in a cycle held for an append");
-      if (append_gap < APPEND_WAIT)
-        fail($sformatf("a cycle held for an activation that had waited %0d cycles", append_gap));
-      if (held_last >= 0 && cyc - held_last < APPEND_BOUND)
-        fail($sformatf("cycles held for appends %0d cycles apart", cyc - held_last));
+      if (for_act) begin
+        if (append_gap < APPEND_WAIT)
+          fail($sformatf("a cycle held for an activation that had waited %0d cycles", append_gap));
+        if (held_last_act >= 0 && cyc - held_last_act < APPEND_BOUND)
+          fail($sformatf("cycles held for activations %0d cycles apart", cyc - held_last_act));
+        held_last_act = cyc;
+        if (append_on) append_forced++;
+      end else begin
+        if (return_gap < APPEND_WAIT)
+          fail($sformatf("a cycle held for a return that had waited %0d cycles", return_gap));
+        if (held_last_ret >= 0 && cyc - held_last_ret < APPEND_BOUND)
+          fail($sformatf("cycles held for returns %0d cycles apart", cyc - held_last_ret));
+        held_last_ret = cyc;
+        if (append_on) return_forced++;
+        if (append_on && cyc - held_last_act <= 2) return_after_other++;
+      end
       held_total++;
-      held_last = cyc;
-      if (append_on) append_forced++;
     end else if (held_after_visit) begin
       fail("no held cycle after a forced visit that met a forced append");
     end
+    if (dut.u_queue_sched.visit_force) begin
+      if (peek_valid) fail("a decision in a cycle held for a forced visit");
+      held_total++;
+      held_visits++;
+    end
     held_after_visit = 1'b0;
     if (dut.u_queue_sched.append_force && dut.u_queue_sched.visit_force) begin
-      held_after_visit = dut.u_queue_sched.u_act.act_wants && !dut.u_queue_sched.u_act.act_append;
+      held_after_visit = dut.u_queue_sched.u_act.append_for_act_r
+          ? dut.u_queue_sched.u_act.act_wants && !dut.u_queue_sched.u_act.act_append
+          : dut.u_queue_sched.u_act.ret_wants && !dut.u_queue_sched.u_act.ret_append;
       visit_meets++;
       if (append_on) append_after_visit++;
     end
@@ -826,6 +855,18 @@ module tb_sched;
                        dut.u_queue_sched.u_act.act_head.qid, APPEND_BOUND));
     end else begin
       append_gap = 0;
+    end
+    if (append_on && dut.u_queue_sched.u_act.ret_append) begin
+      return_count++;
+      if (return_gap > return_worst) return_worst = return_gap;
+    end
+    if (dut.u_queue_sched.u_act.ret_wants && !dut.u_queue_sched.u_act.ret_append) begin
+      return_gap++;
+      if (return_gap == RETURN_BOUND + 1)
+        fail($sformatf("a return of queue %0d waits more than %0d cycles at the append port",
+                       dut.u_queue_sched.u_act.ret_r.qid, RETURN_BOUND));
+    end else begin
+      return_gap = 0;
     end
 
     // Coverage of link port meetings
@@ -982,6 +1023,29 @@ module tb_sched;
     return 1'b0;
   endfunction
 
+  // Rounds of moves of queues on port 8, which is never ready, between its
+  // classes 0 and 1. A round starts only after the moves and migrations of
+  // the last one have been gone for four cycles, so that no move waits in
+  // the activation lane for a return of its queue.
+  int move_round_count;
+  int move_quiet;
+
+  task automatic move_rounds(int first, int count);
+    if (moves_waiting() || dut.u_queue_sched.u_visit.moved_held_r != '0
+        || dut.u_queue_sched.u_visit.migrate_valid_r
+        || dut.u_queue_sched.u_act.ret_read_r.valid && dut.u_queue_sched.u_act.ret_read_r.migrate
+        || dut.u_queue_sched.u_act.ret_r.valid && dut.u_queue_sched.u_act.ret_r.migrate) begin
+      move_quiet = 0;
+      return;
+    end
+    if (++move_quiet < 4) return;
+    move_quiet = 0;
+    move_round_count++;
+    for (int qid = first; qid < first + count; qid++)
+      act_pend.push_back('{op: ACT_MOVE, qid: qid_t'(qid), port: port_t'(8),
+                           cls: class_t'(move_round_count % 2)});
+  endtask
+
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
@@ -1079,7 +1143,9 @@ module tb_sched;
     lane.delete();
     lane_out = lane_taken;
     append_gap = 0;
-    held_last = -1;
+    return_gap = 0;
+    held_last_act = -1;
+    held_last_ret = -1;
     held_after_visit = 1'b0;
     for (int node = 0; node < NUM_NODES; node++) begin
       resv[node] = 0;
@@ -1358,6 +1424,7 @@ module tb_sched;
     lane_out = 0;
     lane_appended = 0;
     held_total = 0;
+    held_visits = 0;
     visit_meets = 0;
     for (int offset = -3; offset <= 3; offset++) begin
       dr1_hits[offset] = 0;
@@ -1781,6 +1848,8 @@ module tb_sched;
     // bytes. The ports are held off while the others fill up, and the waits
     // are followed from their first pops on. Two of the queues get a packet
     // only when they are empty, so that their activations meet the backlog.
+    // Eight queues of port 8, which is never ready, are moved in rounds, so
+    // that migration visits take the cycles that no pick uses.
     gen_queues.delete();
     @(negedge clk);
     set_default_cfg();
@@ -1802,6 +1871,10 @@ module tb_sched;
     create(2521, 13, 3, 1800, LEN_SPAN);
     create(2522, 13, 7, 4500, LEN_FULL);
     create(2523, 13, 3, 1500, LEN_SMALL);
+    for (int qid = 2540; qid < 2548; qid++) create(qid, 8, 0, 1500, LEN_FULL);
+    port_ok_want[8] = 1'b0;
+    for (int qid = 2540; qid < 2548; qid++)
+      sched_enq.push_back('{cycle: cyc + 2 + qid - 2540, qid: qid, len: SERVICE_LONGEST});
     service_queues = '{2500, 2501, 2502, 2503, 2510, 2511, 2512, 2520, 2521, 2522, 2523};
     service_start(SERVICE_SHORTEST);
     foreach (service_queues[i])
@@ -1814,14 +1887,19 @@ module tb_sched;
     service_on = 1'b1;
     @(negedge clk);
     for (int port = 11; port <= 13; port++) cfg.port[port].enable = 1'b1;
+    move_round_count = 0;
+    move_quiet = 0;
     for (int step = 0; step < 40000; step++) begin
       @(negedge clk);
+      move_rounds(2540, 8);
       for (int qid = 2503; qid <= 2523; qid += 20) begin
         if (qm_q[qid].size() == 0 && !act_waiting[qid] && $urandom_range(19) == 0)
           sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: pick_len(q_len_profile[qid])});
       end
     end
     service_report("service bound", held_total - held_start, 1'b1);
+    $display("MEASURED service bound: %0d rounds of 8 moves beside the set", move_round_count);
+    if (move_round_count < 10) fail($sformatf("only %0d rounds of moves", move_round_count));
     foreach (service_queues[i]) begin
       int qid;
       qid = service_queues[i];
@@ -1843,8 +1921,10 @@ module tb_sched;
     // again. Each of these activations waits for its forced slot behind the
     // ones ahead of it in the lane, because a queue that empties would free
     // the link port, and none does before the last of them is appended.
-    // Every pop and first pop is held to the service bound, with the held
-    // cycles and the places ahead in the lane counted.
+    // Eight queues of port 8, which is never ready, are moved in rounds, and
+    // with a pick in every cycle their visits are forced. Every pop and first
+    // pop is held to the service bound, with the held cycles and the places
+    // ahead in the lane counted.
     gen_queues.delete();
     @(negedge clk);
     set_default_cfg();
@@ -1863,6 +1943,10 @@ module tb_sched;
         deep.push_back(2701 + 2 * port);
         burst.push_back(2720 + port);
       end
+      for (int qid = 2740; qid < 2748; qid++) create(qid, 8, 0, 1500, LEN_FULL);
+      port_ok_want[8] = 1'b0;
+      for (int qid = 2740; qid < 2748; qid++)
+        sched_enq.push_back('{cycle: cyc + 2 + qid - 2740, qid: qid, len: SERVICE_LONGEST});
       service_queues = deep;
       foreach (burst[i]) service_queues.push_back(burst[i]);
       service_start(SERVICE_LONGEST);
@@ -1879,9 +1963,13 @@ module tb_sched;
       for (int port = 0; port < 8; port++) cfg.port[port].enable = 1'b1;
       trials = 0;
       rest = -1;
+      move_round_count = 0;
+      move_quiet = 0;
+      held_visits = 0;
       for (int step = 0; step < 16000; step++) begin
         bit idle;
         @(negedge clk);
+        move_rounds(2740, 8);
         top_up(deep, 24);
         idle = 1'b1;
         foreach (burst[i])
@@ -1896,13 +1984,17 @@ module tb_sched;
         rest = -1;
       end
       service_report("activations queued in the lane", held_total - held_start, 1'b0);
+      $display("MEASURED activations queued in the lane: %0d rounds of 8 moves beside them, %0d forced visits",
+               move_round_count, held_visits);
       for (int ahead = 0; ahead <= LANE_PLACES; ahead++) begin
         if (lane_checks[ahead] == 0) continue;
         $display("MEASURED activations queued in the lane: %0d first pops with %0d appended activations ahead, at most %0d cycles after their activation (least margin %0d)",
                  lane_checks[ahead], ahead, lane_worst[ahead], lane_margin[ahead]);
       end
       if (trials < 20) fail($sformatf("only %0d bursts of activations", trials));
-      for (int ahead = 0; ahead <= 4; ahead++) begin
+      if (move_round_count < 10) fail($sformatf("only %0d rounds of moves", move_round_count));
+      if (held_visits < 100) fail($sformatf("only %0d forced visits", held_visits));
+      for (int ahead = 0; ahead <= LANE_AHEAD; ahead++) begin
         if (lane_checks[ahead] < trials / 2)
           fail($sformatf("%0d first pops with %0d activations ahead in the lane", lane_checks[ahead],
                          ahead));
@@ -1918,18 +2010,25 @@ module tb_sched;
     end
     drain("activations queued in the lane");
 
-    // Activations against a rotation in every cycle, with returns and forced
+    // Activations and returns against a rotation in every cycle, with forced
     // visits. Eight ports each keep two deep queues in one class with a
     // quantum of 64 bytes and packets of 1,500, so nearly every pick rotates
     // its head without a pop and takes the link port two cycles later. Port
-    // 8 is never ready, and its 16 queues are moved between two of its
-    // classes in rounds. Only the visits can take them out of their old
-    // list, and no cycle is free of picks, so a visit is forced every 32
-    // cycles. Each migration then waits in the return lane, which goes first
-    // at the append port, until the free link of the next visit. Queue 2620
-    // gets a packet 0 to 31 cycles after a forced visit, one offset after the
-    // other, so that its forced slot meets a forced visit in some of them,
-    // and queue 2621 gets one at random when it is empty.
+    // 8 is never ready, and 16 of its queues are moved between two of its
+    // classes in rounds, among six queues in each class that stay. Only the
+    // visits can take the moved queues out of their old list, and no cycle
+    // is free of picks, so a visit is forced every 32 cycles. It migrates a
+    // moved head, which frees the link port two cycles later, or rotates a
+    // head that stays. Each migration then waits in the return lane. Queue
+    // 2620 gets a packet 0 to 31 cycles after a forced visit, one offset
+    // after the other, so that its forced slot meets a forced visit in some
+    // of them, and queue 2621 gets one at random when it is empty. Eight more
+    // queues, one on each port, get four packets each whenever all of them
+    // are empty, the first ones in consecutive cycles, so that activations
+    // queue up in the lane. Queues 2650 and 2651 are shaped to 25 Gb/s and
+    // kept at two packets. Each bucket closes at every packet, and the queue
+    // returns from the wheel at a time of its own, so that returns also
+    // start their waits between the visits.
     gen_queues.delete();
     @(negedge clk);
     set_default_cfg();
@@ -1944,9 +2043,18 @@ module tb_sched;
     create(2620, 0, 0, 1500, LEN_FULL);
     create(2621, 5, 0, 1500, LEN_FULL);
     for (int qid = 2630; qid < 2646; qid++) create(qid, 8, 0, 1500, LEN_FULL);
+    for (int qid = 2660; qid < 2672; qid++) create(qid, 8, qid % 2, 1500, LEN_FULL);
+    for (int qid = 2680; qid < 2688; qid++) create(qid, qid - 2680, 0, 1500, LEN_FULL);
+    for (int port = 0; port < 2; port++) begin
+      cfg.port[port].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      create(2650 + port, port, 0, 1500, LEN_FULL);
+      shape(2650 + port, 123361882, 1600, 1'b0);
+    end
     port_ok_want[8] = 1'b0;
     for (int qid = 2630; qid < 2646; qid++)
       sched_enq.push_back('{cycle: cyc + 2 + qid - 2630, qid: qid, len: SERVICE_LONGEST});
+    for (int qid = 2660; qid < 2672; qid++)
+      sched_enq.push_back('{cycle: cyc + 20 + qid - 2660, qid: qid, len: SERVICE_LONGEST});
     gen_mode = GEN_DEEP;
     gen_depth = 16;
     wait_cycles(1000);
@@ -1955,19 +2063,19 @@ module tb_sched;
     append_count = 0;
     append_forced = 0;
     append_after_visit = 0;
+    return_worst = 0;
+    return_count = 0;
+    return_forced = 0;
+    return_after_other = 0;
     begin
       int rounds;
       int offset;
       int delay;
       int sweeps;
-      int return_gap;
-      int return_worst;
       rounds = 0;
       offset = 0;
       delay = -1;
       sweeps = 0;
-      return_gap = 0;
-      return_worst = 0;
       for (int step = 0; step < 20000; step++) begin
         @(negedge clk);
         if (!moves_waiting() && dut.u_queue_sched.u_visit.moved_held_r == '0) begin
@@ -1989,21 +2097,32 @@ module tb_sched;
         if (qm_q[2621].size() == 0 && !act_waiting[2621] && !enqueue_due(2621)
             && $urandom_range(7) == 0)
           sched_enq.push_back('{cycle: cyc + 1, qid: 2621, len: SERVICE_LONGEST});
-        if (dut.u_queue_sched.u_act.ret_wants && !dut.u_queue_sched.u_act.ret_append) begin
-          return_gap++;
-          if (return_gap > return_worst) return_worst = return_gap;
-        end else begin
-          return_gap = 0;
+        for (int qid = 2650; qid < 2652; qid++)
+          if (qm_q[qid].size() < 2 && !enqueue_due(qid))
+            sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: SERVICE_LONGEST});
+        begin
+          bit idle = 1'b1;
+          for (int qid = 2680; qid < 2688; qid++)
+            if (qm_q[qid].size() != 0 || act_waiting[qid] || enqueue_due(qid)) idle = 1'b0;
+          if (idle)
+            for (int index = 0; index < 32; index++)
+              sched_enq.push_back('{cycle: cyc + 1 + index, qid: 2680 + index % 8,
+                                    len: SERVICE_LONGEST});
         end
       end
       append_on = 1'b0;
       $display("MEASURED activations against a rotation in every cycle: %0d appends, worst wait at the append port %0d cycles (bound %0d), %0d forced slots, %0d of them after a forced visit",
                append_count, append_worst, APPEND_BOUND, append_forced, append_after_visit);
-      $display("MEASURED returns and forced visits at the append port: %0d rounds of 16 moves, %0d packets after a forced visit, longest wait of a return %0d cycles",
-               rounds, sweeps, return_worst);
+      $display("MEASURED returns against a rotation in every cycle: %0d rounds of 16 moves, %0d packets after a forced visit, %0d returns appended, worst wait at the append port %0d cycles (bound %0d), %0d forced slots, %0d of them right after an activation's",
+               rounds, sweeps, return_count, return_worst, RETURN_BOUND, return_forced,
+               return_after_other);
       if (append_count < 100) fail($sformatf("only %0d activations were appended", append_count));
       if (append_forced == 0) fail("no activation waited for a forced slot");
       if (append_after_visit == 0) fail("no forced append slot met a forced visit");
+      if (append_worst != APPEND_BOUND)
+        fail($sformatf("activations waited at most %0d cycles, short of the bound", append_worst));
+      if (return_forced == 0) fail("no return waited for a forced slot");
+      if (return_after_other == 0) fail("no forced return slot followed an activation's");
       if (rounds < 10) fail($sformatf("only %0d rounds of moves", rounds));
     end
     drain("activations against rotations");
@@ -2079,8 +2198,8 @@ module tb_sched;
 
     $display("%0d enqueues, %0d dequeues (the rest cleared by the reset), %0d cycles", enqs_total,
              deqs_total, cyc);
-    $display("%0d cycles held for appends, %0d forced visits that met a forced append", held_total,
-             visit_meets);
+    $display("%0d cycles held for appends and forced visits (%0d visits), %0d forced visits that met a forced append",
+             held_total, held_visits, visit_meets);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
