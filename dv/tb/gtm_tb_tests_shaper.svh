@@ -625,6 +625,22 @@ task automatic test_shape_many();
     tb_error($sformatf("port %0d carried %.2f Mpps against %.2f", PORT, carried, target));
 endtask
 
+// Worst waits of both lanes at the scheduler's append port since reset,
+// against the bounds of the specification (32 and 33 cycles)
+function automatic void measure_append_waits();
+`ifndef GTM_NETLIST
+  int act_worst = dut.u_sched.u_queue_sched.u_append_waits.act_worst;
+  int ret_worst = dut.u_sched.u_queue_sched.u_append_waits.ret_worst;
+  measured($sformatf("append port of the scheduler: activations waited at most %0d cycles (bound 32) over %0d appends and %0d forced slots, returns at most %0d cycles (bound 33) over %0d appends and %0d forced slots",
+                     act_worst, dut.u_sched.u_queue_sched.u_append_waits.act_appends,
+                     dut.u_sched.u_queue_sched.u_append_waits.act_slots, ret_worst,
+                     dut.u_sched.u_queue_sched.u_append_waits.ret_appends,
+                     dut.u_sched.u_queue_sched.u_append_waits.ret_slots));
+  if (act_worst > 32 || ret_worst > 33)
+    tb_error($sformatf("waits of %0d and %0d cycles at the append port", act_worst, ret_worst));
+`endif
+endfunction
+
 // 1,024 queues shaped to 0.19 Gb/s over 16 ports and four classes each,
 // under class committed and excess rates and port shapers a little above
 // their queues' sums, at about 290 M packets per second. Every queue must
@@ -692,6 +708,7 @@ task automatic test_shape_load();
                      count, gm_shape_rate_bps(code) / 1.0e9, carried, window, target, lowest / 1.0e6, highest / 1.0e6,
                      outside, port_lowest / 1.0e9, port_highest / 1.0e9));
   if (carried < target * 0.9995) tb_error($sformatf("the egress carried %.2f Mpps against %.2f", carried, target));
+  measure_append_waits();
 endtask
 
 // Cycles in which the scheduler refuses an activation and in which the queue
@@ -804,6 +821,7 @@ task automatic test_shape_empty();
   if (act_refused_cycles != 0)
     tb_error($sformatf("the scheduler refused activations in %0d of %0d cycles", act_refused_cycles, window));
   if (carried < target * 0.9995) tb_error($sformatf("the egress carried %.2f Mpps against %.2f", carried, target));
+  measure_append_waits();
 endtask
 
 // A shaped queue moved between two nodes while it waits in the wheel, which

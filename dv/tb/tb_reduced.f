@@ -2,6 +2,7 @@
 +incdir+dv/tb
 dv/bind/gtm_queue_sched_checks.sv
 dv/bind/gtm_queue_sched_moved.sv
+dv/bind/gtm_queue_sched_waits.sv
 dv/bind/gtm_queue_shaper_checks.sv
 dv/bind/gtm_queue_pops.sv
 dv/bind/gtm_queue_pops_top.sv

@@ -1030,6 +1030,13 @@ module tb_sched;
   int move_round_count;
   int move_quiet;
 
+  // The testbench takes a queue's new node when its move enters the
+  // scheduler, so no queue of port 8 may be picked before every move has
+  // left the lane.
+  task automatic wait_moves_taken();
+    while (moves_waiting()) @(negedge clk);
+  endtask
+
   task automatic move_rounds(int first, int count);
     if (moves_waiting() || dut.u_queue_sched.u_visit.moved_held_r != '0
         || dut.u_queue_sched.u_visit.migrate_valid_r
@@ -1849,7 +1856,7 @@ module tb_sched;
     // are followed from their first pops on. Two of the queues get a packet
     // only when they are empty, so that their activations meet the backlog.
     // Eight queues of port 8, which is never ready, are moved in rounds, so
-    // that migration visits take the cycles that no pick uses.
+    // that migration visits come between the picks.
     gen_queues.delete();
     @(negedge clk);
     set_default_cfg();
@@ -1889,6 +1896,7 @@ module tb_sched;
     for (int port = 11; port <= 13; port++) cfg.port[port].enable = 1'b1;
     move_round_count = 0;
     move_quiet = 0;
+    held_visits = 0;
     for (int step = 0; step < 40000; step++) begin
       @(negedge clk);
       move_rounds(2540, 8);
@@ -1898,7 +1906,8 @@ module tb_sched;
       end
     end
     service_report("service bound", held_total - held_start, 1'b1);
-    $display("MEASURED service bound: %0d rounds of 8 moves beside the set", move_round_count);
+    $display("MEASURED service bound: %0d rounds of 8 moves beside the set, %0d forced visits",
+             move_round_count, held_visits);
     if (move_round_count < 10) fail($sformatf("only %0d rounds of moves", move_round_count));
     foreach (service_queues[i]) begin
       int qid;
@@ -1911,6 +1920,7 @@ module tb_sched;
       end
     end
     service_stop();
+    wait_moves_taken();
     drain("service bound");
 
     // Activations queued in the lane against a rotation in every cycle.
@@ -2008,6 +2018,7 @@ module tb_sched;
       end
       service_stop();
     end
+    wait_moves_taken();
     drain("activations queued in the lane");
 
     // Activations and returns against a rotation in every cycle, with forced
@@ -2125,6 +2136,7 @@ module tb_sched;
       if (return_after_other == 0) fail("no forced return slot followed an activation's");
       if (rounds < 10) fail($sformatf("only %0d rounds of moves", rounds));
     end
+    wait_moves_taken();
     drain("activations against rotations");
 
     // Queue buckets, run with +shape. A lone shaped queue on each of six
