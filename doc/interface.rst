@@ -863,8 +863,8 @@ The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
 Migration visits of moved queues (see Flush, delete and move) take cycles
 without a decision, and take a decision slot only as stated there. An
-activation that waits long for its append takes one as well (see
-Activations and returns).
+activation or a return that waits long for its append takes one as well
+(see Activations and returns).
 
 Service bound
 ~~~~~~~~~~~~~
@@ -881,10 +881,13 @@ the other queues of the class that hold packets (``q`` their quanta). With
 ``W = (P + 1) x R x (1 + S)``
 
 a queue popped in cycle ``u`` that still holds packets is popped again by
-cycle ``u + 1 + W``. A cycle that the scheduler holds for an activation's
-append (see Activations and returns) makes no decision, so each such cycle
-in the wait adds one cycle to this bound and to the one below. They come at
-most once in 32 cycles, and only while the append port stays busy.
+cycle ``u + 1 + W``. A cycle that the scheduler holds for an append (see
+Activations and returns) or for a forced migration visit (see Flush, delete
+and move) makes no decision, so each such cycle in the wait adds one cycle
+to this bound and to the one below. Each of the two lanes of the append
+port holds at most one cycle in 32, and only while it finds the port busy.
+The forced visits hold at most one in 32, and only while no cycle is free
+of picks.
 
 The factors come from the rules above. A port that was granted may have no
 eligible class in the next cycle, because a class is never picked twice in a
@@ -929,20 +932,26 @@ lane takes returns and migrations. Each lane takes one queue per cycle, also
 when every packet brings both an activation and a return, as it does for
 shaped queues that each charge empties. At most one queue is appended to a
 class list in a cycle, after the rotation of a head whose deficit is spent,
-and a return goes ahead of an activation. An activation that has waited 29
-cycles for its append holds the decisions for one cycle, so that no rotation
-takes the append port two cycles later, and the return lane yields the port
-in that cycle. The activation is then appended after at most ``H = 32``
-cycles of waiting. A forced migration visit (see Flush, delete and move) in
-the same cycle goes first, and the held cycle follows it, which the bound of
-32 includes. Such held cycles come at most one in 32 cycles, as the forced
-visits do, and only while activations find the append port busy. An
-activation that finds its queue in a list, in flight or in the wheel needs
-no append, because the queue is served or comes back at its return. In the
-activation lane only an activation that waits for its append, or a move that
-waits for a return (below), holds the lane. Eight more activations and moves
-can wait ahead of it, four in the scheduler and four in the queue manager,
-and the enqueue stream is held only while all eight places are taken.
+and a return goes ahead of an activation.
+
+A lane that has waited 29 cycles for its append holds the decisions for one
+cycle, so that no rotation takes the append port two cycles later. Two
+cycles after a cycle held for an activation, the return lane yields the
+port. A forced migration visit (see Flush, delete and move) in the same cycle goes
+first, and the held cycle follows it. When both lanes are due together, the
+activation lane holds its cycle first and the return lane the next one. So
+an activation is appended after at most ``H = 32`` cycles of waiting, and a
+return or a migration after at most ``H + 1 = 33``. Each lane holds at most
+one cycle in 32, and only while it finds the append port busy.
+
+An activation that finds its queue in a list, in flight or in the wheel
+needs no append, because the queue is served or comes back at its return.
+In the activation lane only an activation that waits for its append, or a
+move that waits for a return (below), holds the lane. The scheduler has six
+places in the lane (a FIFO of four and two stages) and the queue manager
+four more, so an activation that the scheduler takes finds at most five
+ahead of it there. The enqueue stream is held only while all ten places are
+taken.
 
 Where the two lanes meet on one queue, the outcome is as follows:
 
@@ -955,7 +964,9 @@ Where the two lanes meet on one queue, the outcome is as follows:
 * A flush does not wait. A returning queue that the flush has emptied joins
   its list and leaves it at its first pick, which sends nothing.
 
-Each wait lasts a few cycles, until the return has joined its list.
+Each wait ends when the return has joined its list, which takes the few
+cycles of the lane's stages and at most the ``H + 1`` cycles of waiting
+above.
 
 Shaping
 -------
@@ -2184,9 +2195,9 @@ tail without adding a quantum. Visits come at most once in 16 cycles. A
 visit takes a cycle in which the scheduler makes no decision, and only when
 no such cycle has come for 16 more cycles does it hold the decisions for one
 cycle. So visits take at most one decision slot in 32, and none while the
-scheduler has free slots. A visit in a cycle held for an activation's append
+scheduler has free slots. A visit in a cycle held for an append
 waits for the next free cycle, but a visit that holds the decisions goes
-ahead of the activation, so the bounds below hold as they are. With ``n``
+ahead of the append, so the bounds below hold as they are. With ``n``
 classes holding moved queues, each of them is visited within 32 × ``n`` + 4
 cycles of its last visit, or of taking its first moved queue. A moved queue
 that has ``k`` queues ahead of it in its old list, in a class that cannot be
