@@ -86,9 +86,10 @@ Shaping
 * Migration visits hold the picks for one decision slot when no free slot
   has come for 16 cycles, so beside back-to-back 64-byte traffic they cost
   up to one decision in 32, and forced append slots hold them likewise
-  after an activation has waited 29 cycles. In ``top_move_visits`` the 15
-  other ports carried 0.9848 packets per cycle beside the visits of a
-  disabled port's eight classes, against 1.0000 without them.
+  after either lane has waited 29 cycles, up to one in 32 for each lane. In
+  ``top_move_visits`` the 15 other ports carried 0.9848 packets per cycle
+  beside the visits of a disabled port's eight classes and their
+  migrations, against 1.0000 without them.
 * A level-one slot of the wheel holding ``N`` > 254 shaped-out queues cannot
   migrate within its window, so its queues can rejoin up to ``N`` - 254
   cycles late, never early (``make test TESTS=wheel``, slots of 255 and 256
@@ -153,22 +154,36 @@ Scheduling and the egress
   settings. A closed loop that keeps at most two activations waiting then
   sees fewer than one decision per cycle.
 * A forced append slot meeting a forced migration visit is reached only by
-  the unit test ``sched`` (154 times, worst wait at the append port 32
-  cycles, the bound). The shaped top-level tests, where returns meet the
-  append port, measure no worst wait.
-* A return has no forced slot at the append port. While every pick rotates
-  its head, a return waits for a cycle without a pick that no forced append
-  takes, and a move or delete of its queue waits behind it. ``sched``
-  measured returns waiting up to 49 cycles. The design has no bound for it,
-  where Activations and returns in the specification says a few cycles. No
-  test shows an unbounded wait.
-* The service bound does not count the cycles held by forced migration
-  visits (at most one in 32), and ``sched`` checks it only in phases
-  without moves.
-* ``sched`` checks the ``H + 1`` per appended activation ahead for up to
-  five ahead. The lane holds six activations (two stages and a FIFO of
-  four), so an activation that it takes can find five ahead, one more than
-  the four places in the scheduler that Activations and returns gives.
+  the unit test ``sched`` (75 times for activations, worst wait at the
+  append port 32 cycles, the bound). In the shaped top-level tests no lane
+  waits long enough for a forced slot: ``top_shape_load`` measured
+  activations waiting up to 24 cycles and returns none, ``top_shape_empty``
+  neither lane.
+* The bound of 33 cycles for a return at the append port is not reached by
+  any test. It needs a return whose wait starts in the cycle after a
+  migrating visit's free link, is due in the cycle of the next forced
+  visit, that visit rotating a head, and an activation due in the same
+  cycle. ``sched`` reaches 32 cycles on seeds 1 and 2 (31 in the
+  simulator), and so did its phase against rotations run ten times longer
+  by hand on seeds 1 and 2. Keeping the activation lane full with queues
+  that never leave, so that no departure frees the link port, reached 31.
+  ``a_return_within_wait`` holds the bound in every test.
+* A return that goes to the front of its list is blocked at the free link
+  of its forced slot when a migration visit of its own class falls in that
+  cycle. It then forces a second slot and can wait a few cycles past the
+  bound of 33, which ``a_return_within_wait`` would report. It needs a
+  cold refill in a class that holds moved queues, and no test met it.
+* A return's forced slot is held even when the forced visit just before it
+  migrates a queue, whose free link then serves the return a cycle
+  earlier. The held cycle then serves no return, and still counts as the
+  return lane's one in 32. Deciding it from the visit's update would put
+  the queue stage's update on the pick enable.
+* A move that waits in the activation lane for a return of its queue holds
+  the activations behind it, and the service bound counts only the
+  activations ahead that wait for their append. The move waits until the
+  return has joined its list, which can take the waits of up to three
+  returns at the append port. ``sched`` starts its rounds of moves only
+  when no migration is in the return lane, so it does not check this case.
 * ``top_service`` allows one held append cycle per 32 cycles of a wait, at
   most one for each packet in flight that can bring an activation, and
   ``H + 1`` cycles for each earlier such packet that had not left, up to 8.

@@ -165,7 +165,7 @@ pop.
      - Every pop in the unit test, of 9 backlogged queues on three ports and
        of 16 on eight ports whose picks all rotate. There ``W`` counts the
        queues that held packets during the wait, and each cycle held for an
-       append adds one. At the top level every first beat of 10 backlogged
+       append or a forced visit adds one. At the top level every first beat of 10 backlogged
        queues on four ports, where the bound is widened by the 39 cycles by
        which two first beats can differ in delay. Strict classes, pauses,
        shapers and ports that are not ready are outside the bound and not
@@ -178,13 +178,16 @@ pop.
        packets come in eight consecutive cycles against a rotation in every
        cycle. ``W`` and the held cycles are counted as above, each appended
        activation ahead in the lane adds ``H + 1``, and every place from 0
-       to 4 ahead is reached. At the top level the
+       to 5 ahead is reached. At the top level the
        activation is not seen, and the first beat is compared with that of a
        lone packet on the idle block, taking the way in to be the same.
-   * - A cycle held for a forced append adds one cycle to both bounds, and
-       such cycles come at most once in 32 cycles
-     - ``service``
-     - At the top level ``W`` counts a queue that gets packets only when
+   * - A cycle held for a forced append or a forced visit adds one cycle to
+       both bounds, and each lane's forced appends come at most once in 32
+       cycles
+     - Unit test ``sched``, ``service``
+     - The unit test counts every held cycle, with queues of a port that is
+       never ready moved in rounds beside both phases, and checks that each
+       lane's held cycles are at least 32 cycles apart. At the top level ``W`` counts a queue that gets packets only when
        empty only while one of its packets is between its last ingress beat
        and its first egress beat, and each wait may add one held cycle per
        32 cycles, at most one for each such packet in flight. The first beat
@@ -198,19 +201,25 @@ pop.
        waits of ``service`` with backlogged packets of up to 1,500 bytes are
        only measured against the one-beat bound. The fairness bound is
        checked among the three queues of port 4.
-   * - An activation waits at most ``H`` = 32 cycles for the append port
+   * - An activation waits at most ``H`` = 32 cycles for the append port,
+       and a return or migration at most ``H + 1`` = 33
      - Unit test ``sched`` (also ``sched_seed2`` and ``sched_shape``), the
-       assertions ``a_append_within_wait`` and ``a_forced_append_taken`` in
-       every test
-     - Every activation in the unit test. Two queues go into class lists of
-       eight ports whose heads rotate at every pick, so that the link port
-       is taken in every cycle, while 16 moved queues on a port that is
-       never ready migrate one per forced visit and wait in the return lane.
-       One of the two gets its packet at each offset from a forced visit in
-       turn, and the test fails unless a forced slot meets a forced visit.
+       assertions ``a_append_within_wait``, ``a_return_within_wait`` and
+       ``a_forced_append_taken`` in every test, ``shape_load`` and
+       ``shape_empty``
+     - Every activation and return in the unit test. Queues go into class
+       lists of eight ports whose heads rotate at every pick, so that the
+       link port is taken in every cycle, while 16 moved queues on a port
+       that is never ready migrate one per forced visit and wait in the
+       return lane, and two queues shaped to 25 Gb/s return from the wheel.
+       One queue gets its packet at each offset from a forced visit in turn,
+       and the test fails unless a forced slot meets a forced visit, the
+       activations reach 32 cycles and some return's forced slot follows an
+       activation's. Returns reach 32 cycles, not 33 (see the known issues).
        Every held cycle must make no decision, come after a wait of 29
-       cycles and at least 32 cycles after the last, and follow at once a
-       forced visit that met it.
+       cycles of its lane and at least 32 cycles after the last of that
+       lane, and follow at once a forced visit that met it. The shaped
+       top-level tests report the worst wait of each lane.
 
 Releases and flushes
 --------------------
