@@ -937,12 +937,13 @@ and a return goes ahead of an activation.
 A lane that has waited 29 cycles for its append holds the decisions for one
 cycle, so that no rotation takes the append port two cycles later. Two
 cycles after a cycle held for an activation, the return lane yields the
-port. A forced migration visit (see Flush, delete and move) in the same cycle goes
-first, and the held cycle follows it. When both lanes are due together, the
-activation lane holds its cycle first and the return lane the next one. So
-an activation is appended after at most ``H = 32`` cycles of waiting, and a
-return or a migration after at most ``H + 1 = 33``. Each lane holds at most
-one cycle in 32, and only while it finds the append port busy.
+port. A forced migration visit (see Flush, delete and move) in the same
+cycle goes first, and the held cycle follows it. When both lanes are due
+together, the activation lane holds its cycle first and the return lane
+the next one. So an activation is appended after at most ``H = 32`` cycles
+of waiting, and a return or a migration after at most ``H + 1 = 33``. Each
+lane holds at most one cycle in 32, and only while it finds the append
+port busy.
 
 An activation that finds its queue in a list, in flight or in the wheel
 needs no append, because the queue is served or comes back at its return.
