@@ -68,6 +68,14 @@ sched_shape_TOP := tb_sched
 sched_shape_FILES := dv/unit/sched/tb_sched.f
 sched_shape_SEED := 1
 sched_shape_ARGS := +shape
+# A shaped queue beside unshaped ones of its class, a class of shaped and
+# unshaped queues on a port with a random ready, and a lone shaped queue of
+# mixed lengths
+SCHED_SHAPE_TESTS := sched_shape_shared sched_shape_voids sched_shape_mixed
+TESTS += $(SCHED_SHAPE_TESTS)
+$(foreach test,$(SCHED_SHAPE_TESTS),$(eval $(test)_TOP := tb_sched)\
+  $(eval $(test)_FILES := dv/unit/sched/tb_sched.f)\
+  $(eval $(test)_ARGS := +$(test:sched_%=%)))
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2

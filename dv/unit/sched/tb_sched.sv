@@ -210,6 +210,33 @@ module tb_sched;
     sh_worst_early[qid] = 0;
   endtask
 
+  // Keeps a queue at the depth with packets of random lengths, one enqueue
+  // per call
+  task automatic shape_keep(int qid, int depth, int length_min, int length_max);
+    if (qm_q[qid].size() < depth && !enqueue_due(qid))
+      sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: $urandom_range(length_max, length_min)});
+  endtask
+
+  // Runs the lone shaped queue of mixed lengths for the window and checks it
+  // against its ideal decisions
+  task automatic shape_lone_mixed(int qid, int port, longint rate, int window);
+    longint stop;
+    create(qid, port, 0, 9216, LEN_SHORT);
+    shape(qid, rate, 64 + SHAPE_OVERHEAD, 1'b1);
+    stop = cyc + window;
+    while (cyc < stop) begin
+      @(negedge clk);
+      shape_keep(qid, 4, 64, 1518);
+    end
+    $display("MEASURED lone queue %0d at %0.4f bytes per cycle, 64 to 1,518 bytes, burst 84: %0d decisions, %0.4f bytes per cycle, 0 to %0d cycles after the ideal (bound %0d), %0d early",
+             qid, real'(rate) / real'(ONE), sh_pops[qid], real'(sh_bytes[qid]) / real'(cyc - sh_first[qid]),
+             sh_worst_late[qid], SHAPE_LATE, sh_worst_early[qid]);
+    if (sh_worst_late[qid] > SHAPE_LATE || sh_worst_early[qid] > 0)
+      fail($sformatf("lone queue %0d of mixed lengths left the ideal decisions", qid));
+    if (sh_pops[qid] < 100) fail($sformatf("lone queue %0d sent %0d packets", qid, sh_pops[qid]));
+    drain("lone queue of mixed lengths");
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) sched_time <= '0;
     else sched_time <= sched_time + 1'b1;
@@ -244,6 +271,10 @@ module tb_sched;
   int                          slow_port;
   int                          slow_bytes;
   longint                      slow_busy;
+  // The slow port can also drop its ready at random, and stall after each
+  // long packet of one queue
+  int                          slow_ready_pct;
+  int                          slow_stall_qid;
   longint                      slow_cycles;
   longint                      slow_room_cycles;
 
@@ -370,6 +401,15 @@ module tb_sched;
 
   function automatic node_t qnode(int qid);
     return node_of(q_port[qid], q_cls[qid]);
+  endfunction
+
+  // Cycles the slow port takes to send a packet, with a random ready
+  function automatic int slow_send_cycles(int len);
+    int cycles = (len + slow_bytes - 1) / slow_bytes;
+    if (slow_ready_pct < 100)
+      for (int beat = (len + slow_bytes - 1) / slow_bytes; beat > 0; beat--)
+        while ($urandom_range(99) >= slow_ready_pct) cycles++;
+    return cycles;
   endfunction
 
   function automatic int pick_len(int profile);
@@ -773,7 +813,8 @@ module tb_sched;
       if (int'(deq.port) == slow_port) begin
         longint due = cyc + free_min;
         if (slow_busy > due) due = slow_busy;
-        slow_busy = due + (int'(deq.desc.length) + slow_bytes - 1) / slow_bytes;
+        slow_busy = due + slow_send_cycles(int'(deq.desc.length));
+        if (qid == slow_stall_qid && int'(deq.desc.length) > 1000) slow_busy += $urandom_range(120, 20);
         free_list.push_back('{node: qnode(qid), due: due});
       end else begin
         free_list.push_back('{node: qnode(qid), due: cyc + (free_min == free_max ? free_min
@@ -1338,6 +1379,8 @@ module tb_sched;
     slow_port = -1;
     slow_bytes = 1;
     slow_busy = 0;
+    slow_ready_pct = 100;
+    slow_stall_qid = -1;
     act_blocked_by_rotate = 0;
     act_joins_update = 0;
     link_forwarded = 0;
@@ -2074,6 +2117,121 @@ module tb_sched;
                  qid, queue_bytes[qid]);
       $display("MEASURED sparse shaped queue: %0d packets", sh_pops[2920]);
       drain("shaped queues");
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
+    end
+
+    // A shaped queue beside unshaped queues of its class and port, run with
+    // +shape_shared. At 12 Gb/s with a burst of one charge it gets a short,
+    // a long and a short packet whenever it is empty and full, and at
+    // 25 Gb/s with a large burst it is kept backlogged with the same
+    // pattern. The port stalls after each of its long packets, so that its
+    // next pick comes long after its last charge. The bucket model fails
+    // any pop from a closed bucket.
+    if ($test$plusargs("shape_shared")) begin
+      longint stop;
+      int pattern;
+      gen_queues.delete();
+      @(negedge clk);
+      set_default_cfg();
+      cfg.port[11].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      free_min = 2;
+      free_max = 2;
+      slow_port = 11;
+      slow_bytes = 128;
+      slow_busy = 0;
+      slow_stall_qid = 2930;
+      create(2930, 11, 1, 9216, LEN_SHORT);
+      create(2931, 11, 1, 9216, LEN_SHORT);
+      create(2932, 11, 2, 9216, LEN_SHORT);
+      shape(2930, 59213704, 84, 1'b0);
+      stop = cyc + 20000;
+      while (cyc < stop) begin
+        @(negedge clk);
+        shape_keep(2931, 4, 64, 256);
+        shape_keep(2932, 4, 64, 256);
+        if (qm_q[2930].size() == 0 && !enqueue_due(2930) && sh_level_at(2930, cyc) >= sh_burst[2930] * ONE) begin
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2930, len: $urandom_range(76, 64)});
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2930, len: $urandom_range(9216, 4000)});
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2930, len: $urandom_range(76, 64)});
+        end
+      end
+      $display("MEASURED shaped queue at 12 Gb/s beside unshaped queues, short, long and short packets: %0d packets",
+               sh_pops[2930]);
+      if (sh_pops[2930] < 10) fail($sformatf("shaped queue 2930 sent %0d packets", sh_pops[2930]));
+      drain("shaped queue beside unshaped queues");
+
+      @(negedge clk);
+      create(2933, 11, 1, 9216, LEN_SHORT);
+      slow_stall_qid = 2933;
+      shape(2933, 123361882, 10000, 1'b0);
+      pattern = 0;
+      stop = cyc + 20000;
+      while (cyc < stop) begin
+        @(negedge clk);
+        shape_keep(2931, 4, 64, 256);
+        shape_keep(2932, 4, 64, 256);
+        if (qm_q[2933].size() < 3 && !enqueue_due(2933)) begin
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2933,
+                                len: pattern == 1 ? $urandom_range(9216, 4000) : $urandom_range(76, 64)});
+          pattern = (pattern + 1) % 3;
+        end
+      end
+      $display("MEASURED shaped queue at 25 Gb/s with a burst of 10,000 bytes beside unshaped queues: %0d packets",
+               sh_pops[2933]);
+      if (sh_pops[2933] < 10) fail($sformatf("shaped queue 2933 sent %0d packets", sh_pops[2933]));
+      drain("backlogged shaped queue beside unshaped queues");
+      slow_port = -1;
+      slow_stall_qid = -1;
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
+    end
+
+    // Four shaped and two unshaped queues in one class, run with
+    // +shape_voids, on a port whose ready is high in 60 % of cycles. The
+    // checks of the scheduler allow one voided pick per closing of a bucket.
+    if ($test$plusargs("shape_voids")) begin
+      longint stop;
+      gen_queues.delete();
+      @(negedge clk);
+      set_default_cfg();
+      cfg.port[12].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      free_min = 2;
+      free_max = 2;
+      slow_port = 12;
+      slow_bytes = 128;
+      slow_busy = 0;
+      slow_ready_pct = 60;
+      for (int qid = 2940; qid < 2946; qid++) create(qid, 12, 1, 1500, LEN_SHORT);
+      shape(2940, 59213704, 84, 1'b0);
+      shape(2941, 296069, 84, 1'b0);
+      shape(2942, 1973790, 134, 1'b0);
+      shape(2943, 9868951, 184, 1'b0);
+      stop = cyc + 40000;
+      while (cyc < stop) begin
+        @(negedge clk);
+        for (int qid = 2940; qid < 2946; qid++) shape_keep(qid, 4, 64, qid < 2944 ? 600 : 1500);
+      end
+      $display("MEASURED class of four shaped and two unshaped queues, port ready in 60 %% of cycles: %0d, %0d, %0d and %0d shaped packets",
+               sh_pops[2940], sh_pops[2941], sh_pops[2942], sh_pops[2943]);
+      if (sh_pops[2940] < 10) fail($sformatf("shaped queue 2940 sent %0d packets", sh_pops[2940]));
+      drain("class of shaped and unshaped queues");
+      slow_port = -1;
+      slow_ready_pct = 100;
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
+    end
+
+    // A lone shaped queue with packets of 64 to 1,518 bytes and a burst of
+    // one 64-byte charge, run with +shape_mixed, at 100 Gb/s and at
+    // 31.7 Gb/s, each as the only traffic
+    if ($test$plusargs("shape_mixed")) begin
+      gen_queues.delete();
+      @(negedge clk);
+      set_default_cfg();
+      cfg.port[13].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      cfg.port[14].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      free_min = 2;
+      free_max = 2;
+      shape_lone_mixed(2950, 13, 493447529, 20000);
+      shape_lone_mixed(2951, 14, 156422867, 20000);
       for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
     end
 
