@@ -210,6 +210,16 @@ module tb_sched;
     sh_worst_early[qid] = 0;
   endtask
 
+  // A setting that leaves the queue unshaped, so that its backlog drains
+  task automatic unshape(int qid);
+    @(posedge clk);
+    shape_valid <= 1'b1;
+    shape_set <= '{qid: qid_t'(qid), shaped: 1'b0, rate: '0, burst: '0, recip: '0};
+    do @(posedge clk); while (!shape_ready);
+    shape_valid <= 1'b0;
+    sh_on[qid] = 1'b0;
+  endtask
+
   // Keeps a queue at the depth with packets of random lengths, one enqueue
   // per call
   task automatic shape_keep(int qid, int depth, int length_min, int length_max);
@@ -2120,14 +2130,14 @@ module tb_sched;
       for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
     end
 
-    // A shaped queue beside unshaped queues of its class and port, run with
-    // +shape_shared. At 12 Gb/s with a burst of one charge it gets a short,
-    // a long and a short packet whenever it is empty and full, and at
-    // 25 Gb/s with a large burst it is kept backlogged with the same
-    // pattern. The port stalls after each of its long packets, so that its
-    // next pick comes long after its last charge. The bucket model fails
-    // any pop from a closed bucket.
-    if ($test$plusargs("shape_shared")) begin
+    // A shaped queue beside unshaped queues of its class and port. At
+    // 12 Gb/s with a burst of one charge it gets a short, a long and a short
+    // packet whenever it is empty and full, and at 25 Gb/s with a large
+    // burst it is kept backlogged with the same pattern. The port stalls
+    // after each of its long packets, so that its next pick comes long after
+    // its last charge. The bucket model fails any pop from a closed bucket.
+    // Run with +bucket_shared.
+    if ($test$plusargs("bucket_shared")) begin
       longint stop;
       int pattern;
       gen_queues.delete();
@@ -2186,9 +2196,9 @@ module tb_sched;
     end
 
     // Four shaped and two unshaped queues in one class, run with
-    // +shape_voids, on a port whose ready is high in 60 % of cycles. The
+    // +bucket_voids, on a port whose ready is high in 60 % of cycles. The
     // checks of the scheduler allow one voided pick per closing of a bucket.
-    if ($test$plusargs("shape_voids")) begin
+    if ($test$plusargs("bucket_voids")) begin
       longint stop;
       gen_queues.delete();
       @(negedge clk);
@@ -2213,6 +2223,7 @@ module tb_sched;
       $display("MEASURED class of four shaped and two unshaped queues, port ready in 60 %% of cycles: %0d, %0d, %0d and %0d shaped packets",
                sh_pops[2940], sh_pops[2941], sh_pops[2942], sh_pops[2943]);
       if (sh_pops[2940] < 10) fail($sformatf("shaped queue 2940 sent %0d packets", sh_pops[2940]));
+      for (int qid = 2940; qid < 2944; qid++) unshape(qid);
       drain("class of shaped and unshaped queues");
       slow_port = -1;
       slow_ready_pct = 100;
@@ -2220,9 +2231,9 @@ module tb_sched;
     end
 
     // A lone shaped queue with packets of 64 to 1,518 bytes and a burst of
-    // one 64-byte charge, run with +shape_mixed, at 100 Gb/s and at
+    // one 64-byte charge, run with +bucket_mixed, at 100 Gb/s and at
     // 31.7 Gb/s, each as the only traffic
-    if ($test$plusargs("shape_mixed")) begin
+    if ($test$plusargs("bucket_mixed")) begin
       gen_queues.delete();
       @(negedge clk);
       set_default_cfg();
