@@ -1084,7 +1084,9 @@ bucket depends on how soon it opens again.
   when its class has nothing else to do (the wheel returns an entry at
   least 3 cycles after its time, and the expiry takes 5 more cycles to
   reach a decision). Its bucket is marked open in the cycle before that
-  decision, never earlier.
+  decision, never earlier. A queue filed at an open cycle that was foreseen
+  before its charge (see below) gets no such mark, because the result of the
+  charge is newer, and its next pick reads that result.
 
 A queue that left because its bucket was closed at a pick, with deficit
 left, comes back to the front of its class list, so it keeps its turn. A
@@ -1133,6 +1135,13 @@ charge is voided instead. So the order of queues within a class is free
 within the fairness bound of Queues and scheduling, which holds for a shaped
 queue beside unshaped queues in one class as long as the shaped queue is
 backlogged and its bucket open.
+
+A queue out of its list for a cold charge or for the refresh after a voided
+pick comes back when the bucket's reply tells that it opens within the soon
+window. The first decision it can then get is 5 cycles after the reply.
+When the bucket opens later than that, the queue waits in the wheel, filed
+at its open cycle minus the rejoin lead, so that it is never picked before
+the bucket opens.
 
 Setting a queue bucket (``SET_SHAPER`` with ``TARGET`` 0) holds all
 decisions for 6 cycles, and every decision after its completion is charged

@@ -74,6 +74,19 @@ Shaping
   (14 seen).
 * The foreseen open cycle assumes a next packet of at least 64 bytes, and a
   shorter one costs a voided decision.
+* A lone shaped queue with packets of mixed lengths and a burst of one
+  64-byte charge misses the departure bound and its rate. A charge whose
+  queue had no bucket operation in the last 31 cycles is cold, as every
+  charge after a packet of more than about 900 bytes is at 100 Gb/s, and
+  the queue leaves its list while the refill multiply runs. Its reply and
+  the rejoin come back after the bucket has opened, and with a burst of one
+  charge the refill lost at each late decision adds up. In
+  ``sched_shape_mixed`` (seed 1, registered as a known failure) the queue
+  at 100 Gb/s with packets of 64 to 1,518 bytes fell up to 398 cycles
+  behind its ideal decisions, and at 31.7 Gb/s up to 9, against 8. The
+  mend is to keep the record of a closed bucket referred to its open cycle,
+  so that an on-time charge is hot, and to take a charge past the bucket's
+  full cycle without the multiply.
 * The wheel's generation tag has one bit, so a queue can have one stale
   entry. A setting that meets a queue whose stale entry is still in the
   wheel is held until the wheel drops that entry at its next migration,

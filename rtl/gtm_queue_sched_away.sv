@@ -68,6 +68,8 @@ module gtm_queue_sched_away
     input  logic              i_open_valid,
     input  qid_t              i_open_qid,
     input  logic              i_open_front,
+    input  logic              i_open_later,
+    input  logic [TIME_W-1:0] i_open_time,
     input  logic              i_closed_valid,
     input  qid_t              i_closed_qid,
     input  logic [TIME_W-1:0] i_closed_time,
@@ -119,6 +121,8 @@ module gtm_queue_sched_away
   localparam int OPEN_MARK_DELAY = REJOIN_LEAD - WHEEL_RETURN - 2;
   localparam int PARK_DEPTH = 4;
   localparam int PARK_LIMIT = 1;
+  localparam int OPEN_DEPTH = 4;
+  localparam int OPEN_LIMIT = 1;
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [TIME_W-1:0] time_t;
@@ -168,6 +172,8 @@ module gtm_queue_sched_away
   logic [NUM_QUEUES-1:0] stale_r;
   // Setting held until the stale entry is dropped, read for the expiry
   logic [NUM_QUEUES-1:0] set_held_r;
+  // Filed at an open cycle foreseen before its charge, read for the expiry
+  logic [NUM_QUEUES-1:0] foreseen_r;
   logic expire_current;
   logic stale_drop;
   logic stale_take;
@@ -185,6 +191,8 @@ module gtm_queue_sched_away
   qid_t set_later_qid_r;
   logic set_push;
   logic open_take;
+  logic open_file;
+  logic open_now;
   logic open_seen;
   logic open_done;
   logic expire_seen;
@@ -209,6 +217,10 @@ module gtm_queue_sched_away
   logic park_empty;
   logic [$clog2(PARK_DEPTH+1)-1:0] park_count;
   insert_t park_head;
+  logic open_full;
+  logic open_empty;
+  logic [$clog2(OPEN_DEPTH+1)-1:0] open_count;
+  insert_t open_head;
 
   assign upd_addr = qaddr_t'(i_upd_qid);
 
@@ -236,6 +248,11 @@ module gtm_queue_sched_away
 
   // Replies and expiries
   assign open_take = i_open_valid && away_r[qaddr_t'(i_open_qid)] && !wheel_r[qaddr_t'(i_open_qid)];
+  // An open reply whose bucket opens after the first decision that a
+  // return could reach is filed in the wheel at its open cycle, so that a
+  // queue voided once is not picked again before it opens
+  assign open_file = open_take && i_open_later;
+  assign open_now = open_take && !i_open_later;
   assign closed_take = i_closed_valid && away_r[qaddr_t'(i_closed_qid)]
       && !wheel_r[qaddr_t'(i_closed_qid)];
   // An expiry whose tag is not its queue's current one is stale, left by a
@@ -250,7 +267,7 @@ module gtm_queue_sched_away
   assign stale_take = stale_drop && o_expire_ready;
   assign o_refresh_valid = i_expire_valid && expire_current && !expire_rejoin && !set_rejoin_valid_r;
   assign o_refresh_qid = i_expire_qid;
-  assign set_push = set_rejoin_valid_r && !open_take;
+  assign set_push = set_rejoin_valid_r && !open_now;
   // An emptied queue has nothing to append, so its open reply ends the
   // flight at once and leaves the return lane free. It still goes through
   // that lane while an activation of the queue is in the activation lane,
@@ -258,17 +275,17 @@ module gtm_queue_sched_away
   // merges into the return or is absorbed ahead of it.
   assign open_seen = i_act_read_valid && i_act_read_addr == qaddr_t'(i_open_qid)
       || i_act_valid && i_act_addr == qaddr_t'(i_open_qid);
-  assign open_done = open_take && !pending_r[qaddr_t'(i_open_qid)] && !open_seen;
+  assign open_done = open_now && !pending_r[qaddr_t'(i_open_qid)] && !open_seen;
   // The same holds for an emptied queue back from the wheel. Its open mark
   // is still made, and a pick that comes before it is voided.
   assign expire_seen = i_act_read_valid && i_act_read_addr == qaddr_t'(i_expire_qid)
       || i_act_valid && i_act_addr == qaddr_t'(i_expire_qid);
   assign expire_done = expire_take && expire_rejoin && !pending_r[qaddr_t'(i_expire_qid)]
       && !expire_seen;
-  assign rejoin_push = open_take && !open_done || expire_take && expire_rejoin && !expire_done
+  assign rejoin_push = open_now && !open_done || expire_take && expire_rejoin && !expire_done
       || set_push;
   always_comb begin
-    if (open_take) begin
+    if (open_now) begin
       rejoin_push_data = '{qid: i_open_qid, front: i_open_front, wheel: 1'b0};
     end else if (set_push) begin
       rejoin_push_data = '{
@@ -377,14 +394,19 @@ module gtm_queue_sched_away
 
   // Queues back from the wheel, whose buckets open when the mark leaves.
   // The update keeps such a queue listed, also one cycle after the mark
-  // left, while the bucket flag is written.
+  // left, while the bucket flag is written. A queue filed at a foreseen open
+  // cycle gets no mark, because the result of its charge is newer than the
+  // foresight and can open the bucket later.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 1; stage <= OPEN_MARK_DELAY + 1; stage++) begin
         open_mark_r[stage] <= '0;
       end
     end else begin
-      open_mark_r[1] <= '{valid: expire_take && expire_rejoin, qid: i_expire_qid};
+      open_mark_r[1] <= '{
+          valid: expire_take && expire_rejoin && !foreseen_r[qaddr_t'(i_expire_qid)],
+          qid: i_expire_qid
+      };
       for (int stage = 2; stage <= OPEN_MARK_DELAY + 1; stage++) begin
         open_mark_r[stage] <= open_mark_r[stage-1];
       end
@@ -409,15 +431,18 @@ module gtm_queue_sched_away
       insert_count
   )'(INSERT_LIMIT) || park_count > $bits(
       park_count
-  )'(PARK_LIMIT);
+  )'(PARK_LIMIT) || open_count > $bits(
+      open_count
+  )'(OPEN_LIMIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      away_r    <= '0;
-      wheel_r   <= '0;
-      pending_r <= '0;
-      cut_r     <= '0;
-      front_r   <= '0;
+      away_r     <= '0;
+      wheel_r    <= '0;
+      pending_r  <= '0;
+      cut_r      <= '0;
+      front_r    <= '0;
+      foreseen_r <= '0;
     end else begin
       if (i_upd_away) begin
         away_r[upd_addr]    <= 1'b1;
@@ -425,12 +450,20 @@ module gtm_queue_sched_away
         front_r[upd_addr]   <= i_upd_void_leave || i_upd_parks;
       end
       if (i_upd_parks) begin
-        wheel_r[upd_addr] <= 1'b1;
-        cut_r[upd_addr]   <= 1'b0;
+        wheel_r[upd_addr]    <= 1'b1;
+        cut_r[upd_addr]      <= 1'b0;
+        foreseen_r[upd_addr] <= i_upd_serve_park;
+      end
+      if (open_file) begin
+        wheel_r[qaddr_t'(i_open_qid)]    <= 1'b1;
+        cut_r[qaddr_t'(i_open_qid)]      <= 1'b0;
+        front_r[qaddr_t'(i_open_qid)]    <= i_open_front;
+        foreseen_r[qaddr_t'(i_open_qid)] <= 1'b0;
       end
       if (closed_take) begin
-        wheel_r[qaddr_t'(i_closed_qid)] <= 1'b1;
-        cut_r[qaddr_t'(i_closed_qid)]   <= i_closed_cut;
+        wheel_r[qaddr_t'(i_closed_qid)]    <= 1'b1;
+        cut_r[qaddr_t'(i_closed_qid)]      <= i_closed_cut;
+        foreseen_r[qaddr_t'(i_closed_qid)] <= 1'b0;
       end
       if (expire_take) begin
         wheel_r[qaddr_t'(i_expire_qid)] <= 1'b0;
@@ -487,7 +520,7 @@ module gtm_queue_sched_away
       .i_push (closed_take),
       .i_data ({i_closed_qid, tag_r[qaddr_t'(i_closed_qid)], insert_push_time}),
       .o_full (insert_full),
-      .i_pop  (o_insert_valid && i_insert_ready && park_empty),
+      .i_pop  (o_insert_valid && i_insert_ready && park_empty && open_empty),
       .o_data (insert_head),
       .o_empty(insert_empty),
       .o_count(insert_count)
@@ -515,10 +548,32 @@ module gtm_queue_sched_away
       .o_count(park_count)
   );
 
-  assign o_insert_valid = !park_empty || !insert_empty;
-  assign o_insert_qid   = park_empty ? insert_head.qid : park_head.qid;
-  assign o_insert_tag   = park_empty ? insert_head.tag : park_head.tag;
-  assign o_insert_time  = park_empty ? insert_head.time_at : park_head.time_at;
+  gtm_fifo #(
+      .DEPTH(OPEN_DEPTH),
+      .WIDTH($bits(insert_t))
+  ) u_open_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (open_file),
+      .i_data ({i_open_qid, tag_r[qaddr_t'(i_open_qid)], i_open_time - time_t'(REJOIN_LEAD)}),
+      .o_full (open_full),
+      .i_pop  (i_insert_ready && park_empty && !open_empty),
+      .o_data (open_head),
+      .o_empty(open_empty),
+      .o_count(open_count)
+  );
+
+  // Parked queues first, then open replies, then closed replies
+  always_comb begin
+    o_insert_valid = !park_empty || !open_empty || !insert_empty;
+    if (!park_empty) begin
+      {o_insert_qid, o_insert_tag, o_insert_time} = park_head;
+    end else if (!open_empty) begin
+      {o_insert_qid, o_insert_tag, o_insert_time} = open_head;
+    end else begin
+      {o_insert_qid, o_insert_tag, o_insert_time} = insert_head;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_listed_not_away :
@@ -595,7 +650,7 @@ module gtm_queue_sched_away
 
   a_insert_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (closed_take |-> !insert_full) and (i_upd_parks |-> !park_full));
+      (closed_take |-> !insert_full) and (i_upd_parks |-> !park_full) and (open_file |-> !open_full));
 
   a_one_reply_each :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -68,6 +68,10 @@ module gtm_queue_shaper
     output logic              o_open_valid,
     output qid_t              o_open_qid,
     output logic              o_open_front,
+    // The bucket opens only after the first decision that a return can
+    // reach, in the cycle given
+    output logic              o_open_later,
+    output logic [TIME_W-1:0] o_open_time,
     output logic              o_closed_valid,
     output qid_t              o_closed_qid,
     output logic [TIME_W-1:0] o_closed_time,
@@ -142,6 +146,14 @@ module gtm_queue_shaper
 
   logic                     init_done_r;
 
+  // Queue set in the last cycles, whose older operations reply with the
+  // queue to come back at once
+  localparam int SET_RECENT = COLD_LAST + 4;
+  logic [$clog2(SET_RECENT+1)-1:0] set_recent_left_r;
+  qaddr_t                   set_recent_qaddr_r;
+  logic                     set_recent;
+  qaddr_t                   set_recent_qaddr;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
@@ -206,6 +218,25 @@ module gtm_queue_shaper
   end
 
   assign o_hold = hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_recent_left_r <= '0;
+    end else if (o_set_ready) begin
+      set_recent_left_r <= $bits(set_recent_left_r)'(SET_RECENT);
+    end else if (set_recent_left_r != '0) begin
+      set_recent_left_r <= set_recent_left_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_set_ready) begin
+      set_recent_qaddr_r <= hold_qaddr_r;
+    end
+  end
+
+  assign set_recent = o_set_ready || set_recent_left_r != '0;
+  assign set_recent_qaddr = o_set_ready ? hold_qaddr_r : set_recent_qaddr_r;
   assign o_set_ready = hold_r && hold_kind_r == HOLD_SET;
 
   // Refresh requests, one at a time
@@ -375,6 +406,10 @@ module gtm_queue_shaper
       .o_open_valid     (o_open_valid),
       .o_open_qid       (o_open_qid),
       .o_open_front     (o_open_front),
+      .i_set_recent     (set_recent),
+      .i_set_recent_qaddr(set_recent_qaddr),
+      .o_open_later     (o_open_later),
+      .o_open_time      (o_open_time),
       .o_closed_valid   (o_closed_valid),
       .o_closed_qid     (o_closed_qid),
       .o_closed_time    (o_closed_time),

@@ -76,6 +76,10 @@ module gtm_queue_shaper_bucket
     output logic              o_open_valid,
     output qid_t              o_open_qid,
     output logic              o_open_front,
+    input  logic              i_set_recent,
+    input  logic [QADDR_W-1:0] i_set_recent_qaddr,
+    output logic              o_open_later,
+    output logic [TIME_W-1:0] o_open_time,
     output logic              o_closed_valid,
     output qid_t              o_closed_qid,
     output logic [TIME_W-1:0] o_closed_time,
@@ -92,6 +96,11 @@ module gtm_queue_shaper_bucket
   localparam int DEBT_W = 44;
   // Length of packet whose charge the foresight assumes at most
   localparam int FORESEE_LEN = 64;
+  // Cycles from issue to the level stage's result, and from that result to
+  // the first decision that its open reply can bring back
+  localparam int HOT_Y_AGE = 2;
+  localparam int COLD_Y_AGE = COLD_LAST + 2;
+  localparam int REPLY_REACH = 6;
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [TIME_W-1:0] time_t;
@@ -201,6 +210,10 @@ module gtm_queue_shaper_bucket
   level_t                            result_level_r;
   logic                              result_full_r;
   logic                              result_far_r;
+  logic                              result_later_r;
+  time_t                             result_open_r;
+  logic        [   $clog2(SOON+1)-1:0] y_open_wait;
+  logic                              y_later;
   logic        [         DEBT_W-1:0] result_debt_r;
   logic        [ SHAPER_RECIP_W-1:0] result_recip_r;
   written_t                          written_op_r;
@@ -470,6 +483,20 @@ module gtm_queue_shaper_bucket
   assign o_y_qaddr = y_op_r.qaddr;
   assign o_y_soon = y_soon;
 
+  // Open cycle of a bucket that opens within the soon window, and whether it
+  // comes after the first decision that the open reply can bring back, five
+  // cycles after the reply
+  always_comb begin
+    y_open_wait = '0;
+    for (int cycles = SOON; cycles >= 0; cycles--) begin
+      if (y_soon[cycles]) begin
+        y_open_wait = $bits(y_open_wait)'(cycles);
+      end
+    end
+  end
+
+  assign y_later = !y_soon[(y_op_r.hot ? HOT_Y_AGE + int'(y_op_r.deferred) : COLD_Y_AGE) + REPLY_REACH];
+
   // Results
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -489,6 +516,8 @@ module gtm_queue_shaper_bucket
     result_level_r  <= y_level;
     result_full_r   <= y_capped_r && y_charge_r == '0;
     result_far_r    <= !y_soon[SOON];
+    result_later_r  <= y_later;
+    result_open_r   <= y_op_r.when + time_t'(y_open_wait);
     result_debt_r   <= y_op_r.valid && !y_soon[SOON] ? DEBT_W'(-y_level) : '0;
     result_recip_r  <= y_recip_r;
     written_level_r <= result_level_r;
@@ -498,6 +527,8 @@ module gtm_queue_shaper_bucket
   assign o_open_valid = result_op_r.valid && result_op_r.early && !result_far_r;
   assign o_open_qid   = qid_t'(result_op_r.qaddr);
   assign o_open_front = result_op_r.front;
+  assign o_open_later = result_later_r && !(i_set_recent && i_set_recent_qaddr == result_op_r.qaddr);
+  assign o_open_time  = result_open_r;
 
   // The result stage is read for its replies only
   logic unused_result_kind;

@@ -96,6 +96,8 @@ module gtm_sched
   logic                               op_reply;
   logic                               op_front;
   logic                               open_front;
+  logic                               open_later;
+  logic [TIME_W-1:0]                  open_time;
   len_t                               op_len;
   port_t                              op_port;
   logic                               shaper_hold;
@@ -216,6 +218,8 @@ module gtm_sched
       .i_open_valid    (open_valid),
       .i_open_qid      (open_qid),
       .i_open_front    (open_front),
+      .i_open_later    (open_later),
+      .i_open_time     (open_time),
       .i_closed_valid  (closed_valid),
       .i_closed_qid    (closed_qid),
       .i_closed_time   (closed_time),
@@ -284,6 +288,8 @@ module gtm_sched
       .o_open_valid   (open_valid),
       .o_open_qid     (open_qid),
       .o_open_front   (open_front),
+      .o_open_later   (open_later),
+      .o_open_time    (open_time),
       .o_closed_valid (closed_valid),
       .o_closed_qid   (closed_qid),
       .o_closed_time  (closed_time),
