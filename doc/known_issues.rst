@@ -8,14 +8,20 @@ the make target named, on seed 1.
 Reference model
 ---------------
 
-One registered test is a known failure, and the model has these limits.
+The model has these limits.
 
-* ``top_pair_mcast_members`` (``pair_mcast`` with ``+member_flushes``, seed
-  1) fails with 6 model errors: shared releases out of order, the first at
-  cycle 5339 (sequence 43 before 46), and a shared release naming queue 2096.
-  Both members' queues are flushed while their ports are stalled, and which
-  alike copies a flush discarded is not seen at the ports, so whether the
-  model or the block is wrong is not decided.
+* Which alike copies a flush discarded is not seen at the ports, so the
+  model guesses, and it corrects a guess one step at a time.
+  ``top_pair_mcast_members`` passes on its seeds 1 and 2. Its testbench run
+  by hand with the same arguments on seeds 3 to 12 passed on seeds 3, 5, 6,
+  9 and 11 and failed with one to three model errors on seeds 4, 7, 8, 10
+  and 12 (shared releases out of order, or a shared release that no done
+  packet explains). On seed 4 the block's shared releases followed the
+  order in which the packets' last copies were really done, so the error is
+  the model's. A shared release taken for a packet whose discard then moves
+  goes to an alike packet done in time, but the model does not swap the
+  discards of two other packets to make one of them done in time. The other
+  four seeds were not traced.
 * The reference model tells apart multicast copies alike in ingress port,
   priority, cells and headroom bit by the queue release that follows each
   last beat by exactly 2 cycles (Gunma-TM interface, Releases), and reports
@@ -45,6 +51,43 @@ One registered test is a known failure, and the model has these limits.
 
 Shaping
 -------
+
+* A lone queue of mixed lengths drifts behind its bucket. Queue 72 shaped to
+  100 Gb/s with a burst of 84 bytes and sent 64- to 1,518-byte packets left
+  departure 20 at 14 cycles after its ideal time, and 222 cycles after by
+  12,000 cycles, with its rate 1.84 % low (``top_shape_alone100_mixed``).
+  At 63.3 Gb/s it was 64 cycles late and 0.51 % low over 12,000 cycles
+  (``top_shape_alone63g3_mixed``) and 4,170 cycles late and 0.49 % low over
+  850,000 (``top_shape_lone63g3_mixed``, regression only). The bound is 8
+  cycles plus 4 for the egress, and 0.05 %. The same queue of 64-byte
+  packets meets both at every rate tested.
+* A shaped queue that shares its class with a backlogged queue can be
+  charged from a closed bucket. In ``top_shape_shared`` (12 Gb/s, burst 84
+  bytes, triples of short, long and short packets, 80,000 cycles) 2 of 122
+  departures of queue 803 left from a closed bucket, the first (departure
+  98) at least 990 cycles before the bucket could open, and the assertion
+  ``a_charge_from_open_bucket`` fired on both. Over 20,000 cycles seeds 1 to
+  4 showed none, so the test runs 80,000. In ``top_shape_shared_backlogged``
+  (25 Gb/s, burst 10,000 bytes) the assertion fired on queue 803 near cycle
+  24,063. With every charge at its first beat departure 68 left 891 cycles
+  before the bucket could open, but with the queue kept backlogged up to
+  three long packets and their stalls can be pending ahead of a decision,
+  so the bound taken at the egress does not show it.
+* ``top_shape_class_mix_seed3`` fails on the assertion
+  ``a_charge_from_open_bucket`` for queue 803 near cycle 23,860, while the
+  bound that the testbench takes at the egress shows no early departure.
+  On a port ready in 60 % of cycles a decision can wait long behind the
+  port's pending packets, so the egress hides an early decision of up to
+  that wait. Seeds 1 and 2 pass, and ``a_one_void_per_closing`` did not
+  fire at any of the three seeds.
+* The closed-bucket check of a queue that shares its port takes the earliest
+  cycle of each decision from the limit of eight pending packets per port
+  and assumes that a port sends its packets in the order of their
+  decisions. It takes no bound from idle cycles of the port, whose delay to
+  the egress the specification bounds only for a port that takes every
+  beat. With that bound added, ``top_shape_class_mix`` flagged 12
+  departures of queue 803 up to 31 cycles early at seed 1, which the design's
+  assertion did not confirm, so it is left out.
 
 * At 17.6, 30.9 and 50 Gb/s ``top_shape_loop`` follows a lone queue for
   40,000 cycles per rate only (0 to 1 cycles late). The whole 850,000 cycles
@@ -259,11 +302,10 @@ Verification
   to be that of a queue back from the timing wheel. The top-level check
   compares with a lone packet on the idle block, so it assumes the way from
   the last ingress beat to the activation is the same under load.
-* The specification states no service bound for a port held at its eight
-  pending packets, which longer packets and ports that are not ready bring
-  about. Its example of two queues of 1,000-byte packets popped at most 7
-  cycles apart cannot hold in steady state, because the port sends one such
-  packet in 8 cycles. ``top_service_mixed`` (64 to 1,500 bytes, quanta 12
+* The service bound of the specification holds only while no port is held
+  at its eight pending packets, and no bound is stated for a port that is.
+  Longer packets and ports that are not ready bring that about, because such
+  a port sends one 1,000-byte packet in 8 cycles. ``top_service_mixed`` (64 to 1,500 bytes, quanta 12
   times larger) only measures the waits. Every backlogged wait was within
   the one-beat bound (least margin 14 cycles), but one queue's first beat
   after an activation came up to 104 cycles past it in 26 of 119

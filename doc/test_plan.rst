@@ -40,11 +40,29 @@ issues).
        time and never before it, and keeps its rate
      - ``shape_lone1m``, ``shape_lone10m``, ``shape_lone100m``,
        ``shape_lone1g``, ``shape_lone10g``, ``shape_lone25``,
-       ``shape_lone100``, each alone over 850,000 cycles
+       ``shape_lone100``, and at rates that are not round
+       ``shape_lone3m7``, ``shape_lone777m``, ``shape_lone17g6``,
+       ``shape_lone63g3``, each alone over 850,000 cycles.
+       ``shape_alone100_mixed`` and ``shape_alone63g3_mixed`` (12,000
+       cycles) and ``shape_lone63g3_mixed`` (850,000, regression only) with
+       64- to 1,518-byte packets.
      - Every departure within 8 cycles (plus 4 of the egress either way) of
        its ideal time, and the long-run rate within 0.05 %. At 1 Mb/s only
        two departures are held back by the bucket, and the departure bound
-       is what bounds the rate there.
+       is what bounds the rate there. The runs of mixed lengths fail on the
+       present RTL (see the known issues).
+   * - A packet is sent only from a node whose buckets are open
+     - ``shape_shared``, ``shape_shared_backlogged``, ``shape_class_mix``
+       (seeds 1 to 3), assertion ``a_charge_from_open_bucket``
+     - Every departure of a shaped queue that shares its class and port,
+       against the exact bucket charged at the earliest cycle each decision
+       can have had, from the first beats and the limit of eight pending
+       packets per port. A departure that waited behind the port's pending
+       packets can hide an early decision, which the assertion then
+       catches. The rate of each queue never above its setting is implied
+       and checked over the whole window. ``shape_shared``,
+       ``shape_shared_backlogged`` and ``shape_class_mix`` at seed 3 fail on
+       the present RTL (see the known issues).
    * - Soon window: a lone queue whose bucket opens within 15 cycles stays
        at its class head, and the class's next decision is this queue's, in
        the open cycle
@@ -272,17 +290,22 @@ may take. The reference model checks the releases in every top-level test.
        passed.
    * - A flush discards only packets that have not been dequeued, so every
        packet or copy that leaves keeps the order of its queue on its port
-     - ``pair_flush``, ``pair_mcast`` (also on seed 2)
+     - ``pair_flush``, and ``pair_mcast`` and ``pair_mcast_members`` on
+       seeds 1 and 2
      - Up to eight alike packets or copies wait at a stalled port while a
        flush discards the rest, so the discards are first taken for
        packets that then leave. These stay in their queue's order, a
        younger packet may pass one only where a flush can have had it ahead
        and the younger one behind, and each is checked when it leaves. A
        copy of the design that swapped two such departures on the stalled
-       port failed both tests, which the model without this check passed.
-       With the queues of both members of a group flushed
-       (``pair_mcast_members``) the model reports shared releases out of
-       order (see the known issues).
+       port failed ``pair_flush`` and ``pair_mcast``, which the model
+       without this check passed. ``pair_mcast_members`` also flushes the
+       queue of the group's other member while its port is stalled, so
+       that the model must move shared releases with the discards it
+       moves. A copy of the design that held the shared release of every
+       16th retired multicast packet behind the next one failed ``mcast``,
+       ``pair_mcast`` and ``pair_mcast_members`` (the last on seeds 1 and
+       2) with shared releases out of order.
    * - A ``SET_SHAPER`` of a queue bucket holds all decisions for 6 cycles
      - ``set_hold``
      - Unshaped settings, one at a time, under back-to-back 64-byte
