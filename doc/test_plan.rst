@@ -101,13 +101,18 @@ issues).
    * - A closing costs at most one voided decision
      - Assertions ``a_charge_from_open_bucket``, ``a_closed_after_closing``
        and ``a_one_void_per_closing`` in every test that runs the queue
-       buckets, and ``shape_voids`` at the ports
+       buckets, ``shape_voids`` at the ports, and unit test
+       ``sched_shape_refresh``
      - The bucket pipeline checks that every charge finds its bucket open,
        the queue shaper that a bucket reads closed only after a result
        below zero, and the queue scheduler that a queue voided at a closed
        bucket was charged since its last such void. ``sched_shape`` and the
        top-level shaping tests of the simulator pass with them. ``shape_voids`` loses no decision at the
-       ports.
+       ports. ``sched_shape_refresh`` counts the voids of each closing
+       against an exact bucket in the testbench, with picks that find the
+       bucket closed past the reach of its open flags while it opens within
+       the soon window, after the first decision that the refresh's reply
+       can reach.
    * - A class or port sends at most one packet past the decision that
        takes its bucket below zero, and opens at most 24 cycles after its
        level is back to zero

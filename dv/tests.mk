@@ -77,9 +77,10 @@ sched_shape_FILES := dv/unit/sched/tb_sched.f
 sched_shape_SEED := 1
 sched_shape_ARGS := +shape
 # A shaped queue beside unshaped ones of its class, a class of shaped and
-# unshaped queues on a port with a random ready, and a lone shaped queue of
-# mixed lengths
-SCHED_SHAPE_TESTS := sched_shape_shared sched_shape_voids sched_shape_mixed
+# unshaped queues on a port with a random ready, a lone shaped queue of
+# mixed lengths, and a shaped queue picked once a round whose bucket stays
+# closed past the reach of the open flags
+SCHED_SHAPE_TESTS := sched_shape_shared sched_shape_voids sched_shape_mixed sched_shape_refresh
 TESTS += $(SCHED_SHAPE_TESTS)
 $(foreach test,$(SCHED_SHAPE_TESTS),$(eval $(test)_TOP := tb_sched)\
   $(eval $(test)_FILES := dv/unit/sched/tb_sched.f)\

@@ -144,6 +144,20 @@ module tb_sched;
   longint sh_pops[NUM_QUEUES];
   longint sh_set_seen;
 
+  // Voided decisions of shaped queues at a closed bucket. A closing may cost
+  // one. The counts of voids past the reach of the open flags, whose bucket
+  // opens within the soon window but after the decision that a refresh's
+  // reply can reach first, show that the refresh case was met.
+  localparam int SOON_WINDOW = 15;
+  localparam int OPEN_FLAG_REACH = 30;
+  localparam int REFRESH_REACH = 8;
+  bit     sh_void_check;
+  int     sh_voids[NUM_QUEUES];
+  longint sh_void_total[NUM_QUEUES];
+  longint sh_void_aimed[NUM_QUEUES];
+  longint sh_void_age_least;
+  longint sh_void_age_most;
+
   function automatic longint sh_level_at(int qid, longint when);
     longint level;
     if (when - sh_since[qid] > 64'd1 << 34) return sh_burst[qid] * ONE;
@@ -161,6 +175,7 @@ module tb_sched;
     sh_since[qid] = cyc;
     sh_bytes[qid] += len + SHAPE_OVERHEAD;
     sh_pops[qid]++;
+    sh_voids[qid] = 0;
     if (sh_first[qid] < 0) sh_first[qid] = cyc;
     if (!sh_ideal_on[qid]) return;
     if (sh_ideal_next[qid] < 0) begin
@@ -182,6 +197,27 @@ module tb_sched;
       longint refill = sh_ideal_level[qid] + sh_rate[qid] * (sh_ideal_next[qid] - sh_ideal_at[qid]);
       sh_ideal_level[qid] = refill > sh_burst[qid] * ONE ? sh_burst[qid] * ONE : refill;
     end
+  endtask
+
+  // A pick of a shaped queue that took no packet, seen in the cycle that its
+  // pop would have come
+  task automatic shape_void(int qid);
+    longint level = sh_level_at(qid, cyc);
+    longint age = cyc - sh_since[qid];
+    longint open_wait;
+    if (level >= 0) return;
+    open_wait = (-level + sh_rate[qid] - 1) / sh_rate[qid];
+    sh_voids[qid]++;
+    sh_void_total[qid]++;
+    if (age > SOON_WINDOW && age + open_wait > OPEN_FLAG_REACH && open_wait <= SOON_WINDOW
+        && open_wait > REFRESH_REACH) begin
+      sh_void_aimed[qid]++;
+      if (age < sh_void_age_least) sh_void_age_least = age;
+      if (age > sh_void_age_most) sh_void_age_most = age;
+    end
+    if (sh_voids[qid] > 1)
+      fail($sformatf("queue %0d voided %0d times in one closing of its bucket, %0d cycles after its charge and %0d before it opens",
+                     qid, sh_voids[qid], age, open_wait));
   endtask
 
   function automatic int lone_burst(longint rate);
@@ -208,6 +244,7 @@ module tb_sched;
     sh_ideal_next[qid] = -1;
     sh_worst_late[qid] = 0;
     sh_worst_early[qid] = 0;
+    sh_voids[qid] = 0;
   endtask
 
   // A setting that leaves the queue unshaped, so that its backlog drains
@@ -722,6 +759,9 @@ module tb_sched;
 
     if (pop_valid && sh_on[int'(pop_qid)] && qm_q[int'(pop_qid)].size() != 0)
       shape_pop(int'(pop_qid), qm_q[int'(pop_qid)][0].len);
+
+    if (sh_void_check && peek_prev && !pop_valid && sh_on[int'(peek_prev_qid)])
+      shape_void(int'(peek_prev_qid));
 
     if (frozen_valid && peek_prev && peek_prev_qid == frozen_qid) frozen_picks++;
 
@@ -1391,6 +1431,7 @@ module tb_sched;
     slow_busy = 0;
     slow_ready_pct = 100;
     slow_stall_qid = -1;
+    sh_void_check = 1'b0;
     act_blocked_by_rotate = 0;
     act_joins_update = 0;
     link_forwarded = 0;
@@ -2227,6 +2268,53 @@ module tb_sched;
       drain("class of shaped and unshaped queues");
       slow_port = -1;
       slow_ready_pct = 100;
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
+    end
+
+    // A shaped queue of 300-byte packets beside eleven unshaped queues of
+    // 64-byte packets in class 1 of port 15, each with a quantum of one
+    // packet, so that the shaped queue is picked once a round, every 24
+    // cycles. Its charge of 320 bytes empties a burst of 320 and keeps
+    // the bucket closed for 36 to 48 cycles, one rate per trial, so the next
+    // pick finds it closed past the reach of the open flags while it opens
+    // within the soon window. Every closing may cost one voided decision.
+    // Run with +bucket_refresh.
+    if ($test$plusargs("bucket_refresh")) begin
+      longint aimed;
+      longint stop;
+      longint aimed_before;
+      gen_queues.delete();
+      @(negedge clk);
+      set_default_cfg();
+      cfg.port[15].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      free_min = 2;
+      free_max = 2;
+      create(2960, 15, 1, 300, LEN_SHORT);
+      for (int qid = 2961; qid < 2972; qid++) create(qid, 15, 1, 64, LEN_SHORT);
+      sh_void_total[2960] = 0;
+      sh_void_aimed[2960] = 0;
+      sh_void_age_least = 1000;
+      sh_void_age_most = 0;
+      sh_void_check = 1'b1;
+      for (int closed = 36; closed <= 48; closed++) begin
+        aimed_before = sh_void_aimed[2960];
+        shape(2960, (320 * ONE + closed - 1) / closed, 320, 1'b0);
+        stop = cyc + 4000;
+        while (cyc < stop) begin
+          @(negedge clk);
+          shape_keep(2960, 3, 300, 300);
+          for (int qid = 2961; qid < 2972; qid++) shape_keep(qid, 3, 64, 64);
+        end
+        $display("MEASURED bucket closed %0d cycles by a charge: %0d packets, %0d voids past the open flags",
+                 closed, sh_pops[2960], sh_void_aimed[2960] - aimed_before);
+      end
+      aimed = sh_void_aimed[2960];
+      $display("MEASURED shaped queue beside eleven unshaped queues: %0d voids at a closed bucket, %0d of them past the open flags with the bucket opening within the soon window, %0d to %0d cycles after the charge",
+               sh_void_total[2960], aimed, sh_void_age_least, sh_void_age_most);
+      if (aimed < 20) fail($sformatf("only %0d voids past the open flags", aimed));
+      unshape(2960);
+      drain("shaped queue refreshed after a void");
+      sh_void_check = 1'b0;
       for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
     end
 
