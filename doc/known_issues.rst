@@ -61,25 +61,12 @@ Shaping
   850,000 (``top_shape_lone63g3_mixed``, regression only). The bound is 8
   cycles plus 4 for the egress, and 0.05 %. The same queue of 64-byte
   packets meets both at every rate tested.
-* A shaped queue that shares its class with a backlogged queue can be
-  charged from a closed bucket. In ``top_shape_shared`` (12 Gb/s, burst 84
-  bytes, triples of short, long and short packets, 80,000 cycles) 2 of 122
-  departures of queue 803 left from a closed bucket, the first (departure
-  98) at least 990 cycles before the bucket could open, and the assertion
-  ``a_charge_from_open_bucket`` fired on both. Over 20,000 cycles seeds 1 to
-  4 showed none, so the test runs 80,000. In ``top_shape_shared_backlogged``
-  (25 Gb/s, burst 10,000 bytes) the assertion fired on queue 803 near cycle
-  24,063. With every charge at its first beat departure 68 left 891 cycles
-  before the bucket could open, but with the queue kept backlogged up to
-  three long packets and their stalls can be pending ahead of a decision,
-  so the bound taken at the egress does not show it.
-* ``top_shape_class_mix_seed3`` fails on the assertion
-  ``a_charge_from_open_bucket`` for queue 803 near cycle 23,860, while the
-  bound that the testbench takes at the egress shows no early departure.
-  On a port ready in 60 % of cycles a decision can wait long behind the
-  port's pending packets, so the egress hides an early decision of up to
-  that wait. Seeds 1 and 2 pass, and ``a_one_void_per_closing`` did not
-  fire at any of the three seeds.
+* A decision can wait long behind its port's pending packets, on a port
+  ready in 60 % of cycles (``top_shape_class_mix``) or where up to three
+  long packets and their stalls are pending ahead of a backlogged shaped
+  queue (``top_shape_shared_backlogged``). The closed-bucket bound taken at
+  the egress then hides an early decision of up to that wait, and these
+  tests rest on the assertion ``a_charge_from_open_bucket`` for it.
 * The closed-bucket check of a queue that shares its port takes the earliest
   cycle of each decision from the limit of eight pending packets per port
   and assumes that a port sends its packets in the order of their

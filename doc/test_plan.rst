@@ -60,9 +60,7 @@ issues).
        packets per port. A departure that waited behind the port's pending
        packets can hide an early decision, which the assertion then
        catches. The rate of each queue never above its setting is implied
-       and checked over the whole window. ``shape_shared``,
-       ``shape_shared_backlogged`` and ``shape_class_mix`` at seed 3 fail on
-       the present RTL (see the known issues).
+       and checked over the whole window.
    * - Soon window: a lone queue whose bucket opens within 15 cycles stays
        at its class head, and the class's next decision is this queue's, in
        the open cycle

@@ -599,10 +599,6 @@ top_shape_alone100_mixed_KNOWN := departure 20 of queue 72 came 14 cycles after 
 top_shape_alone100_mixed_KNOWN_MATCH := ^gm error at cycle [0-9]+: shaped queue 72: departure [0-9]+ at cycle [0-9]+, ideal [0-9]+ from the first departure at [0-9]+ \([0-9]+ cycles off, bound 4 early and 12 late\)$$|^TEST FAILED: queue 72: departure [0-9]+ \([0-9]+ bytes\) at cycle [0-9]+, [0-9]+ cycles from its ideal time \(bound 4 early, 12 late\) \(lone shaped queue\)$$
 top_shape_alone63g3_mixed_KNOWN := departure 56 of queue 72 came 14 cycles after its ideal time and the worst 64 cycles after, and the rate was 0.51 % low over 12,000 cycles
 top_shape_alone63g3_mixed_KNOWN_MATCH := ^gm error at cycle [0-9]+: shaped queue 72: departure [0-9]+ at cycle [0-9]+, ideal [0-9]+ from the first departure at [0-9]+ \([0-9]+ cycles off, bound 4 early and 12 late\)$$|^TEST FAILED: queue 72: departure [0-9]+ \([0-9]+ bytes\) at cycle [0-9]+, [0-9]+ cycles from its ideal time \(bound 4 early, 12 late\) \(lone shaped queue\)$$
-top_shape_shared_KNOWN := departure 98 of queue 803 left from a closed bucket at least 990 cycles before it could open, 2 of 122 did, and the assertion a_charge_from_open_bucket fired on both
-top_shape_shared_KNOWN_MATCH := ^ERROR: rtl/gtm_queue_shaper_bucket.sv:[0-9]+: queue 803 charged from a closed bucket$$|^TEST FAILED: queue 803: departure [0-9]+ \([0-9]+ bytes\) at cycle [0-9]+ left from a closed bucket, at least [0-9]+ cycles before it could open \(shaped queue beside backlogged queues\)$$
-top_shape_shared_backlogged_KNOWN := the assertion a_charge_from_open_bucket fired on queue 803 near cycle 24,063, and with every charge at its first beat departure 68 left 891 cycles before its bucket could open, which the pending packets ahead of it at the stalled port can hide
-top_shape_shared_backlogged_KNOWN_MATCH := ^ERROR: rtl/gtm_queue_shaper_bucket.sv:[0-9]+: queue 803 charged from a closed bucket$$
 
 # Four shaped queues at 12 Gb/s, 60 Mb/s, 400 Mb/s and 2 Gb/s and two
 # unshaped queues in one class, on a port ready in 60 % of cycles, at three
@@ -615,8 +611,6 @@ $(foreach test,class_mix class_mix_seed2 class_mix_seed3,$(eval top_shape_$(test
   $(eval top_shape_$(test)_SIMS := sim))
 top_shape_class_mix_seed2_SEED := 2
 top_shape_class_mix_seed3_SEED := 3
-top_shape_class_mix_seed3_KNOWN := the assertion a_charge_from_open_bucket fired on queue 803 near cycle 23,860, where the bounds taken at the egress show no departure from a closed bucket
-top_shape_class_mix_seed3_KNOWN_MATCH := ^ERROR: rtl/gtm_queue_shaper_bucket.sv:[0-9]+: queue 803 charged from a closed bucket$$
 
 # Lone queues at rates that are not round, 64-byte packets over the whole
 # 850,000 cycles, each name with its rate. Each took about 30 s in the
