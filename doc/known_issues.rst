@@ -104,9 +104,9 @@ Shaping
   (14 seen).
 * The foreseen open cycle assumes a next packet of at least 64 bytes, and a
   shorter one costs a voided decision.
-* The testbench counts the voided decisions of each closing in
-  ``sched_shape_refresh`` only, and only those at which its exact bucket is
-  below zero. Elsewhere the rule rests on the assertion
+* The scheduler testbench counts a voided decision against its closing
+  only where its exact bucket is below zero. The top-level tests see no
+  voided decision at the ports, so there the rule rests on the assertion
   ``a_one_void_per_closing``.
 * A lone shaped queue with packets of mixed lengths and a burst of one
   64-byte charge misses the departure bound and its rate. A charge whose

@@ -106,11 +106,11 @@ issues).
        below zero, and the queue scheduler that a queue voided at a closed
        bucket was charged since its last such void. ``sched_shape`` and the
        top-level shaping tests of the simulator pass with them. ``shape_voids`` loses no decision at the
-       ports. ``sched_shape_refresh`` counts the voids of each closing
-       against an exact bucket in the testbench, with picks that find the
-       bucket closed past the reach of its open flags while it opens within
-       the soon window, after the first decision that the refresh's reply
-       can reach.
+       ports. The scheduler testbench counts the voids of each closing
+       against its exact bucket in every shaping test, and
+       ``sched_shape_refresh`` aims at picks that find the bucket closed
+       past the reach of its open flags while it opens within the soon
+       window, after the first decision that the refresh's reply can reach.
    * - A class or port sends at most one packet past the decision that
        takes its bucket below zero, and opens at most 24 cycles after its
        level is back to zero

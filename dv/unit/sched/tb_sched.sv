@@ -151,7 +151,6 @@ module tb_sched;
   localparam int SOON_WINDOW = 15;
   localparam int OPEN_FLAG_REACH = 30;
   localparam int REFRESH_REACH = 8;
-  bit     sh_void_check;
   int     sh_voids[NUM_QUEUES];
   longint sh_void_total[NUM_QUEUES];
   longint sh_void_aimed[NUM_QUEUES];
@@ -760,7 +759,7 @@ module tb_sched;
     if (pop_valid && sh_on[int'(pop_qid)] && qm_q[int'(pop_qid)].size() != 0)
       shape_pop(int'(pop_qid), qm_q[int'(pop_qid)][0].len);
 
-    if (sh_void_check && peek_prev && !pop_valid && sh_on[int'(peek_prev_qid)])
+    if (peek_prev && !pop_valid && sh_on[int'(peek_prev_qid)])
       shape_void(int'(peek_prev_qid));
 
     if (frozen_valid && peek_prev && peek_prev_qid == frozen_qid) frozen_picks++;
@@ -1431,7 +1430,6 @@ module tb_sched;
     slow_busy = 0;
     slow_ready_pct = 100;
     slow_stall_qid = -1;
-    sh_void_check = 1'b0;
     act_blocked_by_rotate = 0;
     act_joins_update = 0;
     link_forwarded = 0;
@@ -2295,7 +2293,6 @@ module tb_sched;
       sh_void_aimed[2960] = 0;
       sh_void_age_least = 1000;
       sh_void_age_most = 0;
-      sh_void_check = 1'b1;
       for (int closed = 36; closed <= 48; closed++) begin
         aimed_before = sh_void_aimed[2960];
         shape(2960, (320 * ONE + closed - 1) / closed, 320, 1'b0);
@@ -2314,7 +2311,6 @@ module tb_sched;
       if (aimed < 20) fail($sformatf("only %0d voids past the open flags", aimed));
       unshape(2960);
       drain("shaped queue refreshed after a void");
-      sh_void_check = 1'b0;
       for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
     end
 
