@@ -60,9 +60,7 @@ issues).
        packets per port. A departure that waited behind the port's pending
        packets can hide an early decision, which the assertion then
        catches. The rate of each queue never above its setting is implied
-       and checked over the whole window. ``shape_shared``,
-       ``shape_shared_backlogged`` and ``shape_class_mix`` at seed 3 fail on
-       the present RTL (see the known issues).
+       and checked over the whole window.
    * - Soon window: a lone queue whose bucket opens within 15 cycles stays
        at its class head, and the class's next decision is this queue's, in
        the open cycle
@@ -101,13 +99,18 @@ issues).
    * - A closing costs at most one voided decision
      - Assertions ``a_charge_from_open_bucket``, ``a_closed_after_closing``
        and ``a_one_void_per_closing`` in every test that runs the queue
-       buckets, and ``shape_voids`` at the ports
+       buckets, ``shape_voids`` at the ports, and unit test
+       ``sched_shape_refresh``
      - The bucket pipeline checks that every charge finds its bucket open,
        the queue shaper that a bucket reads closed only after a result
        below zero, and the queue scheduler that a queue voided at a closed
        bucket was charged since its last such void. ``sched_shape`` and the
        top-level shaping tests of the simulator pass with them. ``shape_voids`` loses no decision at the
-       ports.
+       ports. The scheduler testbench counts the voids of each closing
+       against its exact bucket in every shaping test, and
+       ``sched_shape_refresh`` aims at picks that find the bucket closed
+       past the reach of its open flags while it opens within the soon
+       window, after the first decision that the refresh's reply can reach.
    * - A class or port sends at most one packet past the decision that
        takes its bucket below zero, and opens at most 24 cycles after its
        level is back to zero

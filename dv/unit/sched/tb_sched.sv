@@ -144,6 +144,19 @@ module tb_sched;
   longint sh_pops[NUM_QUEUES];
   longint sh_set_seen;
 
+  // Voided decisions of shaped queues at a closed bucket. A closing may cost
+  // one. The counts of voids past the reach of the open flags, whose bucket
+  // opens within the soon window but after the decision that a refresh's
+  // reply can reach first, show that the refresh case was met.
+  localparam int SOON_WINDOW = 15;
+  localparam int OPEN_FLAG_REACH = 30;
+  localparam int REFRESH_REACH = 8;
+  int     sh_voids[NUM_QUEUES];
+  longint sh_void_total[NUM_QUEUES];
+  longint sh_void_aimed[NUM_QUEUES];
+  longint sh_void_age_least;
+  longint sh_void_age_most;
+
   function automatic longint sh_level_at(int qid, longint when);
     longint level;
     if (when - sh_since[qid] > 64'd1 << 34) return sh_burst[qid] * ONE;
@@ -161,6 +174,7 @@ module tb_sched;
     sh_since[qid] = cyc;
     sh_bytes[qid] += len + SHAPE_OVERHEAD;
     sh_pops[qid]++;
+    sh_voids[qid] = 0;
     if (sh_first[qid] < 0) sh_first[qid] = cyc;
     if (!sh_ideal_on[qid]) return;
     if (sh_ideal_next[qid] < 0) begin
@@ -182,6 +196,27 @@ module tb_sched;
       longint refill = sh_ideal_level[qid] + sh_rate[qid] * (sh_ideal_next[qid] - sh_ideal_at[qid]);
       sh_ideal_level[qid] = refill > sh_burst[qid] * ONE ? sh_burst[qid] * ONE : refill;
     end
+  endtask
+
+  // A pick of a shaped queue that took no packet, seen in the cycle that its
+  // pop would have come
+  task automatic shape_void(int qid);
+    longint level = sh_level_at(qid, cyc);
+    longint age = cyc - sh_since[qid];
+    longint open_wait;
+    if (level >= 0) return;
+    open_wait = (-level + sh_rate[qid] - 1) / sh_rate[qid];
+    sh_voids[qid]++;
+    sh_void_total[qid]++;
+    if (age > SOON_WINDOW && age + open_wait > OPEN_FLAG_REACH && open_wait <= SOON_WINDOW
+        && open_wait > REFRESH_REACH) begin
+      sh_void_aimed[qid]++;
+      if (age < sh_void_age_least) sh_void_age_least = age;
+      if (age > sh_void_age_most) sh_void_age_most = age;
+    end
+    if (sh_voids[qid] > 1)
+      fail($sformatf("queue %0d voided %0d times in one closing of its bucket, %0d cycles after its charge and %0d before it opens",
+                     qid, sh_voids[qid], age, open_wait));
   endtask
 
   function automatic int lone_burst(longint rate);
@@ -208,6 +243,44 @@ module tb_sched;
     sh_ideal_next[qid] = -1;
     sh_worst_late[qid] = 0;
     sh_worst_early[qid] = 0;
+    sh_voids[qid] = 0;
+  endtask
+
+  // A setting that leaves the queue unshaped, so that its backlog drains
+  task automatic unshape(int qid);
+    @(posedge clk);
+    shape_valid <= 1'b1;
+    shape_set <= '{qid: qid_t'(qid), shaped: 1'b0, rate: '0, burst: '0, recip: '0};
+    do @(posedge clk); while (!shape_ready);
+    shape_valid <= 1'b0;
+    sh_on[qid] = 1'b0;
+  endtask
+
+  // Keeps a queue at the depth with packets of random lengths, one enqueue
+  // per call
+  task automatic shape_keep(int qid, int depth, int length_min, int length_max);
+    if (qm_q[qid].size() < depth && !enqueue_due(qid))
+      sched_enq.push_back('{cycle: cyc + 1, qid: qid, len: $urandom_range(length_max, length_min)});
+  endtask
+
+  // Runs the lone shaped queue of mixed lengths for the window and checks it
+  // against its ideal decisions
+  task automatic shape_lone_mixed(int qid, int port, longint rate, int window);
+    longint stop;
+    create(qid, port, 0, 9216, LEN_SHORT);
+    shape(qid, rate, 64 + SHAPE_OVERHEAD, 1'b1);
+    stop = cyc + window;
+    while (cyc < stop) begin
+      @(negedge clk);
+      shape_keep(qid, 4, 64, 1518);
+    end
+    $display("MEASURED lone queue %0d at %0.4f bytes per cycle, 64 to 1,518 bytes, burst 84: %0d decisions, %0.4f bytes per cycle, 0 to %0d cycles after the ideal (bound %0d), %0d early",
+             qid, real'(rate) / real'(ONE), sh_pops[qid], real'(sh_bytes[qid]) / real'(cyc - sh_first[qid]),
+             sh_worst_late[qid], SHAPE_LATE, sh_worst_early[qid]);
+    if (sh_worst_late[qid] > SHAPE_LATE || sh_worst_early[qid] > 0)
+      fail($sformatf("lone queue %0d of mixed lengths left the ideal decisions", qid));
+    if (sh_pops[qid] < 100) fail($sformatf("lone queue %0d sent %0d packets", qid, sh_pops[qid]));
+    drain("lone queue of mixed lengths");
   endtask
 
   always @(posedge clk) begin
@@ -244,6 +317,10 @@ module tb_sched;
   int                          slow_port;
   int                          slow_bytes;
   longint                      slow_busy;
+  // The slow port can also drop its ready at random, and stall after each
+  // long packet of one queue
+  int                          slow_ready_pct;
+  int                          slow_stall_qid;
   longint                      slow_cycles;
   longint                      slow_room_cycles;
 
@@ -380,6 +457,15 @@ module tb_sched;
 
   function automatic node_t qnode(int qid);
     return node_of(q_port[qid], q_cls[qid]);
+  endfunction
+
+  // Cycles the slow port takes to send a packet, with a random ready
+  function automatic int slow_send_cycles(int len);
+    int cycles = (len + slow_bytes - 1) / slow_bytes;
+    if (slow_ready_pct < 100)
+      for (int beat = (len + slow_bytes - 1) / slow_bytes; beat > 0; beat--)
+        while ($urandom_range(99) >= slow_ready_pct) cycles++;
+    return cycles;
   endfunction
 
   function automatic int pick_len(int profile);
@@ -683,6 +769,9 @@ module tb_sched;
     if (pop_valid && sh_on[int'(pop_qid)] && qm_q[int'(pop_qid)].size() != 0)
       shape_pop(int'(pop_qid), qm_q[int'(pop_qid)][0].len);
 
+    if (peek_prev && !pop_valid && sh_on[int'(peek_prev_qid)])
+      shape_void(int'(peek_prev_qid));
+
     if (frozen_valid && peek_prev && peek_prev_qid == frozen_qid) frozen_picks++;
 
     // Pop of the pick before, the packet length goes out two cycles later
@@ -802,7 +891,8 @@ module tb_sched;
       if (int'(deq.port) == slow_port) begin
         longint due = cyc + free_min;
         if (slow_busy > due) due = slow_busy;
-        slow_busy = due + (int'(deq.desc.length) + slow_bytes - 1) / slow_bytes;
+        slow_busy = due + slow_send_cycles(int'(deq.desc.length));
+        if (qid == slow_stall_qid && int'(deq.desc.length) > 1000) slow_busy += $urandom_range(120, 20);
         free_list.push_back('{node: qnode(qid), due: due});
       end else begin
         free_list.push_back('{node: qnode(qid), due: cyc + (free_min == free_max ? free_min
@@ -1411,6 +1501,8 @@ module tb_sched;
     slow_port = -1;
     slow_bytes = 1;
     slow_busy = 0;
+    slow_ready_pct = 100;
+    slow_stall_qid = -1;
     act_blocked_by_rotate = 0;
     act_joins_update = 0;
     link_forwarded = 0;
@@ -2205,6 +2297,167 @@ module tb_sched;
                  qid, queue_bytes[qid]);
       $display("MEASURED sparse shaped queue: %0d packets", sh_pops[2920]);
       drain("shaped queues");
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
+    end
+
+    // A shaped queue beside unshaped queues of its class and port. At
+    // 12 Gb/s with a burst of one charge it gets a short, a long and a short
+    // packet whenever it is empty and full, and at 25 Gb/s with a large
+    // burst it is kept backlogged with the same pattern. The port stalls
+    // after each of its long packets, so that its next pick comes long after
+    // its last charge. The bucket model fails any pop from a closed bucket.
+    // Run with +bucket_shared.
+    if ($test$plusargs("bucket_shared")) begin
+      longint stop;
+      int pattern;
+      gen_queues.delete();
+      @(negedge clk);
+      set_default_cfg();
+      cfg.port[11].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      free_min = 2;
+      free_max = 2;
+      slow_port = 11;
+      slow_bytes = 128;
+      slow_busy = 0;
+      slow_stall_qid = 2930;
+      create(2930, 11, 1, 9216, LEN_SHORT);
+      create(2931, 11, 1, 9216, LEN_SHORT);
+      create(2932, 11, 2, 9216, LEN_SHORT);
+      shape(2930, 59213704, 84, 1'b0);
+      stop = cyc + 20000;
+      while (cyc < stop) begin
+        @(negedge clk);
+        shape_keep(2931, 4, 64, 256);
+        shape_keep(2932, 4, 64, 256);
+        if (qm_q[2930].size() == 0 && !enqueue_due(2930) && sh_level_at(2930, cyc) >= sh_burst[2930] * ONE) begin
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2930, len: $urandom_range(76, 64)});
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2930, len: $urandom_range(9216, 4000)});
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2930, len: $urandom_range(76, 64)});
+        end
+      end
+      $display("MEASURED shaped queue at 12 Gb/s beside unshaped queues, short, long and short packets: %0d packets",
+               sh_pops[2930]);
+      if (sh_pops[2930] < 10) fail($sformatf("shaped queue 2930 sent %0d packets", sh_pops[2930]));
+      drain("shaped queue beside unshaped queues");
+
+      @(negedge clk);
+      create(2933, 11, 1, 9216, LEN_SHORT);
+      slow_stall_qid = 2933;
+      shape(2933, 123361882, 10000, 1'b0);
+      pattern = 0;
+      stop = cyc + 20000;
+      while (cyc < stop) begin
+        @(negedge clk);
+        shape_keep(2931, 4, 64, 256);
+        shape_keep(2932, 4, 64, 256);
+        if (qm_q[2933].size() < 3 && !enqueue_due(2933)) begin
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2933,
+                                len: pattern == 1 ? $urandom_range(9216, 4000) : $urandom_range(76, 64)});
+          pattern = (pattern + 1) % 3;
+        end
+      end
+      $display("MEASURED shaped queue at 25 Gb/s with a burst of 10,000 bytes beside unshaped queues: %0d packets",
+               sh_pops[2933]);
+      if (sh_pops[2933] < 10) fail($sformatf("shaped queue 2933 sent %0d packets", sh_pops[2933]));
+      drain("backlogged shaped queue beside unshaped queues");
+      slow_port = -1;
+      slow_stall_qid = -1;
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
+    end
+
+    // Four shaped and two unshaped queues in one class, run with
+    // +bucket_voids, on a port whose ready is high in 60 % of cycles. The
+    // checks of the scheduler allow one voided pick per closing of a bucket.
+    if ($test$plusargs("bucket_voids")) begin
+      longint stop;
+      gen_queues.delete();
+      @(negedge clk);
+      set_default_cfg();
+      cfg.port[12].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      free_min = 2;
+      free_max = 2;
+      slow_port = 12;
+      slow_bytes = 128;
+      slow_busy = 0;
+      slow_ready_pct = 60;
+      for (int qid = 2940; qid < 2946; qid++) create(qid, 12, 1, 1500, LEN_SHORT);
+      shape(2940, 59213704, 84, 1'b0);
+      shape(2941, 296069, 84, 1'b0);
+      shape(2942, 1973790, 134, 1'b0);
+      shape(2943, 9868951, 184, 1'b0);
+      stop = cyc + 40000;
+      while (cyc < stop) begin
+        @(negedge clk);
+        for (int qid = 2940; qid < 2946; qid++) shape_keep(qid, 4, 64, qid < 2944 ? 600 : 1500);
+      end
+      $display("MEASURED class of four shaped and two unshaped queues, port ready in 60 %% of cycles: %0d, %0d, %0d and %0d shaped packets",
+               sh_pops[2940], sh_pops[2941], sh_pops[2942], sh_pops[2943]);
+      if (sh_pops[2940] < 10) fail($sformatf("shaped queue 2940 sent %0d packets", sh_pops[2940]));
+      for (int qid = 2940; qid < 2944; qid++) unshape(qid);
+      drain("class of shaped and unshaped queues");
+      slow_port = -1;
+      slow_ready_pct = 100;
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
+    end
+
+    // A shaped queue of 300-byte packets beside eleven unshaped queues of
+    // 64-byte packets in class 1 of port 15, each with a quantum of one
+    // packet, so that the shaped queue is picked once a round, every 24
+    // cycles. Its charge of 320 bytes empties a burst of 320 and keeps
+    // the bucket closed for 36 to 48 cycles, one rate per trial, so the next
+    // pick finds it closed past the reach of the open flags while it opens
+    // within the soon window. Every closing may cost one voided decision.
+    // Run with +bucket_refresh.
+    if ($test$plusargs("bucket_refresh")) begin
+      longint aimed;
+      longint stop;
+      longint aimed_before;
+      gen_queues.delete();
+      @(negedge clk);
+      set_default_cfg();
+      cfg.port[15].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      free_min = 2;
+      free_max = 2;
+      create(2960, 15, 1, 300, LEN_SHORT);
+      for (int qid = 2961; qid < 2972; qid++) create(qid, 15, 1, 64, LEN_SHORT);
+      sh_void_total[2960] = 0;
+      sh_void_aimed[2960] = 0;
+      sh_void_age_least = 1000;
+      sh_void_age_most = 0;
+      for (int closed = 36; closed <= 48; closed++) begin
+        aimed_before = sh_void_aimed[2960];
+        shape(2960, (320 * ONE + closed - 1) / closed, 320, 1'b0);
+        stop = cyc + 4000;
+        while (cyc < stop) begin
+          @(negedge clk);
+          shape_keep(2960, 3, 300, 300);
+          for (int qid = 2961; qid < 2972; qid++) shape_keep(qid, 3, 64, 64);
+        end
+        $display("MEASURED bucket closed %0d cycles by a charge: %0d packets, %0d voids past the open flags",
+                 closed, sh_pops[2960], sh_void_aimed[2960] - aimed_before);
+      end
+      aimed = sh_void_aimed[2960];
+      $display("MEASURED shaped queue beside eleven unshaped queues: %0d voids at a closed bucket, %0d of them past the open flags with the bucket opening within the soon window, %0d to %0d cycles after the charge",
+               sh_void_total[2960], aimed, sh_void_age_least, sh_void_age_most);
+      if (aimed < 20) fail($sformatf("only %0d voids past the open flags", aimed));
+      unshape(2960);
+      drain("shaped queue refreshed after a void");
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
+    end
+
+    // A lone shaped queue with packets of 64 to 1,518 bytes and a burst of
+    // one 64-byte charge, run with +bucket_mixed, at 100 Gb/s and at
+    // 31.7 Gb/s, each as the only traffic
+    if ($test$plusargs("bucket_mixed")) begin
+      gen_queues.delete();
+      @(negedge clk);
+      set_default_cfg();
+      cfg.port[13].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      cfg.port[14].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      free_min = 2;
+      free_max = 2;
+      shape_lone_mixed(2950, 13, 493447529, 20000);
+      shape_lone_mixed(2951, 14, 156422867, 20000);
       for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
     end
 
