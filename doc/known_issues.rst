@@ -419,32 +419,30 @@ Synthesis, layout and equivalence
   Synthesis shows these read paths within the clock, the reduced build's
   egress gate pending dequeues at +316.8 ps, and none of the full build's
   among its ten worst start and end points (the tenth at +334.2 ps).
-* The layout of the reduced build at both corners has not been run to
-  routing, so its target (no negative setup or hold slack at the slow and
-  fast corners, every net routed, no router DRC violation) is not known to
-  be met. It was run through clock tree synthesis only, with the flow of
-  ``make pnr`` stopped at its ``cts`` step on four cores, and there it missed
-  setup at the slow corner and hold at both:
-
-  ============== ================ ================ =================
-  Corner         Worst setup      Worst hold       Total hold
-  ============== ================ ================ =================
-  slow (SS)      -458.6 ps        -18.3 ps         -111.6 ps
-  fast (FF)      +485.9 ps        -107.5 ps        -18,169.4 ps
-  ============== ================ ================ =================
-
-  Repair had added 791 hold buffers by then. The steps took 17.7 minutes,
-  and clock tree synthesis with its repair peaked at 12.8 GB. The setup miss
-  is there after placement already (-1,100.7 ps on the ideal clock), on
-  paths from the read row register of a cell data bank through the egress
-  into the write data of the egress beat RAM, and repair at clock tree
-  synthesis left 932 endpoints failing. Later repair steps may still close
-  these. Every hold miss is at an output (15 at the slow corner, 229 at the
-  fast one). They came after repair, when the late latency of the port
-  clock, which follows the tree, rose from 727.6 to 887.9 ps at the slow
-  corner and from 498.9 to 628.3 ps at the fast one. The latest arrival of
-  the tree is at the clock pins of register files (642.0 ps at the fast
-  corner, against 401.4 ps at the soonest register).
+* The layout of the reduced build at both corners (``make pnr``, present
+  settings, eight cores) does not meet its target (no negative setup or hold
+  slack at the slow and fast corners, every net routed, no router DRC
+  violation). It was run once to the end on the netlist of the RTL before the
+  latest changes of the queue buckets, whose figures it gives. After global
+  routing and its repair, setup missed by 349.4 ps at the slow corner (total
+  -102,262 ps, shortest period 2,702 ps) and no hold path failed, with
+  29,797 hold buffers. The worst setup path runs from a cell data bank's read
+  row through the egress into the write data of an egress beat RAM tile, and
+  half of its delay is a chain of about 20 inverters across the die. The
+  router left 12,310 violations (5,324 metal spacing, 2,318 end-of-line
+  keep-out, 2,194 shorts), and 12,059 of them lie within 1 um of a
+  ``fakeregfile_128x64``, 10,569 on M4 at the macro's pin edge. So the 10 um
+  clearance of the rows beside the macros did not clear them, and the
+  violations are at the pins themselves, whose 212 M4 shapes at a pitch of
+  0.144 um the router cannot reach clean. The flow's extraction then refused
+  the layout, so the final four figures of ``pnr/report.py`` are not known.
+  The run took 36 minutes of wall time to the report step, and detailed
+  routing peaked at 17.7 GB. Through clock tree synthesis alone, on four
+  cores, the same settings had missed setup by 458.6 ps at the slow corner
+  and hold by 18.3 and 107.5 ps, all hold misses at outputs. Next to try:
+  other macros in place of ``fakeregfile_128x64`` (a wrapper rule change),
+  pin access from M5 or a wider pin pitch, and macro placement that keeps the
+  egress beat RAM near the cell data banks.
 * The earlier one-mode layout (setup on the slow libraries, hold on the fast
   ones, 5 um macro halos) did not route clean after its two attempts on the
   present netlist (``make pnr``, run alone on the machine). In the better
