@@ -84,7 +84,6 @@ TESTS += $(SCHED_SHAPE_TESTS)
 $(foreach test,$(SCHED_SHAPE_TESTS),$(eval $(test)_TOP := tb_sched)\
   $(eval $(test)_FILES := dv/unit/sched/tb_sched.f)\
   $(eval $(test)_ARGS := +$(test:sched_shape_%=bucket_%)))
-sched_shape_mixed_KNOWN := a charge after a wait longer than 31 cycles is cold and takes the queue out of its list, so decisions fall behind their ideal times
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2

@@ -132,6 +132,7 @@ module gtm_queue_shaper
   logic                     look_valid;
   logic   [      AGE_W-1:0] look_age;
   logic                     record_full;
+  logic                     record_reopen;
   logic                     issue_valid;
   qaddr_t                   issue_qaddr;
   logic                     issue_hot;
@@ -349,6 +350,7 @@ module gtm_queue_shaper
       .i_issue_hot   (issue_hot),
       .i_issue_defer (o_defer),
       .i_record_full (record_full),
+      .i_record_reopen(record_reopen),
       .i_y_valid     (y_valid),
       .i_y_hot       (y_hot),
       .i_y_deferred  (y_deferred),
@@ -390,6 +392,7 @@ module gtm_queue_shaper
       .i_look_age       (look_age),
       .i_hot            (o_hot),
       .o_record_full    (record_full),
+      .o_record_reopen  (record_reopen),
       .o_defer          (o_defer),
       .o_busy           (o_busy),
       .o_issue_valid    (issue_valid),

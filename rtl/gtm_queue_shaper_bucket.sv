@@ -54,6 +54,7 @@ module gtm_queue_shaper_bucket
     input  logic [AGE_W-1:0] i_look_age,
     input  logic             i_hot,
     output logic             o_record_full,
+    output logic             o_record_reopen,
     output logic             o_defer,
     output logic             o_busy,
 
@@ -101,6 +102,8 @@ module gtm_queue_shaper_bucket
   localparam int HOT_Y_AGE = 2;
   localparam int COLD_Y_AGE = COLD_LAST + 2;
   localparam int REPLY_REACH = 6;
+  // Level at the open cycle, below twice the largest rate
+  localparam int OPEN_LEVEL_W = RATE_W + 2;
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [TIME_W-1:0] time_t;
@@ -140,6 +143,13 @@ module gtm_queue_shaper_bucket
     time_t  when;
   } op_t;
 
+  // Level of a closed bucket at its open cycle, kept while no newer record
+  // is written
+  typedef struct packed {
+    logic [OPEN_LEVEL_W-1:0] level;
+    time_t                   when;
+  } reopen_t;
+
   // Level written in the cycle before, which a read of that cycle missed
   typedef struct packed {
     logic   valid;
@@ -154,11 +164,27 @@ module gtm_queue_shaper_bucket
   record_t                           record_rdata;
   params_t                           params_wdata;
   record_t                           record_wdata;
+  logic        [     NUM_QUEUES-1:0] reopen_valid_r;
+  logic                              reopen_read_r;
+  reopen_t                           reopen_rdata;
+  logic                              reopen_wvalid;
+  // The queue number is wider than the address in the reduced build
+  /* verilator lint_off UNUSEDSIGNAL */
+  qid_t                              reopen_wqid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reopen_t                           reopen_wdata;
+  logic        [TIME_W-AGE_W-1:0]    time_high_r;
+  logic        [TIME_W-AGE_W-1:0]    time_high_less_r;
+  logic        [TIME_W-AGE_W-1:0]    time_next;
+  logic        [      AGE_W-1:0]     reopen_age;
+  logic                              reopen_hot;
+  logic        [      AGE_W-1:0]     hot_age;
 
   // Issue
   bucket_t                           base;
   params_t                           issue_params;
   level_t                            issue_level;
+  level_t                            hot_level;
   time_t                             issue_elapsed;
   charge_t                           issue_charge;
   logic signed [SHAPER_CHARGE_W+1:0] charge_sum;
@@ -216,6 +242,8 @@ module gtm_queue_shaper_bucket
   logic                              y_later;
   logic        [         DEBT_W-1:0] result_debt_r;
   logic        [ SHAPER_RECIP_W-1:0] result_recip_r;
+  logic        [         RATE_W-1:0] y_rate_r;
+  logic        [         RATE_W-1:0] result_rate_r;
   written_t                          written_op_r;
   level_t                            written_level_r;
 
@@ -267,6 +295,56 @@ module gtm_queue_shaper_bucket
 
   assign o_record_full = record_rdata.full;
 
+  // Levels at the open cycle. A record written after the level was worked
+  // out makes it stale, so every write of a record clears its flag.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reopen_valid_r <= '0;
+    end else begin
+      if (reopen_wvalid) begin
+        reopen_valid_r[qaddr_t'(reopen_wqid)] <= 1'b1;
+      end
+      if (result_op_r.valid) begin
+        reopen_valid_r[result_op_r.qaddr] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_read_en) begin
+      reopen_read_r <= reopen_valid_r[i_read_addr];
+    end
+  end
+
+  gtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH($bits(reopen_t))
+  ) u_reopen_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_read_en),
+      .i_raddr(i_read_addr),
+      .o_rdata(reopen_rdata),
+      .i_we   (reopen_wvalid),
+      .i_waddr(qaddr_t'(reopen_wqid)),
+      .i_wdata(reopen_wdata)
+  );
+
+  // A charge at most HIST cycles after the open cycle takes the hot refill
+  // from the level there. The high bits of the time and of the time one
+  // step back are registered, so the RAM data meets equality compares only.
+  assign time_next = i_time[TIME_W-1:AGE_W] + (TIME_W - AGE_W)'(&i_time[AGE_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    time_high_r      <= time_next;
+    time_high_less_r <= time_next - 1'b1;
+  end
+
+  assign reopen_hot = reopen_read_r && (reopen_rdata.when[AGE_W-1:0] <= i_time[AGE_W-1:0]
+      ? reopen_rdata.when[TIME_W-1:AGE_W] == time_high_r
+      : reopen_rdata.when[TIME_W-1:AGE_W] == time_high_less_r);
+  assign reopen_age = i_time[AGE_W-1:0] - reopen_rdata.when[AGE_W-1:0];
+  assign o_record_reopen = reopen_hot;
+
   // Issue. The read missed the results of the last three cycles, which are
   // forwarded, newest first.
   always_comb begin
@@ -307,6 +385,9 @@ module gtm_queue_shaper_bucket
   assign issue_cold = issue.valid && !issue.hot;
   assign issue_params = i_hold_op_set ? set_params_r : params_rdata;
   assign issue_level = i_hold_op_set ? level_t'({set_params_r.burst, FRAC_W'(0)}) : base.level;
+  // A hot charge that missed the look-up takes the level at the open cycle
+  assign hot_level = i_look_age == '0 && reopen_hot ? level_t'({1'b0, reopen_rdata.level})
+      : base.level;
   assign issue_elapsed = i_hold_op_set ? '0 : i_time - base.when;
   assign issue_charge = i_op_valid && i_op_charge && charge_sum > 0 ? charge_t'(charge_sum) : '0;
 
@@ -329,10 +410,12 @@ module gtm_queue_shaper_bucket
   // full record has no age and gets no refill. A hot charge is never an
   // operation of our own, so its rate comes from the RAM without the mux of
   // a setting.
+  assign hot_age = i_look_age == '0 && reopen_hot ? reopen_age : i_look_age;
+
   always_comb begin
     hot_prod = '0;
     for (int bit_index = 0; bit_index < AGE_W; bit_index++) begin
-      if (i_look_age[bit_index]) begin
+      if (hot_age[bit_index]) begin
         hot_prod = hot_prod + ((RATE_W + AGE_W)'(params_rdata.rate) << bit_index);
       end
     end
@@ -406,7 +489,7 @@ module gtm_queue_shaper_bucket
       defer_op_r          <= issue;
       defer_op_r.deferred <= 1'b1;
       defer_params_r      <= issue_params;
-      defer_level_r       <= issue_level;
+      defer_level_r       <= hot_level;
       defer_prod_r        <= prod_t'(hot_prod);
       defer_charge_r      <= issue_charge;
       defer_foresee_r     <= issue_foresee;
@@ -428,7 +511,7 @@ module gtm_queue_shaper_bucket
       x_foresee_r <= defer_foresee_r;
     end else begin
       x_params_r  <= issue_params;
-      x_level_r   <= issue_level;
+      x_level_r   <= hot_level;
       x_prod_r    <= prod_t'(hot_prod);
       x_charge_r  <= issue_charge;
       x_foresee_r <= issue_foresee;
@@ -469,6 +552,7 @@ module gtm_queue_shaper_bucket
     y_capped_r <= x_sum >= x_burst;
     y_burst_r  <= x_params_r.burst;
     y_recip_r  <= x_params_r.recip;
+    y_rate_r   <= x_params_r.rate;
     y_charge_r <= x_charge_r;
   end
 
@@ -520,6 +604,7 @@ module gtm_queue_shaper_bucket
     result_open_r   <= y_op_r.when + time_t'(y_open_wait);
     result_debt_r   <= y_op_r.valid && !y_soon[SOON] ? DEBT_W'(-y_level) : '0;
     result_recip_r  <= y_recip_r;
+    result_rate_r   <= y_rate_r;
     written_level_r <= result_level_r;
   end
 
@@ -538,23 +623,33 @@ module gtm_queue_shaper_bucket
   // Open cycle of a bucket closed beyond the soon window. Only such a
   // bucket has a debt, so the product always fits.
   gtm_queue_shaper_wait #(
-      .TIME_W(TIME_W),
-      .DEBT_W(DEBT_W)
+      .TIME_W      (TIME_W),
+      .DEBT_W      (DEBT_W),
+      .OPEN_LEVEL_W(OPEN_LEVEL_W)
   ) u_wait (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_time        (i_time),
-      .i_valid       (result_op_r.valid && result_op_r.late && result_far_r),
+      .i_valid       (result_op_r.valid && result_far_r),
+      .i_late        (result_op_r.late),
       .i_qid         (qid_t'(result_op_r.qaddr)),
       .i_when        (result_op_r.when),
       .i_debt        (result_debt_r),
       .i_recip       (result_recip_r),
+      .i_rate        (result_rate_r),
+      .i_level       (OPEN_LEVEL_W'(result_level_r)),
+      .i_written_valid(result_op_r.valid),
+      .i_written_qid (qid_t'(result_op_r.qaddr)),
       .i_set_valid   (i_set_we),
       .i_set_qid     (qid_t'(i_set_qaddr)),
       .o_closed_valid(o_closed_valid),
       .o_closed_qid  (o_closed_qid),
       .o_closed_time (o_closed_time),
-      .o_closed_cut  (o_closed_cut)
+      .o_closed_cut  (o_closed_cut),
+      .o_reopen_valid(reopen_wvalid),
+      .o_reopen_qid  (reopen_wqid),
+      .o_reopen_level(reopen_wdata.level),
+      .o_reopen_time (reopen_wdata.when)
   );
 
 `ifndef SYNTHESIS
@@ -588,6 +683,28 @@ module gtm_queue_shaper_bucket
   a_elapsed_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue.valid && !i_hold_op_set |-> !issue_elapsed[TIME_W-1]);
+
+  // The level at the open cycle refilled to now is the level of the record
+  // refilled to now
+  longint reopen_now;
+  longint record_now;
+
+  assign reopen_now = longint'(reopen_rdata.level)
+      + longint'(params_rdata.rate) * longint'(reopen_age);
+  assign record_now = longint'(base.level)
+      + longint'(params_rdata.rate) * longint'(time_t'(i_time - base.when));
+
+  a_reopen_level_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue.hot && i_look_age == '0 && reopen_hot |-> reopen_now == record_now
+      && !reopen_rdata.level[OPEN_LEVEL_W-1])
+  else $error("queue %0d: level at the open cycle %0d off the record's %0d", $sampled(read_qaddr_r),
+      $sampled(reopen_now), $sampled(record_now));
+
+  // The compares of the open cycle take the time to step by one
+  a_time_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> i_time == $past(i_time) + 1'b1);
 `endif
 
 endmodule

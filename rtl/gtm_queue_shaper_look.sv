@@ -39,12 +39,14 @@ module gtm_queue_shaper_look
     output logic                   o_hot,
     output logic                   o_reply_due,
 
-    // Issue of this cycle, with the full flag of its record
+    // Issue of this cycle, with the full flag of its record and whether its
+    // bucket opened at most HIST cycles ago
     input logic               i_issue_valid,
     input logic [QADDR_W-1:0] i_issue_qaddr,
     input logic               i_issue_hot,
     input logic               i_issue_defer,
     input logic               i_record_full,
+    input logic               i_record_reopen,
 
     // Result stage of the bucket pipeline
     input logic               i_y_valid,
@@ -290,7 +292,7 @@ module gtm_queue_shaper_look
   // A hot charge that finds the level stage taken, by a cold operation or a
   // deferred charge, waits one cycle in the deferred slot
   assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= look_y_age
-      : look_age_r >= age_t'(COLD_Y_AGE)) : i_record_full;
+      : look_age_r >= age_t'(COLD_Y_AGE)) : i_record_full || i_record_reopen;
   assign o_reply_due = look_hit_r && look_hist_hot_r
       && look_age_r < age_t'(HOT_REPLY_AGE + int'(look_deferred_r));
 

@@ -7,18 +7,27 @@ module gtm_queue_shaper_wait
   import gtm_pkg::*;
 #(
     parameter int TIME_W = 32,
-    parameter int DEBT_W = 44
+    parameter int DEBT_W = 44,
+    parameter int OPEN_LEVEL_W = 32
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
     input logic [TIME_W-1:0] i_time,
 
-    // Closed result of the level stages, debt and reciprocal registered
+    // Closed result of the level stages, debt and reciprocal registered,
+    // and whether it takes a closed reply
     input logic                      i_valid,
+    input logic                      i_late,
     input qid_t                      i_qid,
     input logic [TIME_W-1:0]         i_when,
     input logic [DEBT_W-1:0]         i_debt,
     input logic [SHAPER_RECIP_W-1:0] i_recip,
+    input logic [RATE_W-1:0]         i_rate,
+    input logic [OPEN_LEVEL_W-1:0]   i_level,
+
+    // Record written by the result stage
+    input logic i_written_valid,
+    input qid_t i_written_qid,
 
     // Setting of a queue bucket, as it completes
     input logic i_set_valid,
@@ -27,7 +36,13 @@ module gtm_queue_shaper_wait
     output logic              o_closed_valid,
     output qid_t              o_closed_qid,
     output logic [TIME_W-1:0] o_closed_time,
-    output logic              o_closed_cut
+    output logic              o_closed_cut,
+
+    // Level at the open cycle, and that cycle
+    output logic                    o_reopen_valid,
+    output qid_t                    o_reopen_qid,
+    output logic [OPEN_LEVEL_W-1:0] o_reopen_level,
+    output logic [TIME_W-1:0]       o_reopen_time
 );
 
   localparam int WAIT_W = 34;
@@ -54,9 +69,18 @@ module gtm_queue_shaper_wait
 
   typedef struct packed {
     logic  valid;
+    logic  late;
+    logic  reopen;
     qid_t  qid;
     time_t when;
   } wait_op_t;
+
+  typedef struct packed {
+    logic                    valid;
+    qid_t                    qid;
+    logic [OPEN_LEVEL_W-1:0] level;
+    time_t                   when;
+  } reopen_op_t;
 
   wait_op_t            op_r          [1:STAGES];
   logic   [PRODUCT_W-1:0] wait_product;
@@ -67,18 +91,39 @@ module gtm_queue_shaper_wait
   qid_t                set_qid_r     [SET_LOG];
   time_t               set_when_r    [SET_LOG];
   logic [SET_AGE_W-1:0] set_age_r    [SET_LOG];
+  logic [RATE_W-1:0]   rate_r        [1:STAGES];
+  logic [OPEN_LEVEL_W-1:0] level_r   [1:STAGES];
+  reopen_op_t          reopen_r      [1:STAGES+1];
+  time_t               reopen_wait_r;
+  logic [RATE_W-1:0]   reopen_rate_r;
+  // Only the low bits of the refill enter the level at the open cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TIME_W+RATE_W-1:0] reopen_refill;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Operations beside the multiply
+  // Operations beside the multiply. A newer record of the queue ends the
+  // claim of an operation on its level at the open cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 1; stage <= STAGES; stage++) begin
         op_r[stage] <= '0;
       end
     end else begin
-      op_r[1] <= '{valid: i_valid, qid: i_qid, when: i_when};
+      op_r[1] <= '{valid: i_valid, late: i_late, reopen: i_valid, qid: i_qid, when: i_when};
       for (int stage = 2; stage <= STAGES; stage++) begin
         op_r[stage] <= op_r[stage-1];
+        op_r[stage].reopen <= op_r[stage-1].reopen
+            && !(i_written_valid && i_written_qid == op_r[stage-1].qid);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rate_r[1]  <= i_rate;
+    level_r[1] <= i_level;
+    for (int stage = 2; stage <= STAGES; stage++) begin
+      rate_r[stage]  <= rate_r[stage-1];
+      level_r[stage] <= level_r[stage-1];
     end
   end
 
@@ -161,7 +206,7 @@ module gtm_queue_shaper_wait
     if (!i_rst_n) begin
       o_closed_valid <= 1'b0;
     end else begin
-      o_closed_valid <= op_r[STAGES].valid;
+      o_closed_valid <= op_r[STAGES].valid && op_r[STAGES].late;
     end
   end
 
@@ -171,6 +216,55 @@ module gtm_queue_shaper_wait
         : op_r[STAGES].when + (cut ? time_t'(2 ** CUT_LOG2) : time_t'(wait_cycles));
     o_closed_cut  <= cut && !refile;
   end
+
+  // Level at the open cycle. It lies below twice the rate, so its low bits
+  // are the sum of those of the level and of the refill.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= STAGES + 1; stage++) begin
+        reopen_r[stage].valid <= 1'b0;
+      end
+    end else begin
+      reopen_r[1].valid <= op_r[STAGES].valid && op_r[STAGES].reopen && !cut && !refile
+          && !(i_written_valid && i_written_qid == op_r[STAGES].qid);
+      for (int stage = 2; stage <= STAGES + 1; stage++) begin
+        reopen_r[stage].valid <= reopen_r[stage-1].valid
+            && !(i_written_valid && i_written_qid == reopen_r[stage-1].qid);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reopen_r[1].qid   <= op_r[STAGES].qid;
+    reopen_r[1].level <= level_r[STAGES];
+    reopen_r[1].when  <= op_r[STAGES].when + time_t'(wait_cycles);
+    reopen_wait_r     <= time_t'(wait_cycles);
+    reopen_rate_r     <= rate_r[STAGES];
+    for (int stage = 2; stage <= STAGES + 1; stage++) begin
+      reopen_r[stage].qid   <= reopen_r[stage-1].qid;
+      reopen_r[stage].level <= reopen_r[stage-1].level;
+      reopen_r[stage].when  <= reopen_r[stage-1].when;
+    end
+  end
+
+  gtm_mul_pipe #(
+      .A_W  (TIME_W),
+      .B_W  (RATE_W),
+      .OUT_W(TIME_W + RATE_W)
+  ) u_reopen_mul (
+      .i_clk    (i_clk),
+      .i_a      (reopen_wait_r),
+      .i_b      (reopen_rate_r),
+      .o_product(reopen_refill)
+  );
+
+  // The last stage meets the product, so a record written in this cycle
+  // still ends the claim
+  assign o_reopen_valid = reopen_r[STAGES+1].valid
+      && !(i_written_valid && i_written_qid == reopen_r[STAGES+1].qid);
+  assign o_reopen_qid   = reopen_r[STAGES+1].qid;
+  assign o_reopen_level = reopen_r[STAGES+1].level + reopen_refill[OPEN_LEVEL_W-1:0];
+  assign o_reopen_time  = reopen_r[STAGES+1].when;
 
 `ifndef SYNTHESIS
   // A bucket closed beyond the soon window waits at least that long

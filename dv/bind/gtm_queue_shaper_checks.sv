@@ -9,6 +9,7 @@ module gtm_queue_shaper_checks #(
     input logic               i_hot_issue,
     input logic               i_elapsed_is_age,
     input logic               i_full_at_burst,
+    input logic               i_from_open,
     input logic               i_own_bypass,
     input logic               i_y_valid,
     input logic               i_y_hot,
@@ -17,10 +18,10 @@ module gtm_queue_shaper_checks #(
 );
 
   // A hot charge refers to the latest operation, whose result is in reach,
-  // or to a full record
+  // to a full record or to the level at a recent open cycle
   a_hot_elapsed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hot_issue |-> i_elapsed_is_age || !i_look_hit && i_full_at_burst);
+      i_hot_issue |-> i_elapsed_is_age || !i_look_hit && (i_full_at_burst || i_from_open));
 
   // The look-up takes a result of the same cycle only from the queue's own
   // hot operation
@@ -40,6 +41,7 @@ bind gtm_queue_shaper gtm_queue_shaper_checks #(
     .i_elapsed_is_age(u_bucket.issue_elapsed == TIME_W'(look_age)),
     .i_full_at_burst (u_bucket.record_rdata.full
         && u_bucket.base.level == {u_bucket.issue_params.burst, RATE_FRAC_W'(0)}),
+    .i_from_open     (u_bucket.i_look_age == '0 && u_bucket.reopen_hot),
     .i_own_bypass    (u_look.look_valid_r && u_look.look_hit_r && u_look.look_hist_hot_r
         && u_look.look_age_r == u_look.look_y_age),
     .i_y_valid       (y_valid),
