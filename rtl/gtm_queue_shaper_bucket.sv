@@ -173,9 +173,7 @@ module gtm_queue_shaper_bucket
   qid_t                              reopen_wqid;
   /* verilator lint_on UNUSEDSIGNAL */
   reopen_t                           reopen_wdata;
-  logic        [TIME_W-AGE_W-1:0]    time_high_r;
-  logic        [TIME_W-AGE_W-1:0]    time_high_less_r;
-  logic        [TIME_W-AGE_W-1:0]    time_next;
+  logic        [TIME_W-AGE_W-1:0]    time_high_less;
   logic        [      AGE_W-1:0]     reopen_age;
   logic                              reopen_hot;
   logic        [      AGE_W-1:0]     hot_age;
@@ -330,18 +328,13 @@ module gtm_queue_shaper_bucket
   );
 
   // A charge at most HIST cycles after the open cycle takes the hot refill
-  // from the level there. The high bits of the time and of the time one
-  // step back are registered, so the RAM data meets equality compares only.
-  assign time_next = i_time[TIME_W-1:AGE_W] + (TIME_W - AGE_W)'(&i_time[AGE_W-1:0]);
-
-  always_ff @(posedge i_clk) begin
-    time_high_r      <= time_next;
-    time_high_less_r <= time_next - 1'b1;
-  end
+  // from the level there. The time's high bits less one are worked out while
+  // the RAM is read, so its data meets equality compares only.
+  assign time_high_less = i_time[TIME_W-1:AGE_W] - 1'b1;
 
   assign reopen_hot = reopen_read_r && (reopen_rdata.when[AGE_W-1:0] <= i_time[AGE_W-1:0]
-      ? reopen_rdata.when[TIME_W-1:AGE_W] == time_high_r
-      : reopen_rdata.when[TIME_W-1:AGE_W] == time_high_less_r);
+      ? reopen_rdata.when[TIME_W-1:AGE_W] == i_time[TIME_W-1:AGE_W]
+      : reopen_rdata.when[TIME_W-1:AGE_W] == time_high_less);
   assign reopen_age = i_time[AGE_W-1:0] - reopen_rdata.when[AGE_W-1:0];
   assign o_record_reopen = reopen_hot;
 
@@ -700,11 +693,6 @@ module gtm_queue_shaper_bucket
       && !reopen_rdata.level[OPEN_LEVEL_W-1])
   else $error("queue %0d: level at the open cycle %0d off the record's %0d", $sampled(read_qaddr_r),
       $sampled(reopen_now), $sampled(record_now));
-
-  // The compares of the open cycle take the time to step by one
-  a_time_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) |-> i_time == $past(i_time) + 1'b1);
 `endif
 
 endmodule
