@@ -1125,7 +1125,14 @@ charge (below), and its bucket's reply brings it back, so no pick of it is
 voided.
 
 A charge is hot when the queue's bucket was charged, refreshed or set in
-the last 31 cycles, or when the last operation found it full. A hot charge
+the last 31 cycles, when the last operation found it full, or when the
+bucket opened at most 31 cycles before the charge after a wait beyond the
+soon window. For such a wait the bucket pipeline works out the open cycle
+and then the level at that cycle, ``T + R * W`` for a level ``T`` and a
+wait of ``W`` cycles, and keeps both until the queue's next bucket
+operation, about 17 cycles after the charge. The refill of a charge after
+the open cycle is then counted from the open cycle, so a queue that comes
+back from the wheel on time is charged hot. A hot charge
 takes its refill from shifts and adds and stays in the list, unless its
 foreseen open cycle lies beyond the soon window as above. Any other
 charge is cold: the queue leaves its list for about 10 cycles while the

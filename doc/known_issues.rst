@@ -52,15 +52,6 @@ The model has these limits.
 Shaping
 -------
 
-* A lone queue of mixed lengths drifts behind its bucket. Queue 72 shaped to
-  100 Gb/s with a burst of 84 bytes and sent 64- to 1,518-byte packets left
-  departure 20 at 14 cycles after its ideal time, and 222 cycles after by
-  12,000 cycles, with its rate 1.84 % low (``top_shape_alone100_mixed``).
-  At 63.3 Gb/s it was 64 cycles late and 0.51 % low over 12,000 cycles
-  (``top_shape_alone63g3_mixed``) and 4,170 cycles late and 0.49 % low over
-  850,000 (``top_shape_lone63g3_mixed``, regression only). The bound is 8
-  cycles plus 4 for the egress, and 0.05 %. The same queue of 64-byte
-  packets meets both at every rate tested.
 * A shaped queue that shares its class with a backlogged queue can be
   charged from a closed bucket. In ``top_shape_shared`` (12 Gb/s, burst 84
   bytes, triples of short, long and short packets, 80,000 cycles) 2 of 122
@@ -117,19 +108,12 @@ Shaping
   (14 seen).
 * The foreseen open cycle assumes a next packet of at least 64 bytes, and a
   shorter one costs a voided decision.
-* A lone shaped queue with packets of mixed lengths and a burst of one
-  64-byte charge misses the departure bound and its rate. A charge whose
-  queue had no bucket operation in the last 31 cycles is cold, as every
-  charge after a packet of more than about 900 bytes is at 100 Gb/s, and
-  the queue leaves its list while the refill multiply runs. Its reply and
-  the rejoin come back after the bucket has opened, and with a burst of one
-  charge the refill lost at each late decision adds up. In
-  ``sched_shape_mixed`` (seed 1, registered as a known failure) the queue
-  at 100 Gb/s with packets of 64 to 1,518 bytes fell up to 398 cycles
-  behind its ideal decisions, and at 31.7 Gb/s up to 9, against 8. The
-  mend is to keep the record of a closed bucket referred to its open cycle,
-  so that an on-time charge is hot, and to take a charge past the bucket's
-  full cycle without the multiply.
+* The level at the open cycle lets a charge take the hot refill up to 31
+  cycles after the bucket opened. A queue held back longer than that, in a
+  congested class list or behind its port, is charged cold and leaves its
+  list while the refill multiply runs, also when its bucket has filled up,
+  because the record keeps no full cycle. This is seen by reasoning and was
+  not measured. A lone queue is never held back that long.
 * The wheel's generation tag has one bit, so a queue can have one stale
   entry. A setting that meets a queue whose stale entry is still in the
   wheel is held until the wheel drops that entry at its next migration,

@@ -572,8 +572,7 @@ top_pair_mcast_members_seed2_ARGS += +member_flushes
 top_pair_mcast_members_seed2_SEED := 2
 
 # A lone shaped queue of 64- to 1,518-byte packets at 100 Gb/s with a burst
-# of one 64-byte charge, over a window long enough for its departures to
-# drift, and the same at 63.3 Gb/s
+# of one 64-byte charge, over 12,000 cycles, and the same at 63.3 Gb/s
 TESTS += top_shape_alone100_mixed top_shape_alone63g3_mixed
 $(foreach test,alone100_mixed alone63g3_mixed,$(eval top_shape_$(test)_TOP := tb)\
   $(eval top_shape_$(test)_FILES := dv/tb/tb.f)\
@@ -593,10 +592,6 @@ $(foreach test,shared shared_backlogged,$(eval top_shape_$(test)_TOP := tb)\
   $(eval top_shape_$(test)_SIMS := sim))
 top_shape_shared_ARGS := +TEST=shape_shared +window=80000
 top_shape_shared_backlogged_ARGS := +TEST=shape_shared +backlogged +kbits=25000000 +burst=10000
-top_shape_alone100_mixed_KNOWN := departure 20 of queue 72 came 14 cycles after its ideal time and the worst 222 cycles after, and the rate was 1.84 % low over 12,000 cycles
-top_shape_alone100_mixed_KNOWN_MATCH := ^gm error at cycle [0-9]+: shaped queue 72: departure [0-9]+ at cycle [0-9]+, ideal [0-9]+ from the first departure at [0-9]+ \([0-9]+ cycles off, bound 4 early and 12 late\)$$|^TEST FAILED: queue 72: departure [0-9]+ \([0-9]+ bytes\) at cycle [0-9]+, [0-9]+ cycles from its ideal time \(bound 4 early, 12 late\) \(lone shaped queue\)$$
-top_shape_alone63g3_mixed_KNOWN := departure 56 of queue 72 came 14 cycles after its ideal time and the worst 64 cycles after, and the rate was 0.51 % low over 12,000 cycles
-top_shape_alone63g3_mixed_KNOWN_MATCH := ^gm error at cycle [0-9]+: shaped queue 72: departure [0-9]+ at cycle [0-9]+, ideal [0-9]+ from the first departure at [0-9]+ \([0-9]+ cycles off, bound 4 early and 12 late\)$$|^TEST FAILED: queue 72: departure [0-9]+ \([0-9]+ bytes\) at cycle [0-9]+, [0-9]+ cycles from its ideal time \(bound 4 early, 12 late\) \(lone shaped queue\)$$
 top_shape_shared_KNOWN := departure 98 of queue 803 left from a closed bucket at least 990 cycles before it could open, 2 of 122 did, and the assertion a_charge_from_open_bucket fired on both
 top_shape_shared_KNOWN_MATCH := ^ERROR: rtl/gtm_queue_shaper_bucket.sv:[0-9]+: queue 803 charged from a closed bucket$$|^TEST FAILED: queue 803: departure [0-9]+ \([0-9]+ bytes\) at cycle [0-9]+ left from a closed bucket, at least [0-9]+ cycles before it could open \(shaped queue beside backlogged queues\)$$
 top_shape_shared_backlogged_KNOWN := the assertion a_charge_from_open_bucket fired on queue 803 near cycle 24,063, and with every charge at its first beat departure 68 left 891 cycles before its bucket could open, which the pending packets ahead of it at the stalled port can hide
@@ -619,7 +614,8 @@ top_shape_class_mix_seed3_KNOWN_MATCH := ^ERROR: rtl/gtm_queue_shaper_bucket.sv:
 # Lone queues at rates that are not round, 64-byte packets over the whole
 # 850,000 cycles, each name with its rate. Each took about 30 s in the
 # simulator. The same queue of 64- to 1,518-byte packets at 63.3 Gb/s runs
-# only in make regress, since top_shape_alone63g3_mixed shows its drift in CI.
+# only in make regress, and top_shape_alone63g3_mixed runs it for 12,000
+# cycles in CI.
 SHAPE_LONE_KBITS := 3m7:3700 777m:777000 17g6:17600000 63g3:63300000
 TESTS += $(foreach rate,$(SHAPE_LONE_KBITS),$(call lone_test,$(rate))) top_shape_lone63g3_mixed
 $(foreach rate,$(SHAPE_LONE_KBITS),$(eval $(call lone_test,$(rate))_TOP := tb)\
