@@ -632,5 +632,3 @@ top_shape_lone63g3_mixed_ARGS := +TEST=shape_alone +kbits=63300000 +window=85000
 top_shape_lone63g3_mixed_SIMS := sim
 top_shape_lone63g3_mixed_TIMEOUT := 1200
 top_shape_lone63g3_mixed_REGRESS := 1
-top_shape_lone63g3_mixed_KNOWN := departure 56 of queue 72 came 14 cycles after its ideal time and the worst 4,170 cycles after, and the rate was 0.49 % low over 850,000 cycles
-top_shape_lone63g3_mixed_KNOWN_MATCH := ^gm error at cycle [0-9]+: shaped queue 72: departure [0-9]+ at cycle [0-9]+, ideal [0-9]+ from the first departure at [0-9]+ \([0-9]+ cycles off, bound 4 early and 12 late\)$$|^TEST FAILED: queue 72: departure [0-9]+ \([0-9]+ bytes\) at cycle [0-9]+, [0-9]+ cycles from its ideal time \(bound 4 early, 12 late\) \(lone shaped queue\)$$
