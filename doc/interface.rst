@@ -1129,13 +1129,12 @@ the last 31 cycles, when the last operation found it full, or when the
 bucket opened at most 31 cycles before the charge after a wait beyond the
 soon window. For such a wait the bucket pipeline works out the open cycle
 and then the level at that cycle, ``T + R * W`` for a level ``T`` and a
-wait of ``W`` cycles, and keeps both until the queue's next bucket
-operation, about 17 cycles after the charge. The refill of a charge after
-the open cycle is then counted from the open cycle, so a queue that comes
-back from the wheel on time is charged hot. A hot charge
-takes its refill from shifts and adds and stays in the list, unless its
-foreseen open cycle lies beyond the soon window as above. Any other
-charge is cold: the queue leaves its list for about 10 cycles while the
+wait of ``W`` cycles. It has both about 17 cycles after the charge and
+keeps them until the queue's next bucket operation. The refill of a charge
+after the open cycle is then counted from the open cycle, so a queue that
+comes back from the wheel on time is charged hot. A hot charge takes its
+refill from shifts and adds and stays in the list, unless its foreseen open
+cycle lies beyond the soon window as above. Any other charge is cold: the queue leaves its list for about 10 cycles while the
 refill multiply runs, and the class goes on with the queues behind it. When
 its bucket opens within the soon window, it then returns to the front of its
 class list with its deficit kept, or to the tail with its quantum added when
