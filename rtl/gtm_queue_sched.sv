@@ -67,10 +67,13 @@ module gtm_queue_sched
     // Queue buckets: look-up at the pick, state and operation at the update
     output logic                    o_look_valid,
     output qid_t                    o_look_qid,
+    output logic                    o_single,
     input  logic                    i_shaped,
     input  logic                    i_open,
     input  logic                    i_soon,
     input  logic  [SOON_WAIT_W-1:0] i_open_wait,
+    input  logic                    i_later,
+    input  logic  [     NEXT_W-1:0] i_later_wait,
     input  logic                    i_next_valid,
     input  logic  [     NEXT_W-1:0] i_next_wait,
     input  logic                    i_next_far,
@@ -169,6 +172,7 @@ module gtm_queue_sched
   logic                    upd_park;
   logic                    upd_parks;
   logic                    upd_serve_park;
+  logic                    upd_later;
   logic                    upd_moved;
   logic                    upd_evict;
   logic                    upd_opening;
@@ -305,6 +309,7 @@ module gtm_queue_sched
       .o_upd_park      (upd_park),
       .o_upd_parks     (upd_parks),
       .o_upd_serve_park(upd_serve_park),
+      .o_upd_later     (upd_later),
       .i_upd_moved     (upd_moved),
       .i_upd_evict     (upd_evict),
       .i_upd_opening   (upd_opening),
@@ -325,10 +330,12 @@ module gtm_queue_sched
       .o_deq           (o_deq),
       .o_look_valid    (o_look_valid),
       .o_look_qid      (o_look_qid),
+      .o_single        (o_single),
       .i_shaped        (i_shaped),
       .i_open          (i_open),
       .i_soon          (i_soon),
       .i_open_wait     (i_open_wait),
+      .i_later         (i_later),
       .i_next_valid    (i_next_valid),
       .i_next_wait     (i_next_wait),
       .i_next_far      (i_next_far),
@@ -467,9 +474,11 @@ module gtm_queue_sched
       .i_upd_park         (upd_park),
       .i_upd_parks        (upd_parks),
       .i_upd_serve_park   (upd_serve_park),
+      .i_upd_later        (upd_later),
       .i_peek_more        (i_peek_more),
       .i_open_wait        (i_open_wait),
       .i_next_wait        (i_next_wait),
+      .i_later_wait       (i_later_wait),
       .o_upd_opening      (upd_opening),
       .i_ret_pop          (ret_pop),
       .i_ret_addr         (ret_addr),

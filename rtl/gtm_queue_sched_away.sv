@@ -44,9 +44,11 @@ module gtm_queue_sched_away
     input  logic                   i_upd_park,
     input  logic                   i_upd_parks,
     input  logic                   i_upd_serve_park,
+    input  logic                   i_upd_later,
     input  logic                   i_peek_more,
     input  logic [SOON_WAIT_W-1:0] i_open_wait,
     input  logic [     NEXT_W-1:0] i_next_wait,
+    input  logic [     NEXT_W-1:0] i_later_wait,
     output logic                   o_upd_opening,
 
     // Queue back through the return lane, activation absorbed, or created
@@ -530,8 +532,8 @@ module gtm_queue_sched_away
   assign insert_push_time = i_closed_cut ? i_closed_time : i_closed_time - time_t'(REJOIN_LEAD);
 
   // Parked queues, filed ahead of the closed replies
-  assign park_time = i_time - time_t'(REJOIN_LEAD)
-      + (i_upd_serve_park ? time_t'(i_next_wait) : time_t'(i_open_wait));
+  assign park_time = i_time - time_t'(REJOIN_LEAD) + (i_upd_serve_park ? time_t'(i_next_wait)
+      : i_upd_later ? time_t'(i_later_wait) : time_t'(i_open_wait));
 
   gtm_fifo #(
       .DEPTH(PARK_DEPTH),

@@ -27,11 +27,17 @@ module gtm_queue_shaper
     input logic i_look_valid,
     input qid_t i_look_qid,
 
+    // The updated queue is alone in its class list
+    input logic i_single,
+
     // State of the looked-up queue, in its update cycle
     output logic                   o_shaped,
     output logic                   o_open,
     output logic                   o_soon,
     output logic [SOON_WAIT_W-1:0] o_open_wait,
+    // Cycles to an open cycle after the soon window, known from the result
+    output logic                   o_later,
+    output logic [     NEXT_W-1:0] o_later_wait,
     // Open cycle after the charge of this update, foreseen by the charge
     // before it, in cycles from the update
     output logic                   o_next_valid,
@@ -340,6 +346,8 @@ module gtm_queue_shaper
       .o_open        (o_open),
       .o_soon        (o_soon),
       .o_open_wait   (o_open_wait),
+      .o_later       (o_later),
+      .o_later_wait  (o_later_wait),
       .o_next_valid  (o_next_valid),
       .o_next_wait   (o_next_wait),
       .o_next_far    (o_next_far),
@@ -351,6 +359,7 @@ module gtm_queue_shaper
       .i_issue_defer (o_defer),
       .i_record_full (record_full),
       .i_record_reopen(record_reopen),
+      .i_single      (i_single),
       .i_y_valid     (y_valid),
       .i_y_hot       (y_hot),
       .i_y_deferred  (y_deferred),

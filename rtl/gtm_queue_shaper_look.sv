@@ -33,6 +33,8 @@ module gtm_queue_shaper_look
     output logic                   o_open,
     output logic                   o_soon,
     output logic [SOON_WAIT_W-1:0] o_open_wait,
+    output logic                   o_later,
+    output logic [     NEXT_W-1:0] o_later_wait,
     output logic                   o_next_valid,
     output logic [     NEXT_W-1:0] o_next_wait,
     output logic                   o_next_far,
@@ -47,6 +49,7 @@ module gtm_queue_shaper_look
     input logic               i_issue_defer,
     input logic               i_record_full,
     input logic               i_record_reopen,
+    input logic               i_single,
 
     // Result stage of the bucket pipeline
     input logic               i_y_valid,
@@ -263,6 +266,19 @@ module gtm_queue_shaper_look
     end
   end
 
+  // Cycles from the update to the open cycle of a bucket that opens after
+  // the soon window but within the span of the result
+  assign o_later = gate_exact && !o_soon && gate_vec[OPEN_SPAN];
+
+  always_comb begin
+    o_later_wait = '0;
+    for (int cycles = OPEN_SPAN; cycles > SOON; cycles--) begin
+      if (gate_vec[cycles]) begin
+        o_later_wait = NEXT_W'(cycles - int'(gate_idx));
+      end
+    end
+  end
+
   // Foresight for the charge of this update, from the charge before it.
   // The history is read by compare, so that no age can index past its end.
   always_comb begin
@@ -290,9 +306,12 @@ module gtm_queue_shaper_look
       : '0;
 
   // A hot charge that finds the level stage taken, by a cold operation or a
-  // deferred charge, waits one cycle in the deferred slot
+  // deferred charge, waits one cycle in the deferred slot. A charge after a
+  // recent open cycle is hot only for a queue alone in its class. Beside
+  // other queues it stays cold and leaves, because its next pick, with no
+  // open cycle foreseen, would take a decision from them only to be voided.
   assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= look_y_age
-      : look_age_r >= age_t'(COLD_Y_AGE)) : i_record_full || i_record_reopen;
+      : look_age_r >= age_t'(COLD_Y_AGE)) : i_record_full || i_record_reopen && i_single;
   assign o_reply_due = look_hit_r && look_hist_hot_r
       && look_age_r < age_t'(HOT_REPLY_AGE + int'(look_deferred_r));
 

@@ -124,6 +124,9 @@ module gtm_sched
   logic                               check_stale;
   logic                               opened_valid;
   logic  [SOON_WAIT_W-1:0]            open_wait;
+  logic                               later;
+  logic                               single;
+  logic  [NEXT_W-1:0]                 later_wait;
   logic                               next_valid;
   logic                               defer;
   logic                               op_late;
@@ -196,10 +199,13 @@ module gtm_sched
       .o_deq           (o_deq),
       .o_look_valid    (look_valid),
       .o_look_qid      (look_qid),
+      .o_single        (single),
       .i_shaped        (shaped),
       .i_open          (open),
       .i_soon          (soon),
       .i_open_wait     (open_wait),
+      .i_later         (later),
+      .i_later_wait    (later_wait),
       .i_next_valid    (next_valid),
       .i_next_wait     (next_wait),
       .i_next_far      (next_far),
@@ -261,10 +267,13 @@ module gtm_sched
       .o_set_ready    (o_queue_set_ready),
       .i_look_valid   (look_valid),
       .i_look_qid     (look_qid),
+      .i_single       (single),
       .o_shaped       (shaped),
       .o_open         (open),
       .o_soon         (soon),
       .o_open_wait    (open_wait),
+      .o_later        (later),
+      .o_later_wait   (later_wait),
       .o_next_valid   (next_valid),
       .o_next_wait    (next_wait),
       .o_next_far     (next_far),
