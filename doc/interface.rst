@@ -1116,7 +1116,12 @@ a queue at any rate is picked in its open cycle without a voided decision in
 between. When the foreseen open cycle is early (a longer packet, or a
 bucket that filled up), the first pick
 finds the bucket closed and is voided: it sends and charges nothing, and the
-queue waits as above, with the soon window counted from that pick. A
+queue waits as above, with the soon window counted from that pick. When the
+bucket opens after the soon window, at a cycle that the result of the charge
+already gives (at most 30 cycles after the charge), the queue goes to the
+wheel at once, filed at that cycle minus the rejoin lead, and comes back to
+the front of its class list. Waiting for the closed reply instead would
+miss the lead. A
 closing costs at most one voided decision. When the charge before came at
 most 15 cycles earlier and foresees no open cycle within 30 cycles of
 itself, a charge of 64 bytes or longer closes the bucket beyond the soon
@@ -1125,16 +1130,24 @@ charge (below), and its bucket's reply brings it back, so no pick of it is
 voided.
 
 A charge is hot when the queue's bucket was charged, refreshed or set in
-the last 31 cycles, when the last operation found it full, or when the
-bucket opened at most 31 cycles before the charge after a wait beyond the
-soon window. For such a wait the bucket pipeline works out the open cycle
-and then the level at that cycle, ``T + R * W`` for a level ``T`` and a
-wait of ``W`` cycles. It has both about 17 cycles after the charge and
-keeps them until the queue's next bucket operation. The refill of a charge
-after the open cycle is then counted from the open cycle, so a queue that
-comes back from the wheel on time is charged hot. A hot charge takes its
-refill from shifts and adds and stays in the list, unless its foreseen open
-cycle lies beyond the soon window as above. Any other charge is cold: the queue leaves its list for about 10 cycles while the
+the last 31 cycles, or when the last operation found it full. For a queue
+alone in its class list, a charge is also hot when the bucket opened at most
+31 cycles before it, after a wait beyond the soon window. For such a wait
+the bucket pipeline works out the open cycle and then the level at that
+cycle, ``T + R * W`` for a level ``T`` and a wait of ``W`` cycles. It has
+both about 18 cycles after the charge and keeps them until the queue's next
+bucket operation. The refill of a charge after the open cycle is then
+counted from the open cycle, so a lone queue that comes back from the wheel
+on time is charged hot. Beside other queues such a charge is cold, because
+no open cycle is foreseen for it and its next pick would take a decision
+from them only to be voided. A hot charge takes its refill from shifts and
+adds and stays in the list, unless its foreseen open cycle lies beyond the
+soon window as above. A hot charge after an open cycle also leaves, as a
+cold one does, when the level at that cycle plus 46 cycles of refill is
+below the charge of a 64-byte packet, so that any charge up to 31 cycles
+later keeps the bucket closed beyond the soon window (for example, every
+such charge at 1 Gb/s, and none at 10 Gb/s).
+Any other charge is cold: the queue leaves its list for about 10 cycles while the
 refill multiply runs, and the class goes on with the queues behind it. When
 its bucket opens within the soon window, it then returns to the front of its
 class list with its deficit kept, or to the tail with its quantum added when

@@ -139,6 +139,7 @@ module gtm_queue_shaper
   logic   [      AGE_W-1:0] look_age;
   logic                     record_full;
   logic                     record_reopen;
+  logic                     record_reopen_far;
   logic                     issue_valid;
   qaddr_t                   issue_qaddr;
   logic                     issue_hot;
@@ -359,6 +360,7 @@ module gtm_queue_shaper
       .i_issue_defer (o_defer),
       .i_record_full (record_full),
       .i_record_reopen(record_reopen),
+      .i_record_reopen_far(record_reopen_far),
       .i_single      (i_single),
       .i_y_valid     (y_valid),
       .i_y_hot       (y_hot),
@@ -402,6 +404,7 @@ module gtm_queue_shaper
       .i_hot            (o_hot),
       .o_record_full    (record_full),
       .o_record_reopen  (record_reopen),
+      .o_record_reopen_far(record_reopen_far),
       .o_defer          (o_defer),
       .o_busy           (o_busy),
       .o_issue_valid    (issue_valid),

@@ -55,6 +55,7 @@ module gtm_queue_shaper_bucket
     input  logic             i_hot,
     output logic             o_record_full,
     output logic             o_record_reopen,
+    output logic             o_record_reopen_far,
     output logic             o_defer,
     output logic             o_busy,
 
@@ -148,6 +149,7 @@ module gtm_queue_shaper_bucket
   typedef struct packed {
     logic [OPEN_LEVEL_W-1:0] level;
     time_t                   when;
+    logic                    beyond;
   } reopen_t;
 
   // Level written in the cycle before, which a read of that cycle missed
@@ -242,6 +244,8 @@ module gtm_queue_shaper_bucket
   logic        [ SHAPER_RECIP_W-1:0] result_recip_r;
   logic        [         RATE_W-1:0] y_rate_r;
   logic        [         RATE_W-1:0] result_rate_r;
+  charge_t                           y_foresee_r;
+  charge_t                           result_foresee_r;
   written_t                          written_op_r;
   level_t                            written_level_r;
 
@@ -337,6 +341,7 @@ module gtm_queue_shaper_bucket
       : reopen_rdata.when[TIME_W-1:AGE_W] == time_high_less);
   assign reopen_age = i_time[AGE_W-1:0] - reopen_rdata.when[AGE_W-1:0];
   assign o_record_reopen = reopen_hot;
+  assign o_record_reopen_far = reopen_rdata.beyond;
 
   // Issue. The read missed the results of the last three cycles, which are
   // forwarded, newest first.
@@ -546,6 +551,7 @@ module gtm_queue_shaper_bucket
     y_burst_r  <= x_params_r.burst;
     y_recip_r  <= x_params_r.recip;
     y_rate_r   <= x_params_r.rate;
+    y_foresee_r <= x_foresee_r;
     y_charge_r <= x_charge_r;
   end
 
@@ -598,6 +604,7 @@ module gtm_queue_shaper_bucket
     result_debt_r   <= y_op_r.valid && !y_soon[SOON] ? DEBT_W'(-y_level) : '0;
     result_recip_r  <= y_recip_r;
     result_rate_r   <= y_rate_r;
+    result_foresee_r <= y_foresee_r;
     written_level_r <= result_level_r;
   end
 
@@ -631,6 +638,7 @@ module gtm_queue_shaper_bucket
       .i_recip       (result_recip_r),
       .i_rate        (result_rate_r),
       .i_level       (OPEN_LEVEL_W'(result_level_r)),
+      .i_foresee     (result_foresee_r),
       .i_written_valid(result_op_r.valid),
       .i_written_qid (qid_t'(result_op_r.qaddr)),
       .i_set_valid   (i_set_we),
@@ -642,7 +650,8 @@ module gtm_queue_shaper_bucket
       .o_reopen_valid(reopen_wvalid),
       .o_reopen_qid  (reopen_wqid),
       .o_reopen_level(reopen_wdata.level),
-      .o_reopen_time (reopen_wdata.when)
+      .o_reopen_time (reopen_wdata.when),
+      .o_reopen_far  (reopen_wdata.beyond)
   );
 
 `ifndef SYNTHESIS

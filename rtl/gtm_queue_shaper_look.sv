@@ -49,6 +49,7 @@ module gtm_queue_shaper_look
     input logic               i_issue_defer,
     input logic               i_record_full,
     input logic               i_record_reopen,
+    input logic               i_record_reopen_far,
     input logic               i_single,
 
     // Result stage of the bucket pipeline
@@ -301,7 +302,8 @@ module gtm_queue_shaper_look
   assign o_next_valid = gate_next.valid;
   // Beyond the span of the charge before, and so beyond the soon window of
   // this update only while that charge is at most that far back
-  assign o_next_far = gate_next.beyond && look_age_r <= age_t'(NEXT_SPAN - SOON);
+  assign o_next_far = gate_next.beyond && look_age_r <= age_t'(NEXT_SPAN - SOON)
+      || !look_hit_r && i_record_reopen && i_record_reopen_far;
   assign o_next_wait = gate_next.cycle > NEXT_W'(look_age_r) ? gate_next.cycle - NEXT_W'(look_age_r)
       : '0;
 

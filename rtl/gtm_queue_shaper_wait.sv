@@ -24,6 +24,7 @@ module gtm_queue_shaper_wait
     input logic [SHAPER_RECIP_W-1:0] i_recip,
     input logic [RATE_W-1:0]         i_rate,
     input logic [OPEN_LEVEL_W-1:0]   i_level,
+    input logic [SHAPER_CHARGE_W-1:0] i_foresee,
 
     // Record written by the result stage
     input logic i_written_valid,
@@ -42,7 +43,10 @@ module gtm_queue_shaper_wait
     output logic                    o_reopen_valid,
     output qid_t                    o_reopen_qid,
     output logic [OPEN_LEVEL_W-1:0] o_reopen_level,
-    output logic [TIME_W-1:0]       o_reopen_time
+    output logic [TIME_W-1:0]       o_reopen_time,
+    // Even the foreseen next charge, made up to 31 cycles after the open
+    // cycle, closes the bucket beyond the soon window
+    output logic                    o_reopen_far
 );
 
   localparam int WAIT_W = 34;
@@ -64,6 +68,10 @@ module gtm_queue_shaper_wait
   localparam int SET_KEEP = 2 * SET_REACH;
   localparam int SET_AGE_W = $clog2(SET_KEEP + 1);
   localparam int STAGES = SHAPER_MUL_LATENCY;
+  // Cycles of refill after the open cycle within which a charge is hot, and
+  // the soon window after it
+  localparam int FAR_CYCLES = 31 + 15;
+  localparam int FAR_W = SHAPER_CHARGE_W + RATE_FRAC_W + 2;
 
   typedef logic [TIME_W-1:0] time_t;
 
@@ -80,6 +88,7 @@ module gtm_queue_shaper_wait
     qid_t                    qid;
     logic [OPEN_LEVEL_W-1:0] level;
     time_t                   when;
+    logic signed [FAR_W-1:0] far_below;
   } reopen_op_t;
 
   wait_op_t            op_r          [1:STAGES];
@@ -93,6 +102,8 @@ module gtm_queue_shaper_wait
   logic [SET_AGE_W-1:0] set_age_r    [SET_LOG];
   logic [RATE_W-1:0]   rate_r        [1:STAGES];
   logic [OPEN_LEVEL_W-1:0] level_r   [1:STAGES];
+  logic [SHAPER_CHARGE_W-1:0] foresee_r [1:STAGES];
+  reopen_op_t          reopen_out_r;
   reopen_op_t          reopen_r      [1:STAGES+1];
   time_t               reopen_wait_r;
   logic [RATE_W-1:0]   reopen_rate_r;
@@ -119,11 +130,13 @@ module gtm_queue_shaper_wait
   end
 
   always_ff @(posedge i_clk) begin
-    rate_r[1]  <= i_rate;
-    level_r[1] <= i_level;
+    rate_r[1]    <= i_rate;
+    level_r[1]   <= i_level;
+    foresee_r[1] <= i_foresee;
     for (int stage = 2; stage <= STAGES; stage++) begin
-      rate_r[stage]  <= rate_r[stage-1];
-      level_r[stage] <= level_r[stage-1];
+      rate_r[stage]    <= rate_r[stage-1];
+      level_r[stage]   <= level_r[stage-1];
+      foresee_r[stage] <= foresee_r[stage-1];
     end
   end
 
@@ -231,6 +244,8 @@ module gtm_queue_shaper_wait
         reopen_r[stage].valid <= reopen_r[stage-1].valid
             && !(i_written_valid && i_written_qid == reopen_r[stage-1].qid);
       end
+      reopen_out_r.valid <= reopen_r[STAGES+1].valid
+          && !(i_written_valid && i_written_qid == reopen_r[STAGES+1].qid);
     end
   end
 
@@ -238,13 +253,23 @@ module gtm_queue_shaper_wait
     reopen_r[1].qid   <= op_r[STAGES].qid;
     reopen_r[1].level <= level_r[STAGES];
     reopen_r[1].when  <= op_r[STAGES].when + time_t'(wait_cycles);
+    // The foreseen charge less the refill of FAR_CYCLES, which the level at
+    // the open cycle must stay below. No foresight gives no such charge.
+    reopen_r[1].far_below <= foresee_r[STAGES] == '0 ? '0
+        : $signed({2'b00, foresee_r[STAGES], RATE_FRAC_W'(0)})
+        - $signed(FAR_W'(rate_r[STAGES]) * FAR_W'(FAR_CYCLES));
     reopen_wait_r     <= time_t'(wait_cycles);
     reopen_rate_r     <= rate_r[STAGES];
     for (int stage = 2; stage <= STAGES + 1; stage++) begin
       reopen_r[stage].qid   <= reopen_r[stage-1].qid;
       reopen_r[stage].level <= reopen_r[stage-1].level;
       reopen_r[stage].when  <= reopen_r[stage-1].when;
+      reopen_r[stage].far_below <= reopen_r[stage-1].far_below;
     end
+    reopen_out_r.qid       <= reopen_r[STAGES+1].qid;
+    reopen_out_r.level     <= reopen_r[STAGES+1].level + reopen_refill[OPEN_LEVEL_W-1:0];
+    reopen_out_r.when      <= reopen_r[STAGES+1].when;
+    reopen_out_r.far_below <= reopen_r[STAGES+1].far_below;
   end
 
   gtm_mul_pipe #(
@@ -258,13 +283,14 @@ module gtm_queue_shaper_wait
       .o_product(reopen_refill)
   );
 
-  // The last stage meets the product, so a record written in this cycle
-  // still ends the claim
-  assign o_reopen_valid = reopen_r[STAGES+1].valid
-      && !(i_written_valid && i_written_qid == reopen_r[STAGES+1].qid);
-  assign o_reopen_qid   = reopen_r[STAGES+1].qid;
-  assign o_reopen_level = reopen_r[STAGES+1].level + reopen_refill[OPEN_LEVEL_W-1:0];
-  assign o_reopen_time  = reopen_r[STAGES+1].when;
+  // A record written in the cycle of the write still ends the claim
+  assign o_reopen_valid = reopen_out_r.valid
+      && !(i_written_valid && i_written_qid == reopen_out_r.qid);
+  assign o_reopen_qid   = reopen_out_r.qid;
+  assign o_reopen_level = reopen_out_r.level;
+  assign o_reopen_time  = reopen_out_r.when;
+  assign o_reopen_far   = $signed({{(FAR_W - OPEN_LEVEL_W){1'b0}}, reopen_out_r.level})
+      < $signed(reopen_out_r.far_below);
 
 `ifndef SYNTHESIS
   // A bucket closed beyond the soon window waits at least that long
