@@ -81,7 +81,7 @@ The table gives the full build. ``dv/macros/ram_table.py`` writes it from the
 RTL as Verilator elaborates it with the macros, so it counts the macros that
 the wrappers instantiate, and takes each macro's outline from its LEF. The
 count has not yet been confirmed by synthesis of this RTL (``make synth``).
-The same script gives 165 macros and 165,988 um2 for the reduced build.
+The same script gives 170 macros and 168,057 um2 for the reduced build.
 
 .. list-table::
    :header-rows: 1
@@ -140,6 +140,12 @@ The same script gives 165 macros and 165,988 um2 for the reduced build.
      - 48
      - 22,307
      - 96 %
+   * - Queue shaper levels at the open cycle (``u_reopen_ram``)
+     - 4,096 x 65
+     - 1 bit on 1 x ``fakeregfile_64x64`` (64 per word), 64 bits on 32 x ``fakeregfile_128x64``
+     - 33
+     - 15,267
+     - 100 %
    * - Cell links (``u_link``)
      - 16,384 x 14
      - 14 bits on 32 x ``fakeregfile_128x64`` (4 per word)
@@ -329,8 +335,8 @@ The same script gives 165 macros and 165,988 um2 for the reduced build.
    * - All
      -
      -
-     - 1,085
-     - 1,231,205
+     - 1,118
+     - 1,246,472
      -
 
 Timing of the queue stage

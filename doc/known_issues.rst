@@ -108,12 +108,13 @@ Shaping
   (14 seen).
 * The foreseen open cycle assumes a next packet of at least 64 bytes, and a
   shorter one costs a voided decision.
-* The level at the open cycle lets a charge take the hot refill up to 31
-  cycles after the bucket opened. A queue held back longer than that, in a
-  congested class list or behind its port, is charged cold and leaves its
-  list while the refill multiply runs, also when its bucket has filled up,
-  because the record keeps no full cycle. This is seen by reasoning and was
-  not measured. A lone queue is never held back that long.
+* A charge after a wait beyond the soon window is hot only up to 31 cycles
+  after the bucket's open cycle, and only for a queue alone in its class
+  list. A queue beside others in its class, or one held back longer by a
+  congested class or by its port, is charged cold and leaves its list while
+  the refill multiply runs, also when its bucket has filled up, because the
+  record keeps no full cycle. This was found by reasoning and was not
+  measured, and no lone-queue test reaches it.
 * The wheel's generation tag has one bit, so a queue can have one stale
   entry. A setting that meets a queue whose stale entry is still in the
   wheel is held until the wheel drops that entry at its next migration,

@@ -24,6 +24,7 @@ NAMES = {
     "u_queue_manager.u_link": "Descriptor links",
     "u_sched.u_queue_shaper.u_bucket.u_params_ram": "Queue shaper settings",
     "u_sched.u_queue_shaper.u_bucket.u_bucket_ram": "Queue shaper buckets",
+    "u_sched.u_queue_shaper.u_bucket.u_reopen_ram": "Queue shaper levels at the open cycle",
     "u_sched.u_wheel.u_link1": "Wheel level-one links",
     "u_stats.u_tx.u_ram": "Transmit counters",
     "u_stats.u_drop_mark.u_ram": "Drop and mark counters",
