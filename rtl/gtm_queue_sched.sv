@@ -475,6 +475,7 @@ module gtm_queue_sched
       .i_upd_parks        (upd_parks),
       .i_upd_serve_park   (upd_serve_park),
       .i_upd_later        (upd_later),
+      .i_reply_due        (i_reply_due),
       .i_peek_more        (i_peek_more),
       .i_open_wait        (i_open_wait),
       .i_next_wait        (i_next_wait),

@@ -45,6 +45,7 @@ module gtm_queue_sched_away
     input  logic                   i_upd_parks,
     input  logic                   i_upd_serve_park,
     input  logic                   i_upd_later,
+    input  logic                   i_reply_due,
     input  logic                   i_peek_more,
     input  logic [SOON_WAIT_W-1:0] i_open_wait,
     input  logic [     NEXT_W-1:0] i_next_wait,
@@ -125,6 +126,9 @@ module gtm_queue_sched_away
   localparam int PARK_LIMIT = 1;
   localparam int OPEN_DEPTH = 4;
   localparam int OPEN_LIMIT = 1;
+  // A hot charge's closed reply comes at most this many cycles after a void
+  // of its queue
+  localparam int DROP_SPAN = 10;
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [TIME_W-1:0] time_t;
@@ -176,6 +180,11 @@ module gtm_queue_sched_away
   logic [NUM_QUEUES-1:0] set_held_r;
   // Filed at an open cycle foreseen before its charge, read for the expiry
   logic [NUM_QUEUES-1:0] foreseen_r;
+  // Queues parked in the last cycles while the closed reply of their charge
+  // could still come
+  logic                  drop_valid_r [1:DROP_SPAN];
+  qid_t                  drop_qid_r   [1:DROP_SPAN];
+  logic                  reply_drop;
   logic expire_current;
   logic stale_drop;
   logic stale_take;
@@ -255,8 +264,39 @@ module gtm_queue_sched_away
   // queue voided once is not picked again before it opens
   assign open_file = open_take && i_open_later;
   assign open_now = open_take && !i_open_later;
+  // A queue parked after a void drops the closed reply of its charge, which
+  // a setting could otherwise meet after bringing the queue back
+  always_comb begin
+    reply_drop = 1'b0;
+    for (int age = 1; age <= DROP_SPAN; age++) begin
+      if (drop_valid_r[age] && drop_qid_r[age] == i_closed_qid) begin
+        reply_drop = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int age = 1; age <= DROP_SPAN; age++) begin
+        drop_valid_r[age] <= 1'b0;
+      end
+    end else begin
+      drop_valid_r[1] <= i_upd_park && i_reply_due;
+      for (int age = 2; age <= DROP_SPAN; age++) begin
+        drop_valid_r[age] <= drop_valid_r[age-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drop_qid_r[1] <= i_upd_qid;
+    for (int age = 2; age <= DROP_SPAN; age++) begin
+      drop_qid_r[age] <= drop_qid_r[age-1];
+    end
+  end
+
   assign closed_take = i_closed_valid && away_r[qaddr_t'(i_closed_qid)]
-      && !wheel_r[qaddr_t'(i_closed_qid)];
+      && !wheel_r[qaddr_t'(i_closed_qid)] && !reply_drop;
   // An expiry whose tag is not its queue's current one is stale, left by a
   // setting that brought the queue back early, and is dropped.
   assign expire_current = i_expire_tag == tag_r[qaddr_t'(i_expire_qid)];
