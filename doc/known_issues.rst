@@ -370,6 +370,12 @@ Mutants
 Synthesis, layout and equivalence
 ---------------------------------
 
+* The synthesis and layout figures below were measured before the queue
+  buckets kept their level at the open cycle, which added a RAM of 4,096 x
+  65 bits (33 macros in the full build), a 4,096-bit flag array, a second
+  refill multiplier and its stages, and the compares of the open cycle in
+  the update stage. Synthesis was not rerun, so neither the slack nor the
+  area below covers them.
 * Both builds meet 425 MHz after synthesis at the slow corner with no
   failing endpoint, the full build by +135.0 ps (``make synth``) and the
   reduced build by +269.1 ps (``make build/reduced/gtm_top.v``). These are
