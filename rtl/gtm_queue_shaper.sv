@@ -27,11 +27,17 @@ module gtm_queue_shaper
     input logic i_look_valid,
     input qid_t i_look_qid,
 
+    // The updated queue is alone in its class list
+    input logic i_single,
+
     // State of the looked-up queue, in its update cycle
     output logic                   o_shaped,
     output logic                   o_open,
     output logic                   o_soon,
     output logic [SOON_WAIT_W-1:0] o_open_wait,
+    // Cycles to an open cycle after the soon window, known from the result
+    output logic                   o_later,
+    output logic [     NEXT_W-1:0] o_later_wait,
     // Open cycle after the charge of this update, foreseen by the charge
     // before it, in cycles from the update
     output logic                   o_next_valid,
@@ -132,6 +138,8 @@ module gtm_queue_shaper
   logic                     look_valid;
   logic   [      AGE_W-1:0] look_age;
   logic                     record_full;
+  logic                     record_reopen;
+  logic                     record_reopen_far;
   logic                     issue_valid;
   qaddr_t                   issue_qaddr;
   logic                     issue_hot;
@@ -339,6 +347,8 @@ module gtm_queue_shaper
       .o_open        (o_open),
       .o_soon        (o_soon),
       .o_open_wait   (o_open_wait),
+      .o_later       (o_later),
+      .o_later_wait  (o_later_wait),
       .o_next_valid  (o_next_valid),
       .o_next_wait   (o_next_wait),
       .o_next_far    (o_next_far),
@@ -349,6 +359,9 @@ module gtm_queue_shaper
       .i_issue_hot   (issue_hot),
       .i_issue_defer (o_defer),
       .i_record_full (record_full),
+      .i_record_reopen(record_reopen),
+      .i_record_reopen_far(record_reopen_far),
+      .i_single      (i_single),
       .i_y_valid     (y_valid),
       .i_y_hot       (y_hot),
       .i_y_deferred  (y_deferred),
@@ -390,6 +403,8 @@ module gtm_queue_shaper
       .i_look_age       (look_age),
       .i_hot            (o_hot),
       .o_record_full    (record_full),
+      .o_record_reopen  (record_reopen),
+      .o_record_reopen_far(record_reopen_far),
       .o_defer          (o_defer),
       .o_busy           (o_busy),
       .o_issue_valid    (issue_valid),

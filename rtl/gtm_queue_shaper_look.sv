@@ -33,18 +33,24 @@ module gtm_queue_shaper_look
     output logic                   o_open,
     output logic                   o_soon,
     output logic [SOON_WAIT_W-1:0] o_open_wait,
+    output logic                   o_later,
+    output logic [     NEXT_W-1:0] o_later_wait,
     output logic                   o_next_valid,
     output logic [     NEXT_W-1:0] o_next_wait,
     output logic                   o_next_far,
     output logic                   o_hot,
     output logic                   o_reply_due,
 
-    // Issue of this cycle, with the full flag of its record
+    // Issue of this cycle, with the full flag of its record and whether its
+    // bucket opened at most HIST cycles ago
     input logic               i_issue_valid,
     input logic [QADDR_W-1:0] i_issue_qaddr,
     input logic               i_issue_hot,
     input logic               i_issue_defer,
     input logic               i_record_full,
+    input logic               i_record_reopen,
+    input logic               i_record_reopen_far,
+    input logic               i_single,
 
     // Result stage of the bucket pipeline
     input logic               i_y_valid,
@@ -261,6 +267,19 @@ module gtm_queue_shaper_look
     end
   end
 
+  // Cycles from the update to the open cycle of a bucket that opens after
+  // the soon window but within the span of the result
+  assign o_later = gate_exact && !o_soon && gate_vec[OPEN_SPAN];
+
+  always_comb begin
+    o_later_wait = '0;
+    for (int cycles = OPEN_SPAN; cycles > SOON; cycles--) begin
+      if (gate_vec[cycles]) begin
+        o_later_wait = NEXT_W'(cycles - int'(gate_idx));
+      end
+    end
+  end
+
   // Foresight for the charge of this update, from the charge before it.
   // The history is read by compare, so that no age can index past its end.
   always_comb begin
@@ -283,14 +302,18 @@ module gtm_queue_shaper_look
   assign o_next_valid = gate_next.valid;
   // Beyond the span of the charge before, and so beyond the soon window of
   // this update only while that charge is at most that far back
-  assign o_next_far = gate_next.beyond && look_age_r <= age_t'(NEXT_SPAN - SOON);
+  assign o_next_far = gate_next.beyond && look_age_r <= age_t'(NEXT_SPAN - SOON)
+      || !look_hit_r && i_record_reopen && i_record_reopen_far;
   assign o_next_wait = gate_next.cycle > NEXT_W'(look_age_r) ? gate_next.cycle - NEXT_W'(look_age_r)
       : '0;
 
   // A hot charge that finds the level stage taken, by a cold operation or a
-  // deferred charge, waits one cycle in the deferred slot
+  // deferred charge, waits one cycle in the deferred slot. A charge after a
+  // recent open cycle is hot only for a queue alone in its class. Beside
+  // other queues it stays cold and leaves, because its next pick, with no
+  // open cycle foreseen, would take a decision from them only to be voided.
   assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= look_y_age
-      : look_age_r >= age_t'(COLD_Y_AGE)) : i_record_full;
+      : look_age_r >= age_t'(COLD_Y_AGE)) : i_record_full || i_record_reopen && i_single;
   assign o_reply_due = look_hit_r && look_hist_hot_r
       && look_age_r < age_t'(HOT_REPLY_AGE + int'(look_deferred_r));
 

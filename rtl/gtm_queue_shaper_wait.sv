@@ -7,18 +7,28 @@ module gtm_queue_shaper_wait
   import gtm_pkg::*;
 #(
     parameter int TIME_W = 32,
-    parameter int DEBT_W = 44
+    parameter int DEBT_W = 44,
+    parameter int OPEN_LEVEL_W = 32
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
     input logic [TIME_W-1:0] i_time,
 
-    // Closed result of the level stages, debt and reciprocal registered
+    // Closed result of the level stages, debt and reciprocal registered,
+    // and whether it takes a closed reply
     input logic                      i_valid,
+    input logic                      i_late,
     input qid_t                      i_qid,
     input logic [TIME_W-1:0]         i_when,
     input logic [DEBT_W-1:0]         i_debt,
     input logic [SHAPER_RECIP_W-1:0] i_recip,
+    input logic [RATE_W-1:0]         i_rate,
+    input logic [OPEN_LEVEL_W-1:0]   i_level,
+    input logic [SHAPER_CHARGE_W-1:0] i_foresee,
+
+    // Record written by the result stage
+    input logic i_written_valid,
+    input qid_t i_written_qid,
 
     // Setting of a queue bucket, as it completes
     input logic i_set_valid,
@@ -27,7 +37,16 @@ module gtm_queue_shaper_wait
     output logic              o_closed_valid,
     output qid_t              o_closed_qid,
     output logic [TIME_W-1:0] o_closed_time,
-    output logic              o_closed_cut
+    output logic              o_closed_cut,
+
+    // Level at the open cycle, and that cycle
+    output logic                    o_reopen_valid,
+    output qid_t                    o_reopen_qid,
+    output logic [OPEN_LEVEL_W-1:0] o_reopen_level,
+    output logic [TIME_W-1:0]       o_reopen_time,
+    // Even the foreseen next charge, made up to 31 cycles after the open
+    // cycle, closes the bucket beyond the soon window
+    output logic                    o_reopen_far
 );
 
   localparam int WAIT_W = 34;
@@ -49,14 +68,28 @@ module gtm_queue_shaper_wait
   localparam int SET_KEEP = 2 * SET_REACH;
   localparam int SET_AGE_W = $clog2(SET_KEEP + 1);
   localparam int STAGES = SHAPER_MUL_LATENCY;
+  // Cycles of refill after the open cycle within which a charge is hot, and
+  // the soon window after it
+  localparam int FAR_CYCLES = 31 + 15;
+  localparam int FAR_W = SHAPER_CHARGE_W + RATE_FRAC_W + 2;
 
   typedef logic [TIME_W-1:0] time_t;
 
   typedef struct packed {
     logic  valid;
+    logic  late;
+    logic  reopen;
     qid_t  qid;
     time_t when;
   } wait_op_t;
+
+  typedef struct packed {
+    logic                    valid;
+    qid_t                    qid;
+    logic [OPEN_LEVEL_W-1:0] level;
+    time_t                   when;
+    logic signed [FAR_W-1:0] far_below;
+  } reopen_op_t;
 
   wait_op_t            op_r          [1:STAGES];
   logic   [PRODUCT_W-1:0] wait_product;
@@ -67,18 +100,43 @@ module gtm_queue_shaper_wait
   qid_t                set_qid_r     [SET_LOG];
   time_t               set_when_r    [SET_LOG];
   logic [SET_AGE_W-1:0] set_age_r    [SET_LOG];
+  logic [RATE_W-1:0]   rate_r        [1:STAGES];
+  logic [OPEN_LEVEL_W-1:0] level_r   [1:STAGES];
+  logic [SHAPER_CHARGE_W-1:0] foresee_r [1:STAGES];
+  reopen_op_t          reopen_out_r;
+  reopen_op_t          reopen_r      [1:STAGES+1];
+  time_t               reopen_wait_r;
+  logic [RATE_W-1:0]   reopen_rate_r;
+  // Only the low bits of the refill enter the level at the open cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TIME_W+RATE_W-1:0] reopen_refill;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Operations beside the multiply
+  // Operations beside the multiply. A newer record of the queue ends the
+  // claim of an operation on its level at the open cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 1; stage <= STAGES; stage++) begin
         op_r[stage] <= '0;
       end
     end else begin
-      op_r[1] <= '{valid: i_valid, qid: i_qid, when: i_when};
+      op_r[1] <= '{valid: i_valid, late: i_late, reopen: i_valid, qid: i_qid, when: i_when};
       for (int stage = 2; stage <= STAGES; stage++) begin
         op_r[stage] <= op_r[stage-1];
+        op_r[stage].reopen <= op_r[stage-1].reopen
+            && !(i_written_valid && i_written_qid == op_r[stage-1].qid);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rate_r[1]    <= i_rate;
+    level_r[1]   <= i_level;
+    foresee_r[1] <= i_foresee;
+    for (int stage = 2; stage <= STAGES; stage++) begin
+      rate_r[stage]    <= rate_r[stage-1];
+      level_r[stage]   <= level_r[stage-1];
+      foresee_r[stage] <= foresee_r[stage-1];
     end
   end
 
@@ -161,7 +219,7 @@ module gtm_queue_shaper_wait
     if (!i_rst_n) begin
       o_closed_valid <= 1'b0;
     end else begin
-      o_closed_valid <= op_r[STAGES].valid;
+      o_closed_valid <= op_r[STAGES].valid && op_r[STAGES].late;
     end
   end
 
@@ -171,6 +229,68 @@ module gtm_queue_shaper_wait
         : op_r[STAGES].when + (cut ? time_t'(2 ** CUT_LOG2) : time_t'(wait_cycles));
     o_closed_cut  <= cut && !refile;
   end
+
+  // Level at the open cycle. It lies below twice the rate, so its low bits
+  // are the sum of those of the level and of the refill.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= STAGES + 1; stage++) begin
+        reopen_r[stage].valid <= 1'b0;
+      end
+    end else begin
+      reopen_r[1].valid <= op_r[STAGES].valid && op_r[STAGES].reopen && !cut && !refile
+          && !(i_written_valid && i_written_qid == op_r[STAGES].qid);
+      for (int stage = 2; stage <= STAGES + 1; stage++) begin
+        reopen_r[stage].valid <= reopen_r[stage-1].valid
+            && !(i_written_valid && i_written_qid == reopen_r[stage-1].qid);
+      end
+      reopen_out_r.valid <= reopen_r[STAGES+1].valid
+          && !(i_written_valid && i_written_qid == reopen_r[STAGES+1].qid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reopen_r[1].qid   <= op_r[STAGES].qid;
+    reopen_r[1].level <= level_r[STAGES];
+    reopen_r[1].when  <= op_r[STAGES].when + time_t'(wait_cycles);
+    // The foreseen charge less the refill of FAR_CYCLES, which the level at
+    // the open cycle must stay below. No foresight gives no such charge.
+    reopen_r[1].far_below <= foresee_r[STAGES] == '0 ? '0
+        : $signed({2'b00, foresee_r[STAGES], RATE_FRAC_W'(0)})
+        - $signed(FAR_W'(rate_r[STAGES]) * FAR_W'(FAR_CYCLES));
+    reopen_wait_r     <= time_t'(wait_cycles);
+    reopen_rate_r     <= rate_r[STAGES];
+    for (int stage = 2; stage <= STAGES + 1; stage++) begin
+      reopen_r[stage].qid   <= reopen_r[stage-1].qid;
+      reopen_r[stage].level <= reopen_r[stage-1].level;
+      reopen_r[stage].when  <= reopen_r[stage-1].when;
+      reopen_r[stage].far_below <= reopen_r[stage-1].far_below;
+    end
+    reopen_out_r.qid       <= reopen_r[STAGES+1].qid;
+    reopen_out_r.level     <= reopen_r[STAGES+1].level + reopen_refill[OPEN_LEVEL_W-1:0];
+    reopen_out_r.when      <= reopen_r[STAGES+1].when;
+    reopen_out_r.far_below <= reopen_r[STAGES+1].far_below;
+  end
+
+  gtm_mul_pipe #(
+      .A_W  (TIME_W),
+      .B_W  (RATE_W),
+      .OUT_W(TIME_W + RATE_W)
+  ) u_reopen_mul (
+      .i_clk    (i_clk),
+      .i_a      (reopen_wait_r),
+      .i_b      (reopen_rate_r),
+      .o_product(reopen_refill)
+  );
+
+  // A record written in the cycle of the write still ends the claim
+  assign o_reopen_valid = reopen_out_r.valid
+      && !(i_written_valid && i_written_qid == reopen_out_r.qid);
+  assign o_reopen_qid   = reopen_out_r.qid;
+  assign o_reopen_level = reopen_out_r.level;
+  assign o_reopen_time  = reopen_out_r.when;
+  assign o_reopen_far   = $signed({{(FAR_W - OPEN_LEVEL_W){1'b0}}, reopen_out_r.level})
+      < $signed(reopen_out_r.far_below);
 
 `ifndef SYNTHESIS
   // A bucket closed beyond the soon window waits at least that long
