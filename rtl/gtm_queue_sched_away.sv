@@ -124,7 +124,7 @@ module gtm_queue_sched_away
   localparam int OPEN_MARK_DELAY = REJOIN_LEAD - WHEEL_RETURN - 2;
   localparam int PARK_DEPTH = 4;
   localparam int PARK_LIMIT = 1;
-  localparam int OPEN_DEPTH = 4;
+  localparam int OPEN_DEPTH = 16;
   localparam int OPEN_LIMIT = 1;
   // A hot charge's closed reply comes at most this many cycles after a void
   // of its queue
@@ -303,7 +303,7 @@ module gtm_queue_sched_away
   assign stale_drop = i_expire_valid && !expire_current;
   assign expire_rejoin = !cut_r[qaddr_t'(i_expire_qid)];
   assign o_expire_ready = expire_current
-      ? !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_take : i_refresh_ready)
+      ? !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_now : i_refresh_ready)
       : !set_held_r[qaddr_t'(i_expire_qid)] || release_ok;
   assign expire_take = i_expire_valid && o_expire_ready && expire_current;
   assign stale_take = stale_drop && o_expire_ready;
