@@ -93,6 +93,19 @@ Shaping
   shaped queues in the class. The first 20 departures follow a cold charge,
   whose return the specification does not bound, and are allowed 40 cycles
   (14 seen).
+* A queue waiting for its bucket's result when its bucket is set comes back
+  at once, but the queue shaper keeps only the address of the last setting
+  for that purpose. When a second setting of another queue completes within
+  the 9 cycles after the first, a reply of the first queue's older operation
+  can file it in the wheel instead, and its next decision comes up to 6
+  cycles later than it would (found by a directed probe of the scheduler
+  unit testbench, no registered test).
+* The wheel's insert port takes parked queues first, then open replies, then
+  closed replies. Where the wheel holds its ready low and a source of higher
+  priority gets an entry meanwhile, the port's queue and time change while
+  it waits, which breaks the handshake rule that ``a_insert_handshake``
+  checks. Nothing is lost, because the pops follow the same choice, and no
+  test has met such a stall.
 * The foreseen open cycle assumes a next packet of at least 64 bytes, and a
   shorter one costs a voided decision.
 * The scheduler testbench counts a voided decision against its closing
