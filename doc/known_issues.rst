@@ -389,28 +389,25 @@ Mutants
 Synthesis, layout and equivalence
 ---------------------------------
 
-* The synthesis and layout figures below were measured before the queue
-  buckets kept their level at the open cycle, which added a RAM of 4,096 x
-  65 bits (33 macros in the full build), a 4,096-bit flag array, a second
-  refill multiplier and its stages, and the compares of the open cycle in
-  the update stage. Synthesis was not rerun, so neither the slack nor the
-  area below covers them.
+* The full build's synthesis, the layout, the equivalence check and the
+  gate-level run below were made before the queue buckets kept their level
+  at the open cycle, which added a RAM of 4,096 x 65 bits (33 macros in the
+  full build), a 4,096-bit flag array, a second refill multiplier and its
+  stages, and the compares of the open cycle in the update stage, and
+  before the scheduler's forced slot for returns and the APB reset
+  response. The reduced build's synthesis covers them.
 * Both builds meet 425 MHz after synthesis at the slow corner with no
   failing endpoint, the full build by +135.0 ps (``make synth``) and the
-  reduced build by +269.1 ps (``make build/reduced/gtm_top.v``). These are
+  reduced build by +308.5 ps (``make build/reduced/gtm_top.v``). These are
   estimates of synthesis before layout, and the full build is not laid out.
-* The reduced build still holds 795,148 cells, of which 145,789 are
-  flip-flops (``make build/reduced/gtm_top.v``). Moving the open cycles,
-  pending bytes and class deficits of the class and port shapers out of
-  per-bucket arrays took it from 837,382 cells and 155,134 flip-flops,
-  about 4.9 %. Its earlier one-mode layout peaked at 10.4 GB of the
-  machine's 24 GiB, so no further area was moved, and the layout at both
-  corners takes 12.8 GB by clock tree synthesis. The largest parts left
-  are the queue scheduler (117,852 cells), the class and port shaper lanes
-  (57,019, 57,925 and 29,327), the egress gate (73,603), the wheel (70,400)
-  and the ingress (54,748), and the margins, in-flight counts and flags of
-  the shaper buckets stay in flip-flops because every bucket reads them in
-  every cycle.
+* The reduced build holds 811,473 cells, of which 149,361 are flip-flops
+  (``make build/reduced/gtm_top.v``), and its layout at both corners peaks
+  at 17.7 GB of the machine's 24 GiB in detailed routing. The largest parts
+  are the queue scheduler (125,025 cells), the wheel (71,022), the egress
+  gate (73,553), the class and port shaper lanes (57,007, 57,564 and
+  28,940), the queue shaper (54,453) and the ingress (54,262). The margins,
+  in-flight counts and flags of the shaper buckets stay in flip-flops
+  because every bucket reads them in every cycle.
 * Gates have no instance in the flat netlist, so the report counts each in
   the unit of the nearest registers or macros that read it. Logic shared
   between units goes to the ``gtm_top`` row, and some of the split is
@@ -520,9 +517,9 @@ CI
   to 21 s), because the simulator keeps no compile of a design that imports
   C over DPI.
 * ``make regress`` was not run as one command on the present commit. Its
-  checks were: CI's 176 in the 8-core rehearsal above, then the 192 that CI
-  leaves out (171 mutant rows and 21 simulator runs) in the same clone, in
-  19.3 minutes on eight cores, all passed but the waived m72 and m76.
+  checks were run in one clean clone: CI's 193 on eight cores, then the 172
+  mutant rows and the 22 simulator and long runs that CI leaves out, on six
+  cores. All passed but the waived m72 and m76.
 * A test listed as a known failure is matched on three lines of its log:
   the first that holds "error", the first ``TEST FAILED`` line and the first
   simulator error. A failure of another kind that comes later in the same
