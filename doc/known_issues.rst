@@ -505,17 +505,9 @@ Synthesis, layout and equivalence
 CI
 --
 
-* ``bash .ci/run`` misses its two-core target after two attempts. On a
-  clean clone with an empty ``HOME`` and all eight cores it passed 176
-  checks in 27.2 minutes and 209 minutes of one core, within the 8-core
-  target of 30 minutes, so on two cores with ``CI_JOBS=2`` it needs more
-  than 100 minutes against the target of 90, and a machine of two cores may
-  not land a change within CI's limit of 120 minutes. The two-core run was
-  not measured on this commit. On an earlier commit it had finished 135 of
-  170 checks (none failed) after 115 minutes. The simulator runs take the
-  largest part, and each of them compiles the top-level testbench again (16
-  to 21 s), because the simulator keeps no compile of a design that imports
-  C over DPI.
+* The two-core CI time (61.3 minutes against 90) was measured with the
+  mutant rows running on the other six cores of the machine for its first
+  20 minutes, not on a machine of two cores alone.
 * ``make regress`` was not run as one command on the present commit. Its
   checks were run in one clean clone: CI's 193 on eight cores, then the 172
   mutant rows and the 22 simulator and long runs that CI leaves out, on six
