@@ -18,7 +18,9 @@ macro area is each macro's LEF size with the halo of the layout settings
 
 The units of the top take these shares of the two builds, the full build
 in the first three columns (``make synth``) and the reduced build in the
-last three (``make build/reduced/gtm_top.v``). The scheduler grows most
+last three (``make build/reduced/gtm_top.v``), both on the RTL before the
+latest changes of the queue buckets, the append port and the APB reset
+response. The scheduler grows most
 with the queues, because its per-queue flags and counts stay in
 flip-flops. Arrays of 4,096 bits or less stay in flip-flops, so the reduced
 build keeps some arrays there that the full build puts in macros, such as

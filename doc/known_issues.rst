@@ -389,15 +389,14 @@ Mutants
 Synthesis, layout and equivalence
 ---------------------------------
 
-* The full build's synthesis, the layout, the equivalence check and the
-  gate-level run below were made before the queue buckets kept their level
+* The layout, the equivalence check and the gate-level run below were made before the queue buckets kept their level
   at the open cycle, which added a RAM of 4,096 x 65 bits (33 macros in the
   full build), a 4,096-bit flag array, a second refill multiplier and its
   stages, and the compares of the open cycle in the update stage, and
   before the scheduler's forced slot for returns and the APB reset
-  response. The reduced build's synthesis covers them.
+  response. The synthesis of both builds covers them.
 * Both builds meet 425 MHz after synthesis at the slow corner with no
-  failing endpoint, the full build by +135.0 ps (``make synth``) and the
+  failing endpoint, the full build by +135.5 ps (``make synth``) and the
   reduced build by +308.5 ps (``make build/reduced/gtm_top.v``). These are
   estimates of synthesis before layout, and the full build is not laid out.
 * The reduced build holds 811,473 cells, of which 149,361 are flip-flops
