@@ -735,6 +735,23 @@ module tb_sched;
     end
   end
 
+  // Wait of one lane at the append port, counted while it wants the port
+  task automatic lane_wait(string what, bit wants, bit taken, int qid, int bound, inout int gap,
+                           inout int worst, inout int count);
+    if (append_on && taken) begin
+      count++;
+      if (gap > worst) worst = gap;
+    end
+    if (wants && !taken) begin
+      gap++;
+      if (gap == bound + 1)
+        fail($sformatf("%s of queue %0d waits more than %0d cycles at the append port", what, qid,
+                       bound));
+    end else begin
+      gap = 0;
+    end
+  endtask
+
   task automatic model_cycle();
     node_t pick_node;
     bit    free_now;
@@ -934,30 +951,12 @@ module tb_sched;
     end
 
     // Waits at the append port, each within the bound
-    if (append_on && dut.u_queue_sched.u_act.act_append) begin
-      append_count++;
-      if (append_gap > append_worst) append_worst = append_gap;
-    end
-    if (dut.u_queue_sched.u_act.act_wants && !dut.u_queue_sched.u_act.act_append) begin
-      append_gap++;
-      if (append_gap == APPEND_BOUND + 1)
-        fail($sformatf("an activation of queue %0d waits more than %0d cycles at the append port",
-                       dut.u_queue_sched.u_act.act_head.qid, APPEND_BOUND));
-    end else begin
-      append_gap = 0;
-    end
-    if (append_on && dut.u_queue_sched.u_act.ret_append) begin
-      return_count++;
-      if (return_gap > return_worst) return_worst = return_gap;
-    end
-    if (dut.u_queue_sched.u_act.ret_wants && !dut.u_queue_sched.u_act.ret_append) begin
-      return_gap++;
-      if (return_gap == RETURN_BOUND + 1)
-        fail($sformatf("a return of queue %0d waits more than %0d cycles at the append port",
-                       dut.u_queue_sched.u_act.ret_r.qid, RETURN_BOUND));
-    end else begin
-      return_gap = 0;
-    end
+    lane_wait("an activation", dut.u_queue_sched.u_act.act_wants,
+              dut.u_queue_sched.u_act.act_append, int'(dut.u_queue_sched.u_act.act_head.qid),
+              APPEND_BOUND, append_gap, append_worst, append_count);
+    lane_wait("a return", dut.u_queue_sched.u_act.ret_wants, dut.u_queue_sched.u_act.ret_append,
+              int'(dut.u_queue_sched.u_act.ret_r.qid), RETURN_BOUND, return_gap, return_worst,
+              return_count);
 
     // Coverage of link port meetings
     if ((dut.u_queue_sched.u_act.ret_wants || dut.u_queue_sched.u_act.act_wants)
