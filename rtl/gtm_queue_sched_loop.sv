@@ -187,7 +187,7 @@ module gtm_queue_sched_loop
   logic                           upd_slot_lost;
   logic                           upd_void;
   logic                           upd_void_leave;
-  logic                           upd_later;
+  logic                           upd_beyond;
   logic                           upd_cold;
   logic                           upd_far;
   logic                           upd_away;
@@ -328,14 +328,13 @@ module gtm_queue_sched_loop
   // A hot charge whose foreseen open cycle lies beyond the soon window
   // leaves as a cold one does, because its next pick would only be voided.
   assign upd_void = upd_base_serve && i_shaped && (!i_open || upd_slot_lost);
-  assign upd_void_leave = upd_base_serve && i_shaped && !i_open && !i_soon && !i_upd_opening
-      && !i_later;
+  assign upd_beyond = upd_base_serve && i_shaped && !i_open && !i_soon && !i_upd_opening;
+  assign upd_void_leave = upd_beyond && !i_later;
   // A void whose bucket opens after the soon window, at a cycle that the
   // result of the charge already gives, parks the queue in the wheel at once.
   // The closed reply would come too late for a wait of up to 30 cycles.
-  assign upd_later = upd_base_serve && i_shaped && !i_open && !i_soon && !i_upd_opening && i_later;
   assign upd_park = upd_void && !upd_void_leave
-      && (upd_later || i_soon && !upd_single && i_open_wait > SOON_WAIT_W'(2));
+      && (upd_beyond && i_later || i_soon && !upd_single && i_open_wait > SOON_WAIT_W'(2));
   assign upd_sent = upd_deficit - deficit_t'(i_peek_len);
   assign upd_sent_pos = upd_sent > 0;
   assign upd_far = i_hot && i_next_far && i_peek_len >= len_t'(FORESEE_LEN);
@@ -606,7 +605,7 @@ module gtm_queue_sched_loop
   assign o_upd_park = upd_park;
   assign o_upd_parks = upd_parks;
   assign o_upd_serve_park = upd_serve_park;
-  assign o_upd_later = upd_later;
+  assign o_upd_later = upd_beyond && i_later;
   assign o_single = upd_single;
   assign o_act_blocked = act_blocked;
 
