@@ -317,6 +317,12 @@ package gtm_pkg;
   // not the queue's current one is dropped.
   localparam int WHEEL_TAG_W = 1;
 
+  // Count of a queue's bucket operations, carried by each operation and its
+  // reply. A reply whose count is not the queue's newest is dropped, so an
+  // older operation's reply never moves a queue after a later charge or
+  // setting.
+  localparam int SHAPER_OP_COUNT_W = 2;
+
   // Queue bucket settings, with the reciprocal ceil(2^43 / rate)
   typedef struct packed {
     qid_t                      qid;
