@@ -668,3 +668,24 @@ top_shape_held_class100_hold300_FILES := dv/tb/tb.f
 top_shape_held_class100_hold300_C := $(GM_C)
 top_shape_held_class100_hold300_SIMS := sim
 top_shape_held_class100_hold300_ARGS := +TEST=shape_held +held=class +hold=300 +first_window=20000 +window=400000
+
+# A shaped queue alone in its weighted class beside a backlogged class, on
+# the full and the lite build at two seeds, and once with its bucket unshaped
+SHARE_TESTS := shape_class_share shape_class_share_seed2 shape_class_share_lite shape_class_share_lite_seed2 \
+  shape_class_share_unshaped
+TESTS += $(SHARE_TESTS:%=top_%)
+$(foreach test,$(SHARE_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb$(if $(findstring _lite,$(test)),_lite).f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=shape_class_share $(if $(findstring _unshaped,$(test)),+unshaped))\
+  $(eval top_$(test)_SIMS := sim))
+top_shape_class_share_seed2_SEED := 2
+top_shape_class_share_lite_seed2_SEED := 2
+top_shape_class_share_KNOWN := the shaped queue loses its class deficit at each cold charge and its class sends about a tenth of the other class
+top_shape_class_share_KNOWN_MATCH := ^gm: verdict mismatches 0, errors 0$$|^TEST FAILED: classes 1 and 2 of port 5 sent (9|10)[.][0-9]{2} and 10[0-9][.][0-9]{2} class quanta over 40000 cycles, [0-9]+ bytes apart, more than one class quantum plus one MTU plus the packets pending at the port [(]42720 bytes[)] [(]shaped queue alone in its weighted class[)]$$
+top_shape_class_share_seed2_KNOWN := $(top_shape_class_share_KNOWN)
+top_shape_class_share_seed2_KNOWN_MATCH := $(top_shape_class_share_KNOWN_MATCH)
+top_shape_class_share_lite_KNOWN := $(top_shape_class_share_KNOWN)
+top_shape_class_share_lite_KNOWN_MATCH := $(top_shape_class_share_KNOWN_MATCH)
+top_shape_class_share_lite_seed2_KNOWN := $(top_shape_class_share_KNOWN)
+top_shape_class_share_lite_seed2_KNOWN_MATCH := $(top_shape_class_share_KNOWN_MATCH)
