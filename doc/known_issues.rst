@@ -190,6 +190,22 @@ Shaping
   class weights. The specification states no rate for a queue held back by
   its port or by a congested class, so those runs only print their
   figures. No departure of any run left from a closed bucket.
+* A shaped queue alone in its weighted class gets about a tenth of its
+  class's share, although its bucket never closes. In
+  ``top_shape_class_share`` queue 34 is shaped to 200 Gb/s with a burst of
+  200,000 bytes in class 1 of port 5, beside class 2 of 64-byte packets,
+  both with class quanta of 9,216 bytes on a port ready in 40 % of cycles.
+  Over 40,000 cycles classes 1 and 2 sent 10.49 and 103.92 class quanta
+  (seed 2: 9.27 and 102.84, and on the lite build 9.42 and 102.20, and
+  9.43 and 103.75), where Gunma-TM interface (Queues and scheduling)
+  allows them to differ by 4.64 quanta with the packets pending at the
+  port. After 3,000 cycles they had sent 1.85 and 7.12. With the bucket
+  unshaped (``top_shape_class_share_unshaped``) they sent 71.22 and 70.97,
+  and no shaped departure left from a closed bucket. The queue's charges
+  come cold, because class 2 sends alone for longer than 31 cycles once
+  class 1 has spent its deficit, and a queue alone in its class list that
+  leaves the list for a cold charge makes its class lose its positive
+  deficit and its turn. The four shaped runs are listed as known failures.
 * The wheel's generation tag has one bit, so a queue can have one stale
   entry. A setting that meets a queue whose stale entry is still in the
   wheel is held until the wheel drops that entry at its next migration,

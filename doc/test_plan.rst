@@ -83,6 +83,18 @@ issues).
        64-byte charge, print their rate and lateness against the ideal
        times and check only the bucket, because no rule states them. The
        100 Gb/s case fails on the present RTL (see the known issues).
+   * - Weighted classes of a port share it by deficit round robin over
+       their class quanta, to within one class quantum plus one MTU, also
+       when a queue of one of them is shaped and its bucket stays open
+     - ``shape_class_share`` (seeds 1 and 2, full and lite build),
+       ``shape_class_share_unshaped``
+     - A shaped queue alone in its class beside a backlogged class, on a
+       port ready in 40 % of cycles, with a rate and burst its bucket never
+       reaches. The bytes of both classes at the first beats over 40,000
+       cycles, with eight pending packets of the longest length allowed at
+       each end of the window, and every departure against the bucket as in
+       the row above. The shaped runs fail on the present RTL (see the known
+       issues), and the unshaped run passes.
    * - Soon window: a lone queue whose bucket opens within 15 cycles stays
        at its class head, and the class's next decision is this queue's, in
        the open cycle
