@@ -668,3 +668,26 @@ top_shape_held_class100_hold300_FILES := dv/tb/tb.f
 top_shape_held_class100_hold300_C := $(GM_C)
 top_shape_held_class100_hold300_SIMS := sim
 top_shape_held_class100_hold300_ARGS := +TEST=shape_held +held=class +hold=300 +first_window=20000 +window=400000
+
+# The shaped queue of top_shape_held_class100 on port 1 with the stated burst
+# only, kept at 160 cells or more beside queues of 24 packets, over 60,000
+# cycles after the first 3,000. The bytes charged over the window must be its
+# rate times the window to within the burst, the largest charge and 103
+# cycles of the rate for the spread of its first beats at the egress.
+HELD_WINDOW_ARGS := +TEST=shape_held +held=class +charged_window +port=1 +depth=160 +other_depth=24 \
+  +warmup=3000 +window=60000
+HELD_WINDOW_RUNS := top_shape_held_class100_window top_shape_held_class100_window_seed2 \
+  top_shape_held_class100_window_lite $(foreach seed,3 4 5 6,top_shape_held_class100_window_seed$(seed)) \
+  top_shape_held_class100_window_lite_seed2
+TESTS += $(HELD_WINDOW_RUNS)
+$(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_TOP := tb)\
+  $(eval $(name)_FILES := $(if $(findstring _lite,$(name)),dv/tb/tb_lite.f,dv/tb/tb.f))\
+  $(eval $(name)_C := $(GM_C))\
+  $(eval $(name)_SIMS := sim)\
+  $(eval $(name)_ARGS := $(HELD_WINDOW_ARGS))\
+  $(eval $(name)_SEED := $(if $(findstring _seed,$(name)),$(lastword $(subst _seed, ,$(name))),1))\
+  $(if $(filter top_shape_held_class100_window top_shape_held_class100_window_seed2 top_shape_held_class100_window_lite,$(name)),,\
+    $(eval $(name)_REGRESS := 1)))
+HELD_WINDOW_KNOWN := charged 1 to 1.3 % below 100 Gb/s over 60,000 cycles beside two backlogged queues of the class with the stated burst of 4,480 bytes
+HELD_WINDOW_MATCH := ^gm: verdict mismatches 0, errors 0$$|^TEST FAILED: queue 301 beside 2 backlogged queues of its class with a burst of 4480 bytes was charged( [0-9]+ bytes in 60000 cycles,|, between two of its departures,) [0-9]+ bytes below its rate times
+$(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_KNOWN := $(HELD_WINDOW_KNOWN))$(eval $(name)_KNOWN_MATCH := $(HELD_WINDOW_MATCH)))

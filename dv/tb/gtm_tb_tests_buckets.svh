@@ -451,20 +451,29 @@ endtask
 // Only the class case has a stated long-run rate, for the larger burst.
 // +control adds a third window with the queue's bucket unshaped, which shows
 // the share that the scheduler gives the queue without its bucket.
+// +charged_window runs only the larger burst, and checks the bytes charged
+// over its window against the rate instead of the fitted rate, for a window
+// too short to resolve 0.05 %.
 task automatic test_shape_held();
-  localparam int PORT = 3;
   localparam int CLASS = 1;
   localparam int SHAPED = 301;
   localparam int UNSHAPED_QUANTUM = 1518;
+  localparam int LARGEST_CHARGE = 1518 + CHARGE_OVERHEAD;
+  localparam int EGRESS_SPREAD = 8 + 11 + 7 * 12;
+  int port = 3;
   int others[$] = '{302, 303, 304};
   string held = "class";
   int other_count = 2;
   int kbits = 100000000;
   int duty = 350;
   int hold;
+  int stated_burst;
   int warmup = 2000;
   int windows[3] = '{50000, 300000, 30000};
   int depth = 64;
+  int other_depth;
+  int backlog_cells;
+  bit charged_window = $test$plusargs("charged_window");
   int variation = 4;
   int model_variation;
   longint code;
@@ -474,6 +483,9 @@ task automatic test_shape_held();
   string failures[$];
 
   void'($value$plusargs("held=%s", held));
+  void'($value$plusargs("port=%d", port));
+  void'($value$plusargs("warmup=%d", warmup));
+  void'($value$plusargs("depth=%d", depth));
   void'($value$plusargs("others=%d", other_count));
   void'($value$plusargs("kbits=%d", kbits));
   void'($value$plusargs("duty=%d", duty));
@@ -490,28 +502,42 @@ task automatic test_shape_held();
   if (held == "weighted") other_count = 2;
   if (held == "port") other_count = 0;
   while (others.size() > other_count) void'(others.pop_back());
+  other_depth = held == "weighted" ? 48 : 16;
+  void'($value$plusargs("other_depth=%d", other_depth));
 
   // Each other queue of the class sends up to ceil(1,518 / 64) packets of
   // its quantum at one class decision every second cycle. The other cases
   // have no such time, and take 100 cycles.
   hold = held == "class" ? other_count * (2 * ((UNSHAPED_QUANTUM + 63) / 64) + 2) : 100;
   void'($value$plusargs("hold=%d", hold));
-  bursts = '{64 + CHARGE_OVERHEAD, 1518 + CHARGE_OVERHEAD + int'((hold * code + (1 << 24) - 1) >> 24)};
+  stated_burst = LARGEST_CHARGE + int'((hold * code + (1 << 24) - 1) >> 24);
+  if (charged_window) begin
+    bursts = '{stated_burst};
+    windows[0] = windows[1];
+  end else begin
+    bursts = '{64 + CHARGE_OVERHEAD, stated_burst};
+  end
   if ($test$plusargs("control")) bursts.push_back(0);
+
+  // The model counts a packet in its queue up to its release, and up to 8
+  // pending, one being sent and one or two awaiting their release can have
+  // left the queue, each of up to 12 cells. A queue that holds more than
+  // 11 x 12 cells in the model then still has a packet to decide.
+  backlog_cells = 11 * 12 + 1;
 
   // Queues and classes
   stop_traffic = 1'b0;
   backlog_members = 0;
   backlog_turn = 0;
-  enable_ports(NUM_PORTS'(1) << PORT);
-  create_queue(SHAPED, PORT, CLASS, MTU_BYTES);
+  enable_ports(NUM_PORTS'(1) << port);
+  create_queue(SHAPED, port, CLASS, MTU_BYTES);
   foreach (others[index]) begin
     int cls = held == "weighted" ? CLASS + 1 + index : CLASS;
     if (held == "weighted") begin
-      reg_write(reg_node_cfg(PORT, cls), UNSHAPED_QUANTUM);
+      reg_write(reg_node_cfg(port, cls), UNSHAPED_QUANTUM);
       other_classes[cls] = 1'b1;
     end
-    create_queue(others[index], PORT, cls, UNSHAPED_QUANTUM);
+    create_queue(others[index], port, cls, UNSHAPED_QUANTUM);
   end
   paused = other_classes | NUM_CLASSES'(1) << CLASS;
   fork
@@ -521,7 +547,7 @@ task automatic test_shape_held();
     automatic int qid = others[index];
     automatic int iport = 1 + index;
     fork
-      keep_backlogged(qid, iport, queue_class[qid], 64, 64, held == "weighted" ? 48 : 16);
+      keep_backlogged(qid, iport, queue_class[qid], 64, 64, other_depth);
     join_none
   end
 
@@ -529,6 +555,7 @@ task automatic test_shape_held();
     int burst = bursts[phase_index];
     int window = windows[phase_index];
     bit unshaped = burst == 0;
+    bit stated = burst == stated_burst;
     longint other_bytes = 0;
     int slot;
     longint start;
@@ -536,6 +563,7 @@ task automatic test_shape_held();
     real error;
     real lag;
     int empty_cycles = 0;
+    int thin_cycles = 0;
     string what;
 
     // Start from a full bucket and an empty port, with the shaped queue's
@@ -543,9 +571,9 @@ task automatic test_shape_held();
     // can count from it
     phase = unshaped ? $sformatf("unshaped queue in the %0s case", held)
             : $sformatf("shaped queue held back by its %0s, burst %0d bytes", held, burst);
-    pfc_send(PORT, paused, 65535);
+    pfc_send(port, paused, 65535);
     wait_cycles(4);
-    set_ready(PORT, READY_ALWAYS);
+    set_ready(port, READY_ALWAYS);
     set_shaper(SHAPER_QUEUE, SHAPED, 0, 0, code, burst, !unshaped);
     cmd_collect(0);
     wait_cycles(300);
@@ -555,10 +583,10 @@ task automatic test_shape_held();
       slot = watch_add(SHAPED, code, burst, 1'b0, variation);
     end
     record_queue_stream(0, SHAPED);
-    pfc_send(PORT, held == "weighted" ? NUM_CLASSES'(1) << CLASS : paused, 0);
+    pfc_send(port, held == "weighted" ? NUM_CLASSES'(1) << CLASS : paused, 0);
     while (stream_count[0] < 1) @(posedge clk);
-    if (held == "weighted") pfc_send(PORT, other_classes, 0);
-    if (held == "port") set_ready(PORT, READY_DUTY, duty);
+    if (held == "weighted") pfc_send(port, other_classes, 0);
+    if (held == "port") set_ready(port, READY_DUTY, duty);
 
     wait_cycles(warmup);
     start = cycle;
@@ -566,6 +594,7 @@ task automatic test_shape_held();
     repeat (window) begin
       @(posedge clk);
       if (gm_queue_cells(SHAPED) == 0) empty_cycles++;
+      if (gm_queue_cells(SHAPED) < backlog_cells) thin_cycles++;
     end
     foreach (others[index]) other_bytes += queue_bytes[others[index]];
     rate = fitted_rate(0, start);
@@ -587,7 +616,7 @@ task automatic test_shape_held();
       continue;
     end
     measured($sformatf("queue %0d %0s, shaped to %.3f Gb/s, burst %0d bytes (largest charge plus %0d cycles of the rate: %0s), %0d cycles: %0d departures, %.4f Gb/s, %.4f %% off the shaped rate%0s",
-                       SHAPED, what, gm_shape_rate_bps(code) / 1.0e9, burst, hold, phase_index ? "yes" : "no",
+                       SHAPED, what, gm_shape_rate_bps(code) / 1.0e9, burst, hold, stated ? "yes" : "no",
                        window, count_from(0, start), rate / 1.0e9, 100.0 * error,
                        others.size() ? $sformatf(", the other queues %.4f Gb/s", gbps(other_bytes, window)) : ""));
     measured($sformatf("queue %0d, burst %0d bytes: worst lateness %0d cycles against the ideal times from its first departure, worst earliness %0d, worst lag behind its rate %.1f cycles, %0d departures from a closed bucket, %0d cycles empty",
@@ -598,10 +627,67 @@ task automatic test_shape_held();
     // reports a departure more than its variation before the ideal time.
     // The rate is checked only where a rule states it.
     if (watch_closed[slot] != 0) failures.push_back(watch_first_off[slot]);
-    if (held == "class" && phase_index == 1 && (error > 0.0005 || error < -0.0005))
+    if (held == "class" && stated && !charged_window && (error > 0.0005 || error < -0.0005))
       failures.push_back($sformatf("queue %0d beside %0d backlogged queues of its class with a burst of %0d bytes sent %.4f Gb/s against %.4f Gb/s, %.4f %% off (target 0.05 %%)",
                                    SHAPED, other_count, burst, rate / 1.0e9, gm_shape_rate_bps(code) / 1.0e9,
                                    100.0 * error));
+
+    // Bytes charged over the window. The level of an exact bucket that loses
+    // no refill stays between minus the largest charge and B, so over W
+    // cycles it is charged R x W to within B plus the largest charge. Between
+    // two of its own decisions the level is 0 to B at both ends, so there
+    // the bound is B alone. The first beats follow the decisions by the
+    // egress delay, 4 cycles either way, and a first beat can also wait for
+    // the rest of the packet being sent (11 beats) and for up to 7 pending
+    // packets ahead (12 beats each). So the decisions behind the first beats
+    // of a span of W cycles span W plus or minus those 103 cycles, and each
+    // bound grows by R times that spread.
+    if (charged_window) begin
+      longint charged = 0;
+      longint origin = -1;
+      longint credit;
+      longint highest = -(longint'(1) << 62);
+      longint lowest = longint'(1) << 62;
+      longint worst_short = 0;
+      longint worst_over = 0;
+      real expected = real'(code) * window / real'(1 << 24);
+      real spread_bytes = real'(code) * EGRESS_SPREAD / real'(1 << 24);
+      real slack = burst + LARGEST_CHARGE + spread_bytes;
+      real pair_slack = burst + spread_bytes;
+      real shortfall;
+      real pair_short;
+      real pair_over;
+
+      // Whole window, and every span between two departures in it
+      for (int k = 0; k < stream_count[0]; k++) begin
+        if (stream_cycles[0][k] <= start || stream_cycles[0][k] > start + window) continue;
+        if (origin < 0) origin = stream_cycles[0][k];
+        credit = (charged << 24) - code * (stream_cycles[0][k] - origin);
+        if (highest - credit > worst_short) worst_short = highest - credit;
+        if (credit - lowest > worst_over) worst_over = credit - lowest;
+        if (credit > highest) highest = credit;
+        if (credit < lowest) lowest = credit;
+        charged += stream_charges[0][k];
+      end
+      shortfall = expected - charged;
+      pair_short = real'(worst_short) / real'(1 << 24);
+      pair_over = real'(worst_over) / real'(1 << 24);
+      measured($sformatf("queue %0d %0s, burst %0d bytes, %0d cycles after %0d: charged %0d bytes, %.4f Gb/s (%.2f %% of %.4f Gb/s), %.0f bytes short of its rate times the window (bound %.0f either way), between two of its departures at most %.0f bytes short and %.0f over (bound %.0f), %0d cycles below %0d cells",
+                         SHAPED, what, burst, window, warmup, charged, gbps(charged, window),
+                         100.0 * charged / expected, gm_shape_rate_bps(code) / 1.0e9, shortfall, slack, pair_short,
+                         pair_over, pair_slack, thin_cycles, backlog_cells));
+      if (thin_cycles != 0)
+        failures.push_back($sformatf("queue %0d held %0d cells or fewer in %0d cycles of the window, so it may not have been backlogged",
+                                     SHAPED, backlog_cells - 1, thin_cycles));
+      if (shortfall > slack || -shortfall > slack)
+        failures.push_back($sformatf("queue %0d beside %0d backlogged queues of its class with a burst of %0d bytes was charged %0d bytes in %0d cycles, %.0f bytes %0s its rate times the window (bound %.0f)",
+                                     SHAPED, other_count, burst, charged, window, shortfall > 0.0 ? shortfall : -shortfall,
+                                     shortfall > 0.0 ? "below" : "above", slack));
+      if (pair_short > pair_slack || pair_over > pair_slack)
+        failures.push_back($sformatf("queue %0d beside %0d backlogged queues of its class with a burst of %0d bytes was charged, between two of its departures, %.0f bytes %0s its rate times their distance (bound %.0f)",
+                                     SHAPED, other_count, burst, pair_short > pair_slack ? pair_short : pair_over,
+                                     pair_short > pair_slack ? "below" : "above", pair_slack));
+    end
     gm_shape_untrack(SHAPED);
     watch_stop();
     stop_stream(0);
@@ -609,7 +695,7 @@ task automatic test_shape_held();
 
   stop_traffic = 1'b1;
   wait fork;
-  set_ready(PORT, READY_ALWAYS);
+  set_ready(port, READY_ALWAYS);
   set_shaper(SHAPER_QUEUE, SHAPED, 0, 0, 0, 0, 1'b0);
   cmd_collect(0);
   if (failures.size() != 0) begin
