@@ -177,7 +177,11 @@ Shaping
   beside one, and plus 100 cycles in the other cases. With it the rate
   must hold beside queues of the class, and at 100 Gb/s beside two of them
   it falls short by 0.94 % (0.79 %), so ``top_shape_held_class100`` and
-  its second seed are listed as known failures. A burst of 300 cycles of
+  its second seed are listed as known failures. The same loss shows over
+  60,000 cycles on port 1 in ``top_shape_held_class100_window``, which is
+  listed as a known failure on all its runs, because the charged bytes fall
+  further below the rate times the window than an exact bucket that loses
+  no refill allows. A burst of 300 cycles of
   the rate holds it within 0.0006 % (seed 1). Beside one queue the
   departures came at most 88 (90) cycles after their ideal times, and
   where the rate falls short the lateness grows with the window. The port

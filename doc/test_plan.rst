@@ -70,7 +70,8 @@ issues).
        rate times the others' quanta at one class decision every second
        cycle
      - ``shape_held_class100``, ``shape_held_class63g3`` (seeds 1 and 2),
-       ``shape_held_class100_hold300``, and for figures only
+       ``shape_held_class100_hold300``, ``shape_held_class100_window``
+       (seeds 1 and 2, and seed 1 of the lite build), and for figures only
        ``shape_held_port100``, ``shape_held_port63g3``,
        ``shape_held_weighted100``, ``shape_held_weighted63g3``
      - A queue of 64- to 1,518-byte packets at 100 Gb/s beside two queues
@@ -81,8 +82,14 @@ issues).
        same queue held back by a port whose ready is low at random and by
        two backlogged weighted classes, and every case with a burst of one
        64-byte charge, print their rate and lateness against the ideal
-       times and check only the bucket, because no rule states them. The
-       100 Gb/s case fails on the present RTL (see the known issues).
+       times and check only the bucket, because no rule states them.
+       ``shape_held_class100_window`` runs the 100 Gb/s case on port 1 for
+       60,000 cycles, too short to resolve 0.05 %, and checks the bytes
+       charged instead. An exact bucket that loses no refill is charged its
+       rate times any span to within its burst plus its largest charge, or
+       its burst alone between two of its own decisions, and the spread of
+       the first beats behind the decisions adds 103 cycles of the rate.
+       The 100 Gb/s cases fail on the present RTL (see the known issues).
    * - Soon window: a lone queue whose bucket opens within 15 cycles stays
        at its class head, and the class's next decision is this queue's, in
        the open cycle
