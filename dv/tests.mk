@@ -688,6 +688,6 @@ $(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_TOP := tb)\
   $(eval $(name)_SEED := $(if $(findstring _seed,$(name)),$(lastword $(subst _seed, ,$(name))),1))\
   $(if $(filter top_shape_held_class100_window top_shape_held_class100_window_seed2 top_shape_held_class100_window_lite,$(name)),,\
     $(eval $(name)_REGRESS := 1)))
-HELD_WINDOW_KNOWN := charged 1 to 1.3 % below 100 Gb/s over 60,000 cycles beside two backlogged queues of the class with the stated burst of 4,480 bytes
+HELD_WINDOW_KNOWN := charged 0.5 to 1.4 % below 100 Gb/s over 60,000 cycles beside two backlogged queues of the class with the stated burst of 4,480 bytes
 HELD_WINDOW_MATCH := ^gm: verdict mismatches 0, errors 0$$|^TEST FAILED: queue 301 beside 2 backlogged queues of its class with a burst of 4480 bytes was charged( [0-9]+ bytes in 60000 cycles,|, between two of its departures,) [0-9]+ bytes below its rate times
-$(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_KNOWN := $(HELD_WINDOW_KNOWN))$(eval $(name)_KNOWN_MATCH := $(HELD_WINDOW_MATCH)))
+$(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_KNOWN := $$(HELD_WINDOW_KNOWN))$(eval $(name)_KNOWN_MATCH := $$(HELD_WINDOW_MATCH)))
