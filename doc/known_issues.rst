@@ -181,7 +181,10 @@ Shaping
   60,000 cycles on port 1 in ``top_shape_held_class100_window``, which is
   listed as a known failure on all its runs, because the charged bytes fall
   further below the rate times the window than an exact bucket that loses
-  no refill allows. A burst of 300 cycles of
+  no refill allows. On seeds 1 to 6 and both seeds of the lite build the
+  queue was charged 98.67 to 99.49 % of its rate, 8,948 to 23,487 bytes
+  short over the window (bound 9,047) and 15,023 to 28,031 bytes short
+  between two of its departures (bound 7,509). A burst of 300 cycles of
   the rate holds it within 0.0006 % (seed 1). Beside one queue the
   departures came at most 88 (90) cycles after their ideal times, and
   where the rate falls short the lateness grows with the window. The port

@@ -453,7 +453,8 @@ endtask
 // the share that the scheduler gives the queue without its bucket.
 // +charged_window runs only the larger burst, and checks the bytes charged
 // over its window against the rate instead of the fitted rate, for a window
-// too short to resolve 0.05 %.
+// too short to resolve 0.05 %. +port, +warmup and the cells that the shaped
+// and the other queues are kept at (+depth, +other_depth) can be set.
 task automatic test_shape_held();
   localparam int CLASS = 1;
   localparam int SHAPED = 301;
