@@ -74,6 +74,7 @@
 `GTM_TB_FLOW_TEST("shape_shared", 1, test_shape_shared())
 `GTM_TB_FLOW_TEST("shape_class_mix", 1, test_shape_class_mix())
 `GTM_TB_FLOW_TEST("shape_held", 1, test_shape_held())
+`GTM_TB_FLOW_TEST("shape_set_churn", 1, test_shape_set_churn())
 
 // Multicast, WRED, statistics and commands
 `GTM_TB_TEST("mcast", test_mcast())
