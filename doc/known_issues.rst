@@ -113,6 +113,24 @@ Shaping
   known failure). The bucket model of the scheduler testbench also charges
   a decision made in the cycle of a completion to the new setting, where
   the design charges it to the old one, so that test leaves the model off.
+  ``top_shape_set_churn`` runs the same queue at the top level with 64- to
+  1,518-byte packets, each setting pushed 11 to 40 cycles after the
+  completion of the one before, since a setting takes about 56 cycles to
+  complete. It fails on ``a_wheel_only_away`` on seeds 1, 2, 4, 5 and 6 of
+  the full build and seed 1 of the build without flow control, WRED and
+  multicast (all listed as known failures, seeds 4 to 6 in ``make
+  regress``), and in the simulator seeds 3 and 7 passed. Verilator stops
+  at the first failed assertion, so the figures below are those of the
+  simulator (``make test TESTS=top_shape_set_churn
+  top_shape_set_churn_SIMS=sim``), where every packet left once and in
+  order.
+* The ports date a decision only to within the delay to its first beat,
+  which ``top_shape_set_churn`` bounds from settings that meet the waiting
+  queue (1 to 23 cycles), and a completion only to within the last poll of
+  ``CMD_STATUS``. With settings completed 74 to 103 cycles apart, its
+  bucket check therefore covers only the departures that no completion can
+  separate from the one before (18 of 275 on seed 1), and rests on the
+  assertions for the rest.
 * The wheel's insert port takes parked queues first, then open replies, then
   closed replies. Where the wheel holds its ready low and a source of higher
   priority gets an entry meanwhile, the port's queue and time change while

@@ -147,13 +147,19 @@ issues).
        completion is charged to it, and a queue that waits (held, in flight
        or in the wheel) comes back at once
      - ``shape_set``, ``shape_wait_cmds``, ``shape_set_twice``,
-       ``set_hold``
+       ``set_hold``, ``shape_set_churn``
      - The first departure within 100 cycles of the completion (decision
        and the delay to the first beat) in ``shape_set`` and
        ``shape_set_twice``, and every later departure within the new
        bucket. The ports cannot date a decision, so ``set_hold`` checks the
        hold of all decisions for 6 cycles over a window instead (see
-       Releases and flushes).
+       Releases and flushes). ``shape_set_churn`` sets a queue of 64- to
+       1,518-byte packets again 11 to 40 cycles after each completion for
+       20,000 cycles, under the assertions ``a_wheel_only_away`` and
+       ``a_one_void_per_closing``, in Verilator. At the ports it checks
+       order, a minimum of departures from the rate and a stall limit, and
+       the bucket only between departures that no completion can separate,
+       which are few. It fails on the present RTL (see the known issues).
    * - A setting that meets a queue in the wheel while its stale entry
        still waits is held, and brings the queue back within 66,048 cycles
        of its completion

@@ -668,3 +668,20 @@ top_shape_held_class100_hold300_FILES := dv/tb/tb.f
 top_shape_held_class100_hold300_C := $(GM_C)
 top_shape_held_class100_hold300_SIMS := sim
 top_shape_held_class100_hold300_ARGS := +TEST=shape_held +held=class +hold=300 +first_window=20000 +window=400000
+
+# A shaped queue of 64- to 1,518-byte packets set again 11 to 40 cycles after
+# each completion for 20,000 cycles, on both builds. The RTL fails it on
+# seeds 1, 2, 4, 5 and 6 and passed it on seeds 3 and 7, so make regress
+# takes seeds 4 to 6.
+SHAPE_CHURN_TESTS := shape_set_churn shape_set_churn_seed2 shape_set_churn_lite shape_set_churn_seed4 \
+  shape_set_churn_seed5 shape_set_churn_seed6
+TESTS += $(SHAPE_CHURN_TESTS:%=top_%)
+$(foreach test,$(SHAPE_CHURN_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=shape_set_churn)\
+  $(eval top_$(test)_KNOWN := a reply of a bucket operation older than the setting or than a later charge of the queue files it in the wheel while it is listed)\
+  $(eval top_$(test)_KNOWN_MATCH := %Error: gtm_queue_sched_away\.sv:[0-9]+: Assertion failed in tb\.dut\.u_sched\.u_queue_sched\.u_away\.a_wheel_only_away: .assert. failed\.$$$$))
+top_shape_set_churn_lite_FILES := dv/tb/tb_lite.f
+$(foreach seed,2 4 5 6,$(eval top_shape_set_churn_seed$(seed)_SEED := $(seed)))
+$(foreach seed,4 5 6,$(eval top_shape_set_churn_seed$(seed)_REGRESS := 1))
