@@ -711,3 +711,20 @@ $(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_TOP := tb)\
 HELD_WINDOW_KNOWN := charged 0.5 to 1.4 % below 100 Gb/s over 60,000 cycles beside two backlogged queues of the class with the stated burst of 4,480 bytes
 HELD_WINDOW_MATCH := ^gm: verdict mismatches 0, errors 0$$|^TEST FAILED: queue 301 beside 2 backlogged queues of its class with a burst of 4480 bytes was charged( [0-9]+ bytes in 60000 cycles,|, between two of its departures,) [0-9]+ bytes below its rate times
 $(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_KNOWN := $$(HELD_WINDOW_KNOWN))$(eval $(name)_KNOWN_MATCH := $$(HELD_WINDOW_MATCH)))
+
+# A shaped queue of 64- to 1,518-byte packets set again 11 to 40 cycles after
+# each completion for 20,000 cycles, on both builds. The RTL fails it on
+# seeds 1, 2, 4, 5 and 6 and passed it on seeds 3 and 7, so make regress
+# takes seeds 4 to 6.
+SHAPE_CHURN_TESTS := shape_set_churn shape_set_churn_seed2 shape_set_churn_lite shape_set_churn_seed4 \
+  shape_set_churn_seed5 shape_set_churn_seed6
+TESTS += $(SHAPE_CHURN_TESTS:%=top_%)
+$(foreach test,$(SHAPE_CHURN_TESTS),$(eval top_$(test)_TOP := tb)\
+  $(eval top_$(test)_FILES := dv/tb/tb.f)\
+  $(eval top_$(test)_C := $(GM_C))\
+  $(eval top_$(test)_ARGS := +TEST=shape_set_churn)\
+  $(eval top_$(test)_KNOWN := a reply of a bucket operation older than the setting or than a later charge of the queue files it in the wheel while it is listed)\
+  $(eval top_$(test)_KNOWN_MATCH := %Error: gtm_queue_sched_away\.sv:[0-9]+: Assertion failed in tb\.dut\.u_sched\.u_queue_sched\.u_away\.a_wheel_only_away: .assert. failed\.$$$$))
+top_shape_set_churn_lite_FILES := dv/tb/tb_lite.f
+$(foreach seed,2 4 5 6,$(eval top_shape_set_churn_seed$(seed)_SEED := $(seed)))
+$(foreach seed,4 5 6,$(eval top_shape_set_churn_seed$(seed)_REGRESS := 1))
