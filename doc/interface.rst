@@ -864,6 +864,18 @@ every packet the class sends. Classes whose deficit is positive are served
 round robin, and only when none is positive do the classes gain their quanta.
 A change to a class quantum applies from that class's next charge.
 
+A class whose last listed queue empties, is deleted or moves to another
+class drops a positive deficit and keeps a debt, as a queue does. A class
+whose queues have only left their list to wait for their buckets (see
+Shaping, Queue buckets) still has packets, so it keeps its deficit, its
+positive state and its place in the round. While no queue of it is listed,
+it is not picked and is not counted when the other classes of its port are
+served or gain their quanta. When a queue comes back, the class is served
+with its deficit as it stood. For example, a class whose only queue leaves
+for a cold charge with 6,000 bytes of class deficit left sends those bytes
+when the queue returns, about 10 cycles later, and gains no quantum until
+they are spent.
+
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
 Migration visits of moved queues (see Flush, delete and move) take cycles
@@ -1142,29 +1154,33 @@ charge (below), and its bucket's reply brings it back, so no pick of it is
 voided.
 
 A charge is hot when the queue's bucket was charged, refreshed or set in
-the last 31 cycles, or when the last operation found it full. For a queue
-alone in its class list, a charge is also hot when the bucket opened at most
-31 cycles before it, after a wait beyond the soon window. For such a wait
-the bucket pipeline works out the open cycle and then the level at that
-cycle, ``T + R * W`` for a level ``T`` and a wait of ``W`` cycles. It has
-both about 18 cycles after the charge and keeps them until the queue's next
-bucket operation. The refill of a charge after the open cycle is then
-counted from the open cycle, so a lone queue that comes back from the wheel
-on time is charged hot. Beside other queues such a charge is cold, because
-no open cycle is foreseen for it and its next pick would take a decision
-from them only to be voided. A hot charge takes its refill from shifts and
+the last 31 cycles, or when the last operation found it full. A charge is
+also hot when the bucket opened at most 31 cycles before it, after a wait
+beyond the soon window, whether or not other queues share the class list.
+For such a wait the bucket pipeline works out the open cycle and then the
+level at that cycle, ``T + R * W`` for a level ``T`` and a wait of ``W``
+cycles. It has both about 18 cycles after the charge and keeps them until
+the queue's next bucket operation. The refill of a charge after the open
+cycle is then counted from the open cycle, so a queue that comes back from
+the wheel on time is charged hot and stays in its list. No open cycle is
+foreseen for such a charge, so when it closes the bucket again, the next
+pick of the queue can find it closed and be voided. That is the one voided
+decision that a closing may cost, and beside other queues the class loses
+that decision to them. A hot charge takes its refill from shifts and
 adds and stays in the list, unless its foreseen open cycle lies beyond the
 soon window as above. A hot charge after an open cycle also leaves, as a
 cold one does, when the level at that cycle plus 46 cycles of refill is
 below the charge of a 64-byte packet, so that any charge up to 31 cycles
 later keeps the bucket closed beyond the soon window (for example, every
 such charge at 1 Gb/s, and none at 10 Gb/s).
-Any other charge is cold: the queue leaves its list for about 10 cycles while the
-refill multiply runs, and the class goes on with the queues behind it. When
-its bucket opens within the soon window, it then returns to the front of its
-class list with its deficit kept, or to the tail with its quantum added when
-the charge spent its deficit. When it stays closed longer, the queue waits
-in the wheel and comes back to the tail. Two
+Any other charge is cold: the queue leaves its list for about 10 cycles
+while the refill multiply runs, and the class goes on with the queues
+behind it. When its bucket opens within the soon window, it then returns to
+the front of its class list with its deficit kept, or to the tail with its
+quantum added when the charge spent its deficit. When it stays closed
+longer, the queue waits in the wheel and comes back to the tail. In every
+such case the class keeps its own deficit and turn (see Queues and
+scheduling), also when the queue was the only one in its list. Two
 charges can meet in the level stage of the bucket pipeline, a cold one and
 a hot one. The hot one then waits one cycle, and its class is held for that
 cycle. When the cold pipeline holds two operations back to back, the hot

@@ -81,9 +81,10 @@ sched_shape_ARGS := +shape
 # mixed lengths, and a shaped queue picked once a round whose bucket stays
 # closed past the reach of the open flags. The lone queue of mixed lengths
 # at four more rates, four shaped queues of one class set again while
-# backlogged, and a lone shaped queue set again every few cycles.
+# backlogged, a lone shaped queue set again every few cycles, and a shaped
+# queue alone in a weighted class that shares its port with another class.
 SCHED_SHAPE_TESTS := sched_shape_shared sched_shape_voids sched_shape_mixed sched_shape_refresh \
-  sched_shape_mixed_rates sched_shape_churn sched_shape_reset
+  sched_shape_mixed_rates sched_shape_churn sched_shape_reset sched_shape_class_turn
 TESTS += $(SCHED_SHAPE_TESTS)
 $(foreach test,$(SCHED_SHAPE_TESTS),$(eval $(test)_TOP := tb_sched)\
   $(eval $(test)_FILES := dv/unit/sched/tb_sched.f)\

@@ -67,7 +67,6 @@ module gtm_queue_sched
     // Queue buckets: look-up at the pick, state and operation at the update
     output logic                    o_look_valid,
     output qid_t                    o_look_qid,
-    output logic                    o_single,
     input  logic                    i_shaped,
     input  logic                    i_open,
     input  logic                    i_soon,
@@ -330,7 +329,6 @@ module gtm_queue_sched
       .o_deq           (o_deq),
       .o_look_valid    (o_look_valid),
       .o_look_qid      (o_look_qid),
-      .o_single        (o_single),
       .i_shaped        (i_shaped),
       .i_open          (i_open),
       .i_soon          (i_soon),

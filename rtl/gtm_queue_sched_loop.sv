@@ -83,7 +83,6 @@ module gtm_queue_sched_loop
     // Queue buckets: look-up at the pick, state and operation at the update
     output logic                    o_look_valid,
     output qid_t                    o_look_qid,
-    output logic                    o_single,
     input  logic                    i_shaped,
     input  logic                    i_open,
     input  logic                    i_soon,
@@ -392,7 +391,10 @@ module gtm_queue_sched_loop
   assign o_pop_qid = upd_qid_r;
   assign o_upd_served = upd_served;
   assign o_upd_len = i_peek_len;
-  assign o_upd_empties = upd_leave && upd_alone;
+  // Only a queue with no packet left, or one that goes to another class,
+  // empties its class. One that leaves for its bucket still holds packets
+  // and comes back, so its class keeps its deficit and its turn.
+  assign o_upd_empties = (upd_served && !i_peek_more || upd_gone || upd_migrate) && upd_alone;
 
   // Link of the head, with the write of the pick cycle forwarded
   assign upd_single = count_r[upd_node_r] == count_t'(1);
@@ -423,8 +425,10 @@ module gtm_queue_sched_loop
   assign deficit_waddr = deficit_wr.addr;
   assign deficit_wdata = deficit_wr.data;
 
-  // An append needs a link unless its list is empty
-  assign act_needs_link = i_act_front ? count_r[i_act_node] != '0 : backlog_r[i_act_node];
+  // An append needs a link unless its list is empty. The backlog flags
+  // cannot tell, because a visit or a front hold clears them while the list
+  // still has queues.
+  assign act_needs_link = count_r[i_act_node] != '0;
 
   // An append waits while a rotation holds the link write port. An append to
   // an empty list writes no link.
@@ -530,9 +534,7 @@ module gtm_queue_sched_loop
     end
   end
 
-  // Backlog flags kept beside the counts, for the start of the pick path.
-  // A held class is masked only on the way out, since appends read the
-  // flags as they are.
+  // Backlog flags kept beside the counts, for the start of the pick path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       backlog_r <= '0;
@@ -606,7 +608,6 @@ module gtm_queue_sched_loop
   assign o_upd_parks = upd_parks;
   assign o_upd_serve_park = upd_serve_park;
   assign o_upd_later = upd_beyond && i_later;
-  assign o_single = upd_single;
   assign o_act_blocked = act_blocked;
 
 `ifndef SYNTHESIS
@@ -653,6 +654,13 @@ module gtm_queue_sched_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       upd_closed_void |-> !void_spent_r[upd_addr])
   else $error("queue %0d voided again before a charge", $sampled(upd_qid_r));
+
+  // A class is emptied only by a queue that has no packet left or that goes
+  // to another class. One that leaves for its bucket keeps its class's
+  // deficit and turn.
+  a_class_emptied_only_by_empty_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_upd_empties |-> i_upd_moved || !i_peek_present || upd_served && !i_peek_more);
 
   a_one_link_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,9 +27,6 @@ module gtm_queue_shaper
     input logic i_look_valid,
     input qid_t i_look_qid,
 
-    // The updated queue is alone in its class list
-    input logic i_single,
-
     // State of the looked-up queue, in its update cycle
     output logic                   o_shaped,
     output logic                   o_open,
@@ -361,7 +358,6 @@ module gtm_queue_shaper
       .i_record_full (record_full),
       .i_record_reopen(record_reopen),
       .i_record_reopen_far(record_reopen_far),
-      .i_single      (i_single),
       .i_y_valid     (y_valid),
       .i_y_hot       (y_hot),
       .i_y_deferred  (y_deferred),

@@ -50,7 +50,6 @@ module gtm_queue_shaper_look
     input logic               i_record_full,
     input logic               i_record_reopen,
     input logic               i_record_reopen_far,
-    input logic               i_single,
 
     // Result stage of the bucket pipeline
     input logic               i_y_valid,
@@ -309,11 +308,11 @@ module gtm_queue_shaper_look
 
   // A hot charge that finds the level stage taken, by a cold operation or a
   // deferred charge, waits one cycle in the deferred slot. A charge after a
-  // recent open cycle is hot only for a queue alone in its class. Beside
-  // other queues it stays cold and leaves, because its next pick, with no
-  // open cycle foreseen, would take a decision from them only to be voided.
+  // recent open cycle is hot also beside other queues of its class. With no
+  // open cycle foreseen, its next pick can be voided, which costs the class
+  // one decision, far less than the wait of a cold charge.
   assign o_hot = look_hit_r ? (look_hist_hot_r ? look_age_r >= look_y_age
-      : look_age_r >= age_t'(COLD_Y_AGE)) : i_record_full || i_record_reopen && i_single;
+      : look_age_r >= age_t'(COLD_Y_AGE)) : i_record_full || i_record_reopen;
   assign o_reply_due = look_hit_r && look_hist_hot_r
       && look_age_r < age_t'(HOT_REPLY_AGE + int'(look_deferred_r));
 

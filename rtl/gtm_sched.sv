@@ -125,7 +125,6 @@ module gtm_sched
   logic                               opened_valid;
   logic  [SOON_WAIT_W-1:0]            open_wait;
   logic                               later;
-  logic                               single;
   logic  [NEXT_W-1:0]                 later_wait;
   logic                               next_valid;
   logic                               defer;
@@ -199,7 +198,6 @@ module gtm_sched
       .o_deq           (o_deq),
       .o_look_valid    (look_valid),
       .o_look_qid      (look_qid),
-      .o_single        (single),
       .i_shaped        (shaped),
       .i_open          (open),
       .i_soon          (soon),
@@ -267,7 +265,6 @@ module gtm_sched
       .o_set_ready    (o_queue_set_ready),
       .i_look_valid   (look_valid),
       .i_look_qid     (look_qid),
-      .i_single       (single),
       .o_shaped       (shaped),
       .o_open         (open),
       .o_soon         (soon),

@@ -67,11 +67,6 @@ module tb_queue_shaper
   logic              closed_cut;
   logic              init_done;
 
-  // Whether the picked queue is alone in its class, drawn every cycle
-  logic              single;
-
-  always @(posedge clk) single <= 1'($urandom_range(0, 1));
-
   gtm_queue_shaper #(
       .NUM_QUEUES(NUM_QUEUES),
       .TIME_W    (TIME_W)
@@ -85,7 +80,6 @@ module tb_queue_shaper
       .o_set_ready    (set_ready),
       .i_look_valid   (look_valid),
       .i_look_qid     (look_qid),
-      .i_single       (single),
       .o_shaped       (shaped),
       .o_open         (open),
       .o_soon         (soon),

@@ -2580,6 +2580,46 @@ module tb_sched;
       drain("shaped queue set again every few cycles");
     end
 
+    // Two weighted classes of one port with class quanta of 9,216, run with
+    // +bucket_class_turn. Class 1 holds one queue shaped to 200 Gb/s with a
+    // burst of 200,000 bytes and packets of 64 to 1,518 bytes, class 2 one
+    // unshaped queue of 64-byte packets, and the port is ready in 40 % of
+    // cycles. The bucket never closes, but the shaped queue's first charge
+    // of each turn is cold and takes it out of its list. Its class must keep
+    // its deficit and its turn meanwhile, so the two classes share the port
+    // by their quanta.
+    if ($test$plusargs("bucket_class_turn")) begin
+      longint stop;
+      int classes[$] = '{1, 2};
+      gen_queues.delete();
+      @(negedge clk);
+      set_default_cfg();
+      cfg.port[5].overhead = OVERHEAD_W'(SHAPE_OVERHEAD);
+      cfg.node[node_of(5, 1)].quantum = 16'd9216;
+      cfg.node[node_of(5, 2)].quantum = 16'd9216;
+      free_min = 2;
+      free_max = 2;
+      slow_port = 5;
+      slow_bytes = 128;
+      slow_busy = 0;
+      slow_ready_pct = 40;
+      create(2994, 5, 1, 9216, LEN_SHORT);
+      create(2995, 5, 2, 9216, LEN_SHORT);
+      shape(2994, 986895059, 200000, 1'b0);
+      stop = cyc + 43000;
+      while (cyc < stop) begin
+        @(negedge clk);
+        if (stop - cyc == 40000) clear_stats();
+        shape_keep(2994, 20, 64, 1518);
+        shape_keep(2995, 40, 64, 64);
+      end
+      check_shares("shaped queue alone in its weighted class", 5, classes);
+      drain("shaped queue alone in its weighted class");
+      slow_port = -1;
+      slow_ready_pct = 100;
+      for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
+    end
+
     $display("%0d enqueues, %0d dequeues (the rest cleared by the reset), %0d cycles", enqs_total,
              deqs_total, cyc);
     $display("%0d cycles held for appends and forced visits (%0d visits), %0d forced visits that met a forced append",
