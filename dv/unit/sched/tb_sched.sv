@@ -2583,7 +2583,7 @@ module tb_sched;
     // Two weighted classes of one port with class quanta of 9,216, run with
     // +bucket_class_turn. Class 1 holds one queue shaped to 200 Gb/s with a
     // burst of 200,000 bytes and packets of 64 to 1,518 bytes, class 2 one
-    // unshaped queue of 64-byte packets, and the port is ready in 40 % of
+    // unshaped queue of 64-byte packets, and the port is ready in 25 % of
     // cycles. The bucket never closes, but the shaped queue's first charge
     // of each turn is cold and takes it out of its list. Its class must keep
     // its deficit and its turn meanwhile, so the two classes share the port
@@ -2602,7 +2602,7 @@ module tb_sched;
       slow_port = 5;
       slow_bytes = 128;
       slow_busy = 0;
-      slow_ready_pct = 40;
+      slow_ready_pct = 25;
       create(2994, 5, 1, 9216, LEN_SHORT);
       create(2995, 5, 2, 9216, LEN_SHORT);
       shape(2994, 986895059, 200000, 1'b0);
