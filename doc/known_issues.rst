@@ -126,15 +126,19 @@ Shaping
   voided decision at the ports, so there the rule rests on the assertion
   ``a_one_void_per_closing``.
 * A charge after a wait beyond the soon window is hot only up to 31 cycles
-  after the bucket's open cycle, and only for a queue alone in its class
-  list. A queue beside others in its class, or one held back longer by a
-  congested class or by its port, is charged cold and leaves its list while
-  the refill multiply runs, also when its bucket has filled up, because the
-  record keeps no full cycle. The ``top_shape_held`` tests measure what a
-  queue of 64- to 1,518-byte packets loses in such cases, over 50,000 to
-  100,000 cycles with a burst of one 64-byte charge and 200,000 to 700,000
-  cycles with the larger burst. The rate is a least-squares fit,
-  and the figures are those of seed 1 with seed 2 in brackets.
+  after the bucket's open cycle. A queue held back longer, by the other
+  queues of a congested class, by other classes or by its port, is charged
+  cold and leaves its list while the refill multiply runs, also when its
+  bucket has filled up, because the record keeps no full cycle. Its class
+  keeps its deficit and its turn meanwhile, so a shaped queue alone in its
+  weighted class whose bucket never closes gets the class's share (0.5000
+  of a congested port against one unshaped class of equal quantum in
+  ``sched_shape_class_turn``). The ``top_shape_held`` tests
+  measure what a queue of 64- to 1,518-byte packets loses in such cases,
+  over 50,000 to 100,000 cycles with a burst of one 64-byte charge and
+  200,000 to 700,000 cycles with the larger burst. The rate is a
+  least-squares fit, and the figures are those of seed 1 with seed 2 in
+  brackets.
 
   .. list-table::
      :header-rows: 1
@@ -146,13 +150,13 @@ Shaping
      * - Two backlogged queues of 64-byte packets in its class, quanta of
          1,518 (``top_shape_held_class100``)
        - 100 Gb/s
-       - 43.65 (43.47) Gb/s
-       - 99.06 (99.21) Gb/s with 4,480 bytes, 99.9994 Gb/s with 10,362
-         (``top_shape_held_class100_hold300``)
+       - 70.96 (70.89) Gb/s
+       - 99.9999 (100.0001) Gb/s with 4,480 bytes, 100.0001 Gb/s with
+         10,362 (``top_shape_held_class100_hold300``)
      * - One such queue (``top_shape_held_class63g3``)
        - 63.3 Gb/s
-       - 54.15 (53.80) Gb/s
-       - 63.2999 (63.3000) Gb/s with 2,469 bytes
+       - 62.65 (62.57) Gb/s
+       - 63.3000 (63.3000) Gb/s with 2,469 bytes
      * - Its port, ready in 35 % of cycles (``top_shape_held_port100``)
        - 100 Gb/s
        - 100.0001 (99.9997) Gb/s
@@ -164,32 +168,39 @@ Shaping
      * - Two backlogged weighted classes of 64-byte packets, class quanta
          of 1,518 against its own 9,216 (``top_shape_held_weighted100``)
        - 100 Gb/s
-       - 24.74 (25.23) Gb/s
-       - 25.20 (25.54) Gb/s with 4,480 bytes
+       - 88.26 (87.06) Gb/s
+       - 100.0010 (99.9993) Gb/s with 4,480 bytes
      * - The same (``top_shape_held_weighted63g3``)
        - 63.3 Gb/s
-       - 25.68 (25.23) Gb/s
-       - 25.18 (25.21) Gb/s with 3,400 bytes
+       - 60.34 (60.47) Gb/s
+       - 63.2999 (63.3001) Gb/s with 3,400 bytes
 
   The larger burst is the largest charge plus the time that Gunma-TM
   interface (Shaping, Queue buckets) gives for the other queues' quanta of
   the class, which is 100 cycles of the rate beside two queues and 50
-  beside one, and plus 100 cycles in the other cases. With it the rate
-  must hold beside queues of the class, and at 100 Gb/s beside two of them
-  it falls short by 0.94 % (0.79 %), so ``top_shape_held_class100`` and
-  its second seed are listed as known failures. A burst of 300 cycles of
-  the rate holds it within 0.0006 % (seed 1). Beside one queue the
-  departures came at most 88 (90) cycles after their ideal times, and
-  where the rate falls short the lateness grows with the window. The port
-  cases keep the rate even with the burst of one charge, and their
-  departures came at most 29 (24) and 82 (93) cycles after the ideal times
-  at 100 Gb/s with the two bursts, and 47 (35) and 76 (86) at 63.3 Gb/s.
-  In the weighted class the queue got about 25 Gb/s whatever its rate and
-  burst, while the same queue with its bucket unshaped got 126.7 to
-  127.5 Gb/s, so the loss comes from the queue's shaping and not from the
-  class weights. The specification states no rate for a queue held back by
-  its port or by a congested class, so those runs only print their
-  figures. No departure of any run left from a closed bucket.
+  beside one, and plus 100 cycles in the other cases. With it every run
+  kept its rate within 0.001 %, and the class runs, which must hold it
+  within 0.05 %, pass on both seeds. With the burst of one charge the queue
+  loses rate beside queues of its class and beside weighted classes, and
+  the specification states a rate only for the larger burst. With the
+  larger burst the departures came at most 147 (137) cycles after their
+  ideal times beside two queues of the class and 48 (41) beside one, 29
+  (24) and 82 (93) at 100 Gb/s held by the port with the two bursts, 47
+  (35) and 76 (86) at 63.3 Gb/s, and 139 (104) and 95 (89) cycles in the
+  weighted runs at 100 and 63.3 Gb/s. In the weighted class the same queue
+  with its bucket unshaped got 127.11 (126.73) Gb/s at 100 Gb/s and 126.79
+  (126.76) Gb/s at 63.3 Gb/s, so with the larger burst the shaper, not
+  the class weights, sets its rate. The specification states no rate for a
+  queue held back by its port or by other classes, so those runs only print
+  their figures. No departure of any run left from a closed bucket.
+* A charge after an open cycle is hot also beside other queues of the
+  class, but no open cycle is foreseen for it. When it closes the bucket
+  again within the soon window, the next pick of the queue finds the
+  bucket closed and is voided, so the other queues of the class lose that
+  decision. It is still one voided decision per closing, which the
+  assertion ``a_one_void_per_closing`` checks in every test and the
+  scheduler testbench counts in ``sched_shape_voids``. No figure of the
+  decisions lost this way was taken.
 * The wheel's generation tag has one bit, so a queue can have one stale
   entry. A setting that meets a queue whose stale entry is still in the
   wheel is held until the wheel drops that entry at its next migration,
@@ -251,14 +262,6 @@ Shaping
 Scheduling and the egress
 -------------------------
 
-* In the class lists of the queue stage, a class held out of picks for a
-  migration visit or while a queue waits to go back to its front reads as
-  empty to a tail append in the same cycle, so the appended queue would
-  become head and tail and the queues already listed would be lost. This
-  was seen only on RTL changed to keep more shaped queues in their lists,
-  where the scheduler unit test caught it (``a_long_head_not_tail``). No
-  test of the present RTL meets it, and whether its traffic can make that
-  append was not shown.
 * A charge that parks a queue beside others with its foreseen open cycle
   3 to 9 cycles away sends no reply. If its pick after the wheel return is
   voided beyond the soon window while the charge is under 10 cycles old,

@@ -656,13 +656,7 @@ $(foreach test,$(SHAPE_HELD_TESTS),$(foreach name,top_shape_held_$(test) top_sha
   $(eval top_shape_held_$(test)_seed2_SEED := 2))
 $(foreach test,port100 port63g3 weighted100 weighted63g3,$(eval top_shape_held_$(test)_seed2_REGRESS := 1))
 
-# The stated burst beside two queues of the class (the largest charge plus
-# 100 cycles of the rate) loses about 0.9 % of 100 Gb/s, and one of 300
-# cycles of the rate holds it
-top_shape_held_class100_KNOWN := rate 0.8 to 1.0 % below 100 Gb/s beside two backlogged queues of the class with the stated burst of 4,480 bytes
-top_shape_held_class100_KNOWN_MATCH := ^gm: verdict mismatches 0, errors 0$$|^TEST FAILED: queue 301 beside 2 backlogged queues of its class with a burst of 4480 bytes sent 99[.][0-9]+ Gb/s against 100[.]0000 Gb/s
-top_shape_held_class100_seed2_KNOWN := $(top_shape_held_class100_KNOWN)
-top_shape_held_class100_seed2_KNOWN_MATCH := $(top_shape_held_class100_KNOWN_MATCH)
+# The same class with a burst of 300 cycles of the rate
 TESTS += top_shape_held_class100_hold300
 top_shape_held_class100_hold300_TOP := tb
 top_shape_held_class100_hold300_FILES := dv/tb/tb.f
