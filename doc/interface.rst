@@ -868,10 +868,10 @@ A class whose last listed queue empties, is deleted or moves to another
 class drops a positive deficit and keeps a debt, as a queue does. A class
 whose queues have only left their list to wait for their buckets (see
 Shaping, Queue buckets) still has packets, so it keeps its deficit, its
-positive state and its place in the round. While no queue of it is listed,
-it is not picked and is not counted when the other classes of its port are
-served or gain their quanta. When a queue comes back, the class is served
-with its deficit as it stood. For example, a class whose only queue leaves
+positive state and its place in the round, however long the wait. While no
+queue of it is listed, it is not picked and is not counted when the other
+classes of its port are served or gain their quanta. When a queue comes
+back, the class is served with its deficit as it stood. For example, a class whose only queue leaves
 for a cold charge with 6,000 bytes of class deficit left sends those bytes
 when the queue returns, about 10 cycles later, and gains no quantum until
 they are spent.

@@ -108,9 +108,12 @@ Shaping
   charge. The reply of the first charge comes first and brings the queue
   back, and the reply of the second one then files it in the wheel while it
   is in its list again, which ``a_wheel_only_away`` flags. The queue would
-  come back a second time. ``sched_shape_reset`` sets a lone queue at
-  17.6 Gb/s again every 11 to 40 cycles and fails this way (listed as a
-  known failure). The bucket model of the scheduler testbench also charges
+  come back a second time. When the first reply files the queue in the
+  wheel instead and the wheel returns it at once, the second reply meets
+  it in the return lane and files it again, so it comes back twice, which
+  ``a_returned_once`` flags. ``sched_shape_reset`` sets a lone queue at
+  17.6 Gb/s again every 11 to 40 cycles and fails in one of these ways
+  (listed as a known failure). The bucket model of the scheduler testbench also charges
   a decision made in the cycle of a completion to the new setting, where
   the design charges it to the old one, so that test leaves the model off.
 * The wheel's insert port takes parked queues first, then open replies, then

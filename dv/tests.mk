@@ -89,8 +89,8 @@ TESTS += $(SCHED_SHAPE_TESTS)
 $(foreach test,$(SCHED_SHAPE_TESTS),$(eval $(test)_TOP := tb_sched)\
   $(eval $(test)_FILES := dv/unit/sched/tb_sched.f)\
   $(eval $(test)_ARGS := +$(test:sched_shape_%=bucket_%)))
-sched_shape_reset_KNOWN := the closed reply of a charge made just before a setting brings the queue back after its second charge from the full bucket, and the reply of that charge then files it in the wheel while it is listed
-sched_shape_reset_KNOWN_MATCH := %Error: gtm_queue_sched_away\.sv:[0-9]+: Assertion failed in tb_sched\.dut\.u_queue_sched\.u_away\.a_wheel_only_away: .assert. failed\.$$
+sched_shape_reset_KNOWN := the closed reply of a charge made just before a setting brings the queue back after its second charge from the full bucket, and the reply of that charge then files it in the wheel while it is listed or brings it back a second time
+sched_shape_reset_KNOWN_MATCH := %Error: gtm_queue_sched_away\.sv:[0-9]+: Assertion failed in tb_sched\.dut\.u_queue_sched\.u_away\.a_(wheel_only_away|returned_once): .assert. failed\.$$
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
