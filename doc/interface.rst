@@ -868,13 +868,21 @@ A class whose last listed queue empties, is deleted or moves to another
 class drops a positive deficit and keeps a debt, as a queue does. A class
 whose queues have only left their list to wait for their buckets (see
 Shaping, Queue buckets) still has packets, so it keeps its deficit, its
-positive state and its place in the round, however long the wait. While no
-queue of it is listed, it is not picked and is not counted when the other
-classes of its port are served or gain their quanta. When a queue comes
-back, the class is served with its deficit as it stood. For example, a class whose only queue leaves
+positive state and its place in the round. While no queue of it is listed,
+it is not picked and is not counted when the other classes of its port are
+served or gain their quanta. When a queue comes back, the class is served
+with its deficit as it stood. For example, a class whose only queue leaves
 for a cold charge with 6,000 bytes of class deficit left sends those bytes
 when the queue returns, about 10 cycles later, and gains no quantum until
 they are spent.
+
+There is one exception. When the last listed queue leaves with a hot charge
+that is known to keep its bucket closed beyond the soon window (the two
+cases in Shaping, Queue buckets in which a hot charge leaves as a cold one
+does), the class drops a positive deficit as an emptied class does. Such a
+class is idle for a long wait, and keeping its deficit would let it bank
+credit that it spends later ahead of classes that waited for their quanta,
+which holds back their queues.
 
 The scheduler makes one decision per cycle in total, and one class gets at
 most one decision every second cycle (212 M decisions per second at 425 MHz).
@@ -1178,9 +1186,9 @@ while the refill multiply runs, and the class goes on with the queues
 behind it. When its bucket opens within the soon window, it then returns to
 the front of its class list with its deficit kept, or to the tail with its
 quantum added when the charge spent its deficit. When it stays closed
-longer, the queue waits in the wheel and comes back to the tail. In every
-such case the class keeps its own deficit and turn (see Queues and
-scheduling), also when the queue was the only one in its list. Two
+longer, the queue waits in the wheel and comes back to the tail. The class
+keeps its own deficit and turn meanwhile (see Queues and scheduling), also
+when the queue was the only one in its list. Two
 charges can meet in the level stage of the bucket pipeline, a cold one and
 a hot one. The hot one then waits one cycle, and its class is held for that
 cycle. When the cold pipeline holds two operations back to back, the hot

@@ -391,10 +391,13 @@ module gtm_queue_sched_loop
   assign o_pop_qid = upd_qid_r;
   assign o_upd_served = upd_served;
   assign o_upd_len = i_peek_len;
-  // Only a queue with no packet left, or one that goes to another class,
-  // empties its class. One that leaves for its bucket still holds packets
-  // and comes back, so its class keeps its deficit and its turn.
-  assign o_upd_empties = (upd_served && !i_peek_more || upd_gone || upd_migrate) && upd_alone;
+  // A queue with no packet left, or one that goes to another class, empties
+  // its class. One that leaves for its bucket still holds packets and comes
+  // back, so its class keeps its deficit and its turn, unless its charge
+  // foresees the bucket closed far beyond the soon window. Such a class is
+  // idle for that long and must not bank its deficit meanwhile.
+  assign o_upd_empties = (upd_served && !i_peek_more || upd_gone || upd_migrate
+      || upd_cold && upd_far) && upd_alone;
 
   // Link of the head, with the write of the pick cycle forwarded
   assign upd_single = count_r[upd_node_r] == count_t'(1);
@@ -655,12 +658,13 @@ module gtm_queue_sched_loop
       upd_closed_void |-> !void_spent_r[upd_addr])
   else $error("queue %0d voided again before a charge", $sampled(upd_qid_r));
 
-  // A class is emptied only by a queue that has no packet left or that goes
-  // to another class. One that leaves for its bucket keeps its class's
-  // deficit and turn.
+  // A class is emptied only by a queue that has no packet left, that goes
+  // to another class or whose bucket is foreseen closed far ahead. One that
+  // leaves for its bucket otherwise keeps its class's deficit and turn.
   a_class_emptied_only_by_empty_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_upd_empties |-> i_upd_moved || !i_peek_present || upd_served && !i_peek_more);
+      o_upd_empties |-> i_upd_moved || !i_peek_present || upd_served && !i_peek_more
+      || upd_served && i_shaped && i_hot && i_next_far);
 
   a_one_link_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
