@@ -142,10 +142,7 @@ Shaping
   scheduling). A cold charge whose reply then files the queue in the wheel
   for a long wait is not foreseen that way, so its class keeps up to one
   quantum over the wait, and no test measures what that costs the other
-  classes. Keeping the deficit over every long wait held back the queues
-  of other classes in ``top_shape_load`` (107 of 1,024 queues more than
-  0.05 % below their rate), which that exception mends. The
-  ``top_shape_held`` tests
+  classes. The ``top_shape_held`` tests
   measure what a queue of 64- to 1,518-byte packets loses in such cases,
   over 50,000 to 100,000 cycles with a burst of one 64-byte charge and
   200,000 to 700,000 cycles with the larger burst. The rate is a
