@@ -89,7 +89,6 @@ issues).
        rate times any span to within its burst plus its largest charge, or
        its burst alone between two of its own decisions, and the spread of
        the first beats behind the decisions adds 103 cycles of the rate.
-       The 100 Gb/s cases fail on the present RTL (see the known issues).
    * - Weighted classes of a port share it by deficit round robin over
        their class quanta, to within one class quantum plus one MTU, also
        when a queue of one of them is shaped and its bucket stays open
@@ -100,8 +99,8 @@ issues).
        reaches. The bytes of both classes at the first beats over 40,000
        cycles, with eight pending packets of the longest length allowed at
        each end of the window, and every departure against the bucket as in
-       the row above. The shaped runs fail on the present RTL (see the known
-       issues), and the unshaped run passes.
+       the row above. The unshaped run gives the shares without the
+       bucket.
    * - Soon window: a lone queue whose bucket opens within 15 cycles stays
        at its class head, and the class's next decision is this queue's, in
        the open cycle

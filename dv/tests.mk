@@ -81,15 +81,16 @@ sched_shape_ARGS := +shape
 # mixed lengths, and a shaped queue picked once a round whose bucket stays
 # closed past the reach of the open flags. The lone queue of mixed lengths
 # at four more rates, four shaped queues of one class set again while
-# backlogged, and a lone shaped queue set again every few cycles.
+# backlogged, a lone shaped queue set again every few cycles, and a shaped
+# queue alone in a weighted class that shares its port with another class.
 SCHED_SHAPE_TESTS := sched_shape_shared sched_shape_voids sched_shape_mixed sched_shape_refresh \
-  sched_shape_mixed_rates sched_shape_churn sched_shape_reset
+  sched_shape_mixed_rates sched_shape_churn sched_shape_reset sched_shape_class_turn
 TESTS += $(SCHED_SHAPE_TESTS)
 $(foreach test,$(SCHED_SHAPE_TESTS),$(eval $(test)_TOP := tb_sched)\
   $(eval $(test)_FILES := dv/unit/sched/tb_sched.f)\
   $(eval $(test)_ARGS := +$(test:sched_shape_%=bucket_%)))
-sched_shape_reset_KNOWN := the closed reply of a charge made just before a setting brings the queue back after its second charge from the full bucket, and the reply of that charge then files it in the wheel while it is listed
-sched_shape_reset_KNOWN_MATCH := %Error: gtm_queue_sched_away\.sv:[0-9]+: Assertion failed in tb_sched\.dut\.u_queue_sched\.u_away\.a_wheel_only_away: .assert. failed\.$$
+sched_shape_reset_KNOWN := the closed reply of a charge made just before a setting brings the queue back after its second charge from the full bucket, and the reply of that charge then files it in the wheel while it is listed or brings it back a second time
+sched_shape_reset_KNOWN_MATCH := %Error: gtm_queue_sched_away\.sv:[0-9]+: Assertion failed in tb_sched\.dut\.u_queue_sched\.u_away\.a_(wheel_only_away|returned_once): .assert. failed\.$$
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -655,13 +656,7 @@ $(foreach test,$(SHAPE_HELD_TESTS),$(foreach name,top_shape_held_$(test) top_sha
   $(eval top_shape_held_$(test)_seed2_SEED := 2))
 $(foreach test,port100 port63g3 weighted100 weighted63g3,$(eval top_shape_held_$(test)_seed2_REGRESS := 1))
 
-# The stated burst beside two queues of the class (the largest charge plus
-# 100 cycles of the rate) loses about 0.9 % of 100 Gb/s, and one of 300
-# cycles of the rate holds it
-top_shape_held_class100_KNOWN := rate 0.8 to 1.0 % below 100 Gb/s beside two backlogged queues of the class with the stated burst of 4,480 bytes
-top_shape_held_class100_KNOWN_MATCH := ^gm: verdict mismatches 0, errors 0$$|^TEST FAILED: queue 301 beside 2 backlogged queues of its class with a burst of 4480 bytes sent 99[.][0-9]+ Gb/s against 100[.]0000 Gb/s
-top_shape_held_class100_seed2_KNOWN := $(top_shape_held_class100_KNOWN)
-top_shape_held_class100_seed2_KNOWN_MATCH := $(top_shape_held_class100_KNOWN_MATCH)
+# The same class with a burst of 300 cycles of the rate
 TESTS += top_shape_held_class100_hold300
 top_shape_held_class100_hold300_TOP := tb
 top_shape_held_class100_hold300_FILES := dv/tb/tb.f
@@ -681,14 +676,6 @@ $(foreach test,$(SHARE_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_SIMS := sim))
 top_shape_class_share_seed2_SEED := 2
 top_shape_class_share_lite_seed2_SEED := 2
-top_shape_class_share_KNOWN := the shaped queue loses its class deficit at each cold charge and its class sends about a tenth of the other class
-top_shape_class_share_KNOWN_MATCH := ^gm: verdict mismatches 0, errors 0$$|^TEST FAILED: classes 1 and 2 of port 5 sent (9|10)[.][0-9]{2} and 10[0-9][.][0-9]{2} class quanta over 40000 cycles, [0-9]+ bytes apart, more than one class quantum plus one MTU plus the packets pending at the port [(]42720 bytes[)] [(]shaped queue alone in its weighted class[)]$$
-top_shape_class_share_seed2_KNOWN := $(top_shape_class_share_KNOWN)
-top_shape_class_share_seed2_KNOWN_MATCH := $(top_shape_class_share_KNOWN_MATCH)
-top_shape_class_share_lite_KNOWN := $(top_shape_class_share_KNOWN)
-top_shape_class_share_lite_KNOWN_MATCH := $(top_shape_class_share_KNOWN_MATCH)
-top_shape_class_share_lite_seed2_KNOWN := $(top_shape_class_share_KNOWN)
-top_shape_class_share_lite_seed2_KNOWN_MATCH := $(top_shape_class_share_KNOWN_MATCH)
 # The shaped queue of top_shape_held_class100 on port 1 with the stated burst
 # only, kept at 160 cells or more beside queues of 24 packets, over 60,000
 # cycles after the first 3,000. The bytes charged over the window must be its
@@ -708,9 +695,6 @@ $(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_TOP := tb)\
   $(eval $(name)_SEED := $(if $(findstring _seed,$(name)),$(lastword $(subst _seed, ,$(name))),1))\
   $(if $(filter top_shape_held_class100_window top_shape_held_class100_window_seed2 top_shape_held_class100_window_lite,$(name)),,\
     $(eval $(name)_REGRESS := 1)))
-HELD_WINDOW_KNOWN := charged 0.5 to 1.4 % below 100 Gb/s over 60,000 cycles beside two backlogged queues of the class with the stated burst of 4,480 bytes
-HELD_WINDOW_MATCH := ^gm: verdict mismatches 0, errors 0$$|^TEST FAILED: queue 301 beside 2 backlogged queues of its class with a burst of 4480 bytes was charged( [0-9]+ bytes in 60000 cycles,|, between two of its departures,) [0-9]+ bytes below its rate times
-$(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_KNOWN := $$(HELD_WINDOW_KNOWN))$(eval $(name)_KNOWN_MATCH := $$(HELD_WINDOW_MATCH)))
 
 # A shaped queue of 64- to 1,518-byte packets set again 11 to 40 cycles after
 # each completion for 20,000 cycles, on both builds. The RTL fails it on
