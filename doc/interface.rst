@@ -1180,11 +1180,23 @@ When the bucket opens later than that, the queue waits in the wheel, filed
 at its open cycle minus the rejoin lead, so that it is never picked before
 the bucket opens.
 
+Every operation on a queue's bucket takes the queue's next operation count:
+a charge, a refresh after a voided pick or a cut wait, a setting, and the
+park of the queue in the wheel. The count travels with the operation and
+comes back with its open or closed reply. A reply is taken only when its
+count is that of the queue's newest operation, and a reply of an older
+operation is dropped. For example, when a charge closes the bucket, a
+setting fills it again and a second charge closes it once more, the closed
+reply of the first charge is dropped, and only the reply of the second one
+files the queue in the wheel.
+
 Setting a queue bucket (``SET_SHAPER`` with ``TARGET`` 0) holds all
 decisions for 6 cycles, and every decision after its completion is charged
 to the new setting. A queue that waits in the wheel or for its bucket's
 result when its bucket is set comes back at once, since the setting fills
-the bucket. Its entry in the wheel is left behind as a stale entry. The
+the bucket. The setting takes the next operation count, so the reply that
+the queue waited for is dropped. Its entry in the wheel is left behind as a
+stale entry. The
 setting changes the queue's generation tag, so the stale entry never brings
 the queue back, and the queue never comes back twice. A stale entry is
 dropped when it returns or when the wheel next moves it from the coarse

@@ -93,26 +93,20 @@ Shaping
   shaped queues in the class. The first 20 departures follow a cold charge,
   whose return the specification does not bound, and are allowed 40 cycles
   (14 seen).
-* A queue waiting for its bucket's result when its bucket is set comes back
-  at once, but the queue shaper keeps only the address of the last setting
-  for that purpose. When a second setting of another queue completes within
-  the 9 cycles after the first, a reply of the first queue's older operation
-  can file it in the wheel instead, and its next decision comes up to 6
-  cycles later than it would (found by a directed probe of the scheduler
-  unit testbench, no registered test).
-* A hot charge that closes its bucket beyond the soon window has its closed
-  reply on the way for about 10 cycles. When a setting of the queue
-  completes in that time, the bucket is full again and the queue can be
-  charged a second time before that reply comes. The pick after the second
-  charge is voided, and the queue leaves to wait for the reply of the second
-  charge. The reply of the first charge comes first and brings the queue
-  back, and the reply of the second one then files it in the wheel while it
-  is in its list again, which ``a_wheel_only_away`` flags. The queue would
-  come back a second time. ``sched_shape_reset`` sets a lone queue at
-  17.6 Gb/s again every 11 to 40 cycles and fails this way (listed as a
-  known failure). The bucket model of the scheduler testbench also charges
-  a decision made in the cycle of a completion to the new setting, where
-  the design charges it to the old one, so that test leaves the model off.
+* A queue's operation count has two bits, so a reply is told from those of
+  the queue's last three operations only. By the depths of the bucket
+  pipeline, a cold operation's closed reply comes 14 cycles after its issue
+  and a refresh after a cut wait can wait 8 cycles more behind a setting.
+  A setting followed by hot charges every second cycle of a bucket with a
+  large burst can give a queue four newer operations in that time, and an
+  old closed reply then matches the count of the newest one. The queue
+  would be filed in the wheel at the open cycle of the old operation. No
+  test has met this, and four bits would rule it out by the same depths
+  (at most 12 operations in 22 cycles).
+* A queue parked in the wheel by a voided pick in the cycle in which a
+  setting of its bucket completes is not brought back by that setting. It
+  waits for the open cycle of the old bucket, which costs it that wait but
+  no second return (found by reading).
 * The wheel's insert port takes parked queues first, then open replies, then
   closed replies. Where the wheel holds its ready low and a source of higher
   priority gets an entry meanwhile, the port's queue and time change while

@@ -81,15 +81,14 @@ sched_shape_ARGS := +shape
 # mixed lengths, and a shaped queue picked once a round whose bucket stays
 # closed past the reach of the open flags. The lone queue of mixed lengths
 # at four more rates, four shaped queues of one class set again while
-# backlogged, and a lone shaped queue set again every few cycles.
+# backlogged, and a shaped queue set again every few cycles, alone in its
+# class and beside a backlogged unshaped queue.
 SCHED_SHAPE_TESTS := sched_shape_shared sched_shape_voids sched_shape_mixed sched_shape_refresh \
-  sched_shape_mixed_rates sched_shape_churn sched_shape_reset
+  sched_shape_mixed_rates sched_shape_churn sched_shape_reset sched_shape_reset_shared
 TESTS += $(SCHED_SHAPE_TESTS)
 $(foreach test,$(SCHED_SHAPE_TESTS),$(eval $(test)_TOP := tb_sched)\
   $(eval $(test)_FILES := dv/unit/sched/tb_sched.f)\
   $(eval $(test)_ARGS := +$(test:sched_shape_%=bucket_%)))
-sched_shape_reset_KNOWN := the closed reply of a charge made just before a setting brings the queue back after its second charge from the full bucket, and the reply of that charge then files it in the wheel while it is listed
-sched_shape_reset_KNOWN_MATCH := %Error: gtm_queue_sched_away\.sv:[0-9]+: Assertion failed in tb_sched\.dut\.u_queue_sched\.u_away\.a_wheel_only_away: .assert. failed\.$$
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2

@@ -5,6 +5,8 @@
 // its queue out is remembered until then. The open reply or the expiry of a queue with
 // nothing pending ends its flight here instead. This block also files the
 // queues in the wheel and marks the buckets of those it returns as open.
+// Every bucket operation of a queue takes its next count, and a reply is
+// taken only with the count of the queue's newest operation.
 module gtm_queue_sched_away
   import gtm_pkg::*;
 #(
@@ -45,7 +47,9 @@ module gtm_queue_sched_away
     input  logic                   i_upd_parks,
     input  logic                   i_upd_serve_park,
     input  logic                   i_upd_later,
-    input  logic                   i_reply_due,
+    // Bucket operation of the update, and the count it takes
+    input  logic                   i_op_valid,
+    output logic [SHAPER_OP_COUNT_W-1:0] o_op_count,
     input  logic                   i_peek_more,
     input  logic [SOON_WAIT_W-1:0] i_open_wait,
     input  logic [     NEXT_W-1:0] i_next_wait,
@@ -71,14 +75,17 @@ module gtm_queue_sched_away
     input  logic              i_open_valid,
     input  qid_t              i_open_qid,
     input  logic              i_open_front,
+    input  logic [SHAPER_OP_COUNT_W-1:0] i_open_count,
     input  logic              i_open_later,
     input  logic [TIME_W-1:0] i_open_time,
     input  logic              i_closed_valid,
     input  qid_t              i_closed_qid,
+    input  logic [SHAPER_OP_COUNT_W-1:0] i_closed_count,
     input  logic [TIME_W-1:0] i_closed_time,
     input  logic              i_closed_cut,
     output logic              o_refresh_valid,
     output qid_t              o_refresh_qid,
+    output logic [SHAPER_OP_COUNT_W-1:0] o_refresh_count,
     input  logic              i_refresh_ready,
 
     // Setting of a queue bucket, as it completes
@@ -126,12 +133,10 @@ module gtm_queue_sched_away
   localparam int PARK_LIMIT = 1;
   localparam int OPEN_DEPTH = 16;
   localparam int OPEN_LIMIT = 1;
-  // A hot charge's closed reply comes at most this many cycles after a void
-  // of its queue
-  localparam int DROP_SPAN = 10;
 
   typedef logic [QADDR_W-1:0] qaddr_t;
   typedef logic [TIME_W-1:0] time_t;
+  typedef logic [SHAPER_OP_COUNT_W-1:0] count_t;
 
   typedef struct packed {
     qid_t                   qid;
@@ -180,11 +185,20 @@ module gtm_queue_sched_away
   logic [NUM_QUEUES-1:0] set_held_r;
   // Filed at an open cycle foreseen before its charge, read for the expiry
   logic [NUM_QUEUES-1:0] foreseen_r;
-  // Queues parked in the last cycles while the closed reply of their charge
-  // could still come
-  logic                  drop_valid_r [1:DROP_SPAN];
-  qid_t                  drop_qid_r   [1:DROP_SPAN];
-  logic                  reply_drop;
+  // Waits for a bucket reply, read for both replies and the bucket setting
+  logic [NUM_QUEUES-1:0] flight_r;
+  // Count of the newest bucket operation, read for the update, both replies
+  // and the refresh
+  logic [NUM_QUEUES-1:0][SHAPER_OP_COUNT_W-1:0] count_r;
+  logic upd_step;
+  logic refresh_step;
+  logic open_current;
+  logic closed_current;
+  logic open_claim;
+  logic set_fly;
+  logic set_fly_early;
+  logic set_back;
+  qid_t back_qid;
   logic expire_current;
   logic stale_drop;
   logic stale_take;
@@ -195,7 +209,7 @@ module gtm_queue_sched_away
   logic release_ok;
   logic set_release;
   logic set_refile;
-  qid_t refile_qid;
+  qaddr_t refile_qid;
   logic set_rejoin_valid_r;
   qid_t set_rejoin_qid_r;
   logic set_later_valid_r;
@@ -257,59 +271,57 @@ module gtm_queue_sched_away
   assign o_ret_read_listed = append_tog_r[i_ret_read_addr] ^ leave_tog_r[i_ret_read_addr];
   assign o_ret_read_pending = pending_r[i_ret_read_addr];
 
-  // Replies and expiries
-  assign open_take = i_open_valid && away_r[qaddr_t'(i_open_qid)] && !wheel_r[qaddr_t'(i_open_qid)];
+  // Counts. The update's operation or park takes the next count, and so do
+  // a refresh after a cut wait and a setting. A setting in the cycle of
+  // either comes after it, because its own operation issues later.
+  assign upd_step = i_op_valid || i_upd_parks;
+  assign refresh_step = expire_take && !expire_rejoin;
+  assign o_op_count = count_r[upd_addr] + 1'b1;
+  assign o_refresh_count = count_r[qaddr_t'(i_expire_qid)] + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        count_r[queue] <= count_r[queue]
+            + count_t'(upd_step && upd_addr == qaddr_t'(queue))
+            + count_t'(refresh_step && qaddr_t'(i_expire_qid) == qaddr_t'(queue))
+            + count_t'(i_set_done && qaddr_t'(i_set_qid) == qaddr_t'(queue));
+      end
+    end
+  end
+
+  // Replies and expiries. A reply of an older operation is dropped, and so
+  // is one that meets a setting of its queue.
+  assign open_current = i_open_count == count_r[qaddr_t'(i_open_qid)]
+      && !(i_set_done && i_set_qid == i_open_qid);
+  assign closed_current = i_closed_count == count_r[qaddr_t'(i_closed_qid)]
+      && !(i_set_done && i_set_qid == i_closed_qid);
+  assign open_take = i_open_valid && flight_r[qaddr_t'(i_open_qid)] && open_current;
   // An open reply whose bucket opens after the first decision that a
   // return could reach is filed in the wheel at its open cycle, so that a
   // queue voided once is not picked again before it opens
   assign open_file = open_take && i_open_later;
   assign open_now = open_take && !i_open_later;
-  // A queue parked after a void drops the closed reply of its charge, which
-  // a setting could otherwise meet after bringing the queue back
-  always_comb begin
-    reply_drop = 1'b0;
-    for (int age = 1; age <= DROP_SPAN; age++) begin
-      if (drop_valid_r[age] && drop_qid_r[age] == i_closed_qid) begin
-        reply_drop = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int age = 1; age <= DROP_SPAN; age++) begin
-        drop_valid_r[age] <= 1'b0;
-      end
-    end else begin
-      drop_valid_r[1] <= i_upd_park && i_reply_due;
-      for (int age = 2; age <= DROP_SPAN; age++) begin
-        drop_valid_r[age] <= drop_valid_r[age-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    drop_qid_r[1] <= i_upd_qid;
-    for (int age = 2; age <= DROP_SPAN; age++) begin
-      drop_qid_r[age] <= drop_qid_r[age-1];
-    end
-  end
-
-  assign closed_take = i_closed_valid && away_r[qaddr_t'(i_closed_qid)]
-      && !wheel_r[qaddr_t'(i_closed_qid)] && !reply_drop;
+  assign closed_take = i_closed_valid && flight_r[qaddr_t'(i_closed_qid)] && closed_current;
+  // The expiry and a setting's return give way to any open reply that would
+  // return now, taken or not, which keeps the reply's count compare off
+  // their ready
+  assign open_claim = i_open_valid && !i_open_later;
   // An expiry whose tag is not its queue's current one is stale, left by a
   // setting that brought the queue back early, and is dropped.
   assign expire_current = i_expire_tag == tag_r[qaddr_t'(i_expire_qid)];
   assign stale_drop = i_expire_valid && !expire_current;
   assign expire_rejoin = !cut_r[qaddr_t'(i_expire_qid)];
   assign o_expire_ready = expire_current
-      ? !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_now : i_refresh_ready)
+      ? !set_rejoin_valid_r && (expire_rejoin ? !rejoin_full && !open_claim : i_refresh_ready)
       : !set_held_r[qaddr_t'(i_expire_qid)] || release_ok;
   assign expire_take = i_expire_valid && o_expire_ready && expire_current;
   assign stale_take = stale_drop && o_expire_ready;
   assign o_refresh_valid = i_expire_valid && expire_current && !expire_rejoin && !set_rejoin_valid_r;
   assign o_refresh_qid = i_expire_qid;
-  assign set_push = set_rejoin_valid_r && !open_now;
+  assign set_push = set_rejoin_valid_r && !open_claim;
   // An emptied queue has nothing to append, so its open reply ends the
   // flight at once and leaves the return lane free. It still goes through
   // that lane while an activation of the queue is in the activation lane,
@@ -346,8 +358,8 @@ module gtm_queue_sched_away
 
   // A setting of a queue that waits in the wheel brings it back at once: the
   // bucket is full again. Its tag changes, so that its entry in the wheel
-  // is dropped when it returns or migrates. A queue in flight meets the
-  // setting through its closed reply, which then names a past cycle. While a
+  // is dropped when it returns or migrates. A queue in flight comes back at
+  // once too, and the reply it waited for is dropped by its count. While a
   // stale entry is still out, flipping the one tag bit again would file the
   // queue under that entry's node, which would then return as a current one.
   // Such a setting is held, and the drop of the stale entry brings the queue
@@ -360,15 +372,22 @@ module gtm_queue_sched_away
   assign set_free = !stale_r[qaddr_t'(i_set_qid)] || stale_take && i_expire_qid == i_set_qid;
   assign set_now = set_in_wheel && set_free;
   assign set_hold = set_in_wheel && !set_free;
+  // Also a queue that starts its flight in the cycle of the setting
+  assign set_fly_early = i_set_done && (flight_r[qaddr_t'(i_set_qid)]
+      || i_upd_away && !i_upd_parks && i_upd_qid == i_set_qid);
+  assign set_fly = set_fly_early || i_set_done && refresh_step && i_expire_qid == i_set_qid;
 
   // A drop that ends a hold waits for an empty return queue and a cycle
   // without a setting of another queue, so that one return is queued at a
   // time
   assign release_ok = !set_rejoin_valid_r
-      && !(i_set_done && wheel_r[qaddr_t'(i_set_qid)] && i_set_qid != i_expire_qid);
+      && !(i_set_done && wheel_r[qaddr_t'(i_set_qid)] && i_set_qid != i_expire_qid)
+      && !set_fly_early;
   assign set_release = stale_take && set_held_r[qaddr_t'(i_expire_qid)];
   assign set_refile = set_now || set_release;
-  assign refile_qid = set_now ? i_set_qid : i_expire_qid;
+  assign refile_qid = set_now ? qaddr_t'(i_set_qid) : qaddr_t'(i_expire_qid);
+  assign set_back = set_refile || set_fly;
+  assign back_qid = set_now || set_fly ? i_set_qid : i_expire_qid;
 
   // Returns of settings, two deep, because a setting can complete while
   // the return of a released hold still waits for the return FIFO
@@ -379,13 +398,13 @@ module gtm_queue_sched_away
       set_later_valid_r  <= 1'b0;
       set_later_qid_r    <= '0;
     end else if (!set_rejoin_valid_r || set_push) begin
-      set_rejoin_valid_r <= set_later_valid_r || set_refile;
-      set_rejoin_qid_r   <= set_later_valid_r ? set_later_qid_r : refile_qid;
-      set_later_valid_r  <= set_later_valid_r && set_refile;
-      set_later_qid_r    <= refile_qid;
-    end else if (set_refile) begin
+      set_rejoin_valid_r <= set_later_valid_r || set_back;
+      set_rejoin_qid_r   <= set_later_valid_r ? set_later_qid_r : back_qid;
+      set_later_valid_r  <= set_later_valid_r && set_back;
+      set_later_qid_r    <= back_qid;
+    end else if (set_back) begin
       set_later_valid_r <= 1'b1;
-      set_later_qid_r   <= refile_qid;
+      set_later_qid_r   <= back_qid;
     end
   end
 
@@ -480,6 +499,7 @@ module gtm_queue_sched_away
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       away_r     <= '0;
+      flight_r   <= '0;
       wheel_r    <= '0;
       pending_r  <= '0;
       cut_r      <= '0;
@@ -490,6 +510,19 @@ module gtm_queue_sched_away
         away_r[upd_addr]    <= 1'b1;
         pending_r[upd_addr] <= i_peek_more || i_upd_void_leave || i_upd_park;
         front_r[upd_addr]   <= i_upd_void_leave || i_upd_parks;
+        flight_r[upd_addr]  <= !i_upd_parks;
+      end
+      if (refresh_step) begin
+        flight_r[qaddr_t'(i_expire_qid)] <= 1'b1;
+      end
+      if (open_take) begin
+        flight_r[qaddr_t'(i_open_qid)] <= 1'b0;
+      end
+      if (closed_take) begin
+        flight_r[qaddr_t'(i_closed_qid)] <= 1'b0;
+      end
+      if (set_fly) begin
+        flight_r[qaddr_t'(i_set_qid)] <= 1'b0;
       end
       if (i_upd_parks) begin
         wheel_r[upd_addr]    <= 1'b1;
@@ -625,6 +658,10 @@ module gtm_queue_sched_away
   a_wheel_only_away :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wheel_r & ~away_r) == '0);
 
+  a_flight_only_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (flight_r & ~away_r) == '0 && (flight_r & wheel_r) == '0);
+
   a_pending_only_away :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ~away_r) == '0);
 
@@ -646,11 +683,11 @@ module gtm_queue_sched_away
 
   a_set_rejoin_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      set_refile |-> !set_later_valid_r || set_push);
+      set_back |-> !set_later_valid_r || set_push);
 
   a_release_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      set_release && i_set_qid != i_expire_qid |-> !set_rejoin_valid_r && !set_now);
+      set_release && i_set_qid != i_expire_qid |-> !set_rejoin_valid_r && !set_now && !set_fly);
 
   a_held_in_wheel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (set_held_r & ~wheel_r) == '0);
@@ -685,7 +722,75 @@ module gtm_queue_sched_away
       (rejoin_push |-> !returned_r[qaddr_t'(rejoin_push_data.qid)])
       and (open_done |-> !returned_r[qaddr_t'(i_open_qid)])
       and (expire_done |-> !returned_r[qaddr_t'(i_expire_qid)])
-      and (set_refile |-> !returned_r[qaddr_t'(refile_qid)]));
+      and (set_back |-> !returned_r[qaddr_t'(back_qid)]
+      || i_upd_away && qaddr_t'(i_upd_qid) == qaddr_t'(back_qid)));
+
+  // A wait for the bucket ends once: by a reply of the newest operation, or
+  // by a setting. A queue goes back to waiting only by leaving its list
+  // again or by the refresh after a cut wait.
+  logic [NUM_QUEUES-1:0] way_back_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      way_back_r <= '0;
+    end else begin
+      if (open_take) begin
+        way_back_r[qaddr_t'(i_open_qid)] <= 1'b1;
+      end
+      if (closed_take) begin
+        way_back_r[qaddr_t'(i_closed_qid)] <= 1'b1;
+      end
+      if (set_fly) begin
+        way_back_r[qaddr_t'(i_set_qid)] <= 1'b1;
+      end
+      if (refresh_step) begin
+        way_back_r[qaddr_t'(i_expire_qid)] <= 1'b0;
+      end
+      if (i_upd_away) begin
+        way_back_r[upd_addr] <= 1'b0;
+      end
+    end
+  end
+
+  a_one_way_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (open_take |-> !way_back_r[qaddr_t'(i_open_qid)])
+      and (closed_take |-> !way_back_r[qaddr_t'(i_closed_qid)])
+      and (set_fly |-> !way_back_r[qaddr_t'(i_set_qid)] || i_upd_away && i_upd_qid == i_set_qid
+      || refresh_step && i_expire_qid == i_set_qid));
+
+  // A queue voided out of its list without a refresh of its own waits for
+  // the reply of its newest charge, which must still be on its way. A serve
+  // park, like a park, leaves no reply to wait for, and so does a setting.
+  logic [NUM_QUEUES-1:0] reply_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reply_owed_r <= '0;
+    end else begin
+      if (i_open_valid && i_open_count == count_r[qaddr_t'(i_open_qid)]) begin
+        reply_owed_r[qaddr_t'(i_open_qid)] <= 1'b0;
+      end
+      if (i_closed_valid && i_closed_count == count_r[qaddr_t'(i_closed_qid)]) begin
+        reply_owed_r[qaddr_t'(i_closed_qid)] <= 1'b0;
+      end
+      if (upd_step) begin
+        reply_owed_r[upd_addr] <= i_op_valid && !i_upd_parks;
+      end
+      if (refresh_step) begin
+        reply_owed_r[qaddr_t'(i_expire_qid)] <= 1'b1;
+      end
+      if (i_set_done) begin
+        reply_owed_r[qaddr_t'(i_set_qid)] <= 1'b0;
+      end
+    end
+  end
+
+  a_void_waits_for_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_void_leave && !i_op_valid |-> reply_owed_r[upd_addr]
+      || i_set_done && i_set_qid == i_upd_qid)
+  else $error("queue %0d voided out of its list with no reply on its way", $sampled(i_upd_qid));
 
   a_rejoin_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin_push |-> !rejoin_full);

@@ -57,6 +57,7 @@ module gtm_queue_shaper
     input logic  i_op_front,
     input len_t  i_op_len,
     input port_t i_op_port,
+    input logic [SHAPER_OP_COUNT_W-1:0] i_op_count,
 
     // Queue back from the wheel on time, whose bucket is open
     input logic i_opened_valid,
@@ -65,6 +66,7 @@ module gtm_queue_shaper
     // Refresh of a queue whose wait in the wheel was cut short
     input  logic i_refresh_valid,
     input  qid_t i_refresh_qid,
+    input  logic [SHAPER_OP_COUNT_W-1:0] i_refresh_count,
     output logic o_refresh_ready,
 
     // Picks held for the operations of our own
@@ -74,12 +76,14 @@ module gtm_queue_shaper
     output logic              o_open_valid,
     output qid_t              o_open_qid,
     output logic              o_open_front,
+    output logic [SHAPER_OP_COUNT_W-1:0] o_open_count,
     // The bucket opens only after the first decision that a return can
     // reach, in the cycle given
     output logic              o_open_later,
     output logic [TIME_W-1:0] o_open_time,
     output logic              o_closed_valid,
     output qid_t              o_closed_qid,
+    output logic [SHAPER_OP_COUNT_W-1:0] o_closed_count,
     output logic [TIME_W-1:0] o_closed_time,
     output logic              o_closed_cut,
 
@@ -126,6 +130,9 @@ module gtm_queue_shaper
   hold_e                    hold_op_kind_r;
   logic                     refresh_req_r;
   qaddr_t                   refresh_qaddr_r;
+  logic [SHAPER_OP_COUNT_W-1:0] refresh_count_r;
+  logic [SHAPER_OP_COUNT_W-1:0] hold_count_r;
+  logic [SHAPER_OP_COUNT_W-1:0] hold_op_count_r;
   logic                     scrub_req_r;
   qaddr_t                   scrub_qaddr_r;
   qaddr_t                   scrub_idx_r;
@@ -153,14 +160,6 @@ module gtm_queue_shaper
   logic   [     NEXT_W-1:0] y_next_cycle;
 
   logic                     init_done_r;
-
-  // Queue set in the last cycles, whose older operations reply with the
-  // queue to come back at once
-  localparam int SET_RECENT = COLD_LAST + 4;
-  logic [$clog2(SET_RECENT+1)-1:0] set_recent_left_r;
-  qaddr_t                   set_recent_qaddr_r;
-  logic                     set_recent;
-  qaddr_t                   set_recent_qaddr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,29 +221,17 @@ module gtm_queue_shaper
         HOLD_REFRESH: hold_qaddr_r <= refresh_qaddr_r;
         default: hold_qaddr_r <= scrub_qaddr_r;
       endcase
+      hold_count_r <= refresh_count_r;
     end
+  end
+
+  // Only a refresh replies, with the count that the scheduler gave it
+  always_ff @(posedge i_clk) begin
+    hold_op_count_r <= hold_count_r;
   end
 
   assign o_hold = hold_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_recent_left_r <= '0;
-    end else if (o_set_ready) begin
-      set_recent_left_r <= $bits(set_recent_left_r)'(SET_RECENT);
-    end else if (set_recent_left_r != '0) begin
-      set_recent_left_r <= set_recent_left_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_set_ready) begin
-      set_recent_qaddr_r <= hold_qaddr_r;
-    end
-  end
-
-  assign set_recent = o_set_ready || set_recent_left_r != '0;
-  assign set_recent_qaddr = o_set_ready ? hold_qaddr_r : set_recent_qaddr_r;
   assign o_set_ready = hold_r && hold_kind_r == HOLD_SET;
 
   // Refresh requests, one at a time
@@ -263,6 +250,7 @@ module gtm_queue_shaper
   always_ff @(posedge i_clk) begin
     if (i_refresh_valid && o_refresh_ready) begin
       refresh_qaddr_r <= qaddr_t'(i_refresh_qid);
+      refresh_count_r <= i_refresh_count;
     end
   end
 
@@ -393,6 +381,7 @@ module gtm_queue_shaper
       .i_hold_op_valid  (hold_op_r),
       .i_hold_op_set    (hold_op_r && hold_op_kind_r == HOLD_SET),
       .i_hold_op_refresh(hold_op_kind_r == HOLD_REFRESH),
+      .i_hold_op_count  (hold_op_count_r),
       .i_op_valid       (i_op_valid),
       .i_op_charge      (i_op_charge),
       .i_op_reply       (i_op_reply),
@@ -400,6 +389,7 @@ module gtm_queue_shaper
       .i_op_front       (i_op_front),
       .i_op_len         (i_op_len),
       .i_op_port        (i_op_port),
+      .i_op_count       (i_op_count),
       .i_look_age       (look_age),
       .i_hot            (o_hot),
       .o_record_full    (record_full),
@@ -421,12 +411,12 @@ module gtm_queue_shaper
       .o_open_valid     (o_open_valid),
       .o_open_qid       (o_open_qid),
       .o_open_front     (o_open_front),
-      .i_set_recent     (set_recent),
-      .i_set_recent_qaddr(set_recent_qaddr),
+      .o_open_count     (o_open_count),
       .o_open_later     (o_open_later),
       .o_open_time      (o_open_time),
       .o_closed_valid   (o_closed_valid),
       .o_closed_qid     (o_closed_qid),
+      .o_closed_count   (o_closed_count),
       .o_closed_time    (o_closed_time),
       .o_closed_cut     (o_closed_cut)
   );

@@ -40,6 +40,7 @@ module gtm_queue_shaper_bucket
     input logic i_hold_op_valid,
     input logic i_hold_op_set,
     input logic i_hold_op_refresh,
+    input logic [SHAPER_OP_COUNT_W-1:0] i_hold_op_count,
 
     // Operation of the update
     input logic  i_op_valid,
@@ -49,6 +50,7 @@ module gtm_queue_shaper_bucket
     input logic  i_op_front,
     input len_t  i_op_len,
     input port_t i_op_port,
+    input logic [SHAPER_OP_COUNT_W-1:0] i_op_count,
 
     // Look-up of the update
     input  logic [AGE_W-1:0] i_look_age,
@@ -78,12 +80,12 @@ module gtm_queue_shaper_bucket
     output logic              o_open_valid,
     output qid_t              o_open_qid,
     output logic              o_open_front,
-    input  logic              i_set_recent,
-    input  logic [QADDR_W-1:0] i_set_recent_qaddr,
+    output logic [SHAPER_OP_COUNT_W-1:0] o_open_count,
     output logic              o_open_later,
     output logic [TIME_W-1:0] o_open_time,
     output logic              o_closed_valid,
     output qid_t              o_closed_qid,
+    output logic [SHAPER_OP_COUNT_W-1:0] o_closed_count,
     output logic [TIME_W-1:0] o_closed_time,
     output logic              o_closed_cut
 );
@@ -141,6 +143,7 @@ module gtm_queue_shaper_bucket
     logic   late;
     logic   front;
     qaddr_t qaddr;
+    logic [SHAPER_OP_COUNT_W-1:0] count;
     time_t  when;
   } op_t;
 
@@ -373,8 +376,10 @@ module gtm_queue_shaper_bucket
       issue.early = i_op_reply;
       issue.late  = i_op_late;
       issue.front = i_op_front;
+      issue.count = i_op_count;
     end else if (i_hold_op_valid) begin
       issue.valid = 1'b1;
+      issue.count = i_hold_op_count;
       issue.early = i_hold_op_refresh;
       issue.late  = i_hold_op_refresh;
     end
@@ -612,7 +617,8 @@ module gtm_queue_shaper_bucket
   assign o_open_valid = result_op_r.valid && result_op_r.early && !result_far_r;
   assign o_open_qid   = qid_t'(result_op_r.qaddr);
   assign o_open_front = result_op_r.front;
-  assign o_open_later = result_later_r && !(i_set_recent && i_set_recent_qaddr == result_op_r.qaddr);
+  assign o_open_count = result_op_r.count;
+  assign o_open_later = result_later_r;
   assign o_open_time  = result_open_r;
 
   // The result stage is read for its replies only
@@ -629,10 +635,10 @@ module gtm_queue_shaper_bucket
   ) u_wait (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_time        (i_time),
       .i_valid       (result_op_r.valid && result_far_r),
       .i_late        (result_op_r.late),
       .i_qid         (qid_t'(result_op_r.qaddr)),
+      .i_count       (result_op_r.count),
       .i_when        (result_op_r.when),
       .i_debt        (result_debt_r),
       .i_recip       (result_recip_r),
@@ -641,10 +647,9 @@ module gtm_queue_shaper_bucket
       .i_foresee     (result_foresee_r),
       .i_written_valid(result_op_r.valid),
       .i_written_qid (qid_t'(result_op_r.qaddr)),
-      .i_set_valid   (i_set_we),
-      .i_set_qid     (qid_t'(i_set_qaddr)),
       .o_closed_valid(o_closed_valid),
       .o_closed_qid  (o_closed_qid),
+      .o_closed_count(o_closed_count),
       .o_closed_time (o_closed_time),
       .o_closed_cut  (o_closed_cut),
       .o_reopen_valid(reopen_wvalid),

@@ -96,6 +96,10 @@ module gtm_sched
   logic                               op_reply;
   logic                               op_front;
   logic                               open_front;
+  logic [SHAPER_OP_COUNT_W-1:0]       open_count;
+  logic [SHAPER_OP_COUNT_W-1:0]       closed_count;
+  logic [SHAPER_OP_COUNT_W-1:0]       op_count;
+  logic [SHAPER_OP_COUNT_W-1:0]       refresh_count;
   logic                               open_later;
   logic [TIME_W-1:0]                  open_time;
   len_t                               op_len;
@@ -220,18 +224,22 @@ module gtm_sched
       .o_op_front      (op_front),
       .o_op_len        (op_len),
       .o_op_port       (op_port),
+      .o_op_count      (op_count),
       .i_shaper_hold   (shaper_hold),
       .i_open_valid    (open_valid),
       .i_open_qid      (open_qid),
       .i_open_front    (open_front),
+      .i_open_count    (open_count),
       .i_open_later    (open_later),
       .i_open_time     (open_time),
       .i_closed_valid  (closed_valid),
       .i_closed_qid    (closed_qid),
+      .i_closed_count  (closed_count),
       .i_closed_time   (closed_time),
       .i_closed_cut    (closed_cut),
       .o_refresh_valid (refresh_valid),
       .o_refresh_qid   (refresh_qid),
+      .o_refresh_count (refresh_count),
       .i_refresh_ready (refresh_ready),
       .i_set_done      (i_queue_set_valid && o_queue_set_ready),
       .i_set_qid       (i_queue_set.qid),
@@ -288,19 +296,23 @@ module gtm_sched
       .i_op_front     (op_front),
       .i_op_len       (op_len),
       .i_op_port      (op_port),
+      .i_op_count     (op_count),
       .i_opened_valid (opened_valid),
       .i_opened_qid   (opened_qid),
       .i_refresh_valid(refresh_valid),
       .i_refresh_qid  (refresh_qid),
+      .i_refresh_count(refresh_count),
       .o_refresh_ready(refresh_ready),
       .o_hold         (shaper_hold),
       .o_open_valid   (open_valid),
       .o_open_qid     (open_qid),
       .o_open_front   (open_front),
+      .o_open_count   (open_count),
       .o_open_later   (open_later),
       .o_open_time    (open_time),
       .o_closed_valid (closed_valid),
       .o_closed_qid   (closed_qid),
+      .o_closed_count (closed_count),
       .o_closed_time  (closed_time),
       .o_closed_cut   (closed_cut),
       .o_init_done    (shaper_init_done)

@@ -32,6 +32,7 @@ module tb_queue_shaper
     longint last_op;
     longint wait_since;
     longint held_until;
+    logic [SHAPER_OP_COUNT_W-1:0] count;
   } queue_t;
 
   logic              clk;
@@ -54,6 +55,10 @@ module tb_queue_shaper
   logic              op_charge;
   logic              op_reply;
   len_t              op_len;
+  logic [SHAPER_OP_COUNT_W-1:0] op_count;
+  logic [SHAPER_OP_COUNT_W-1:0] refresh_count;
+  logic [SHAPER_OP_COUNT_W-1:0] open_count;
+  logic [SHAPER_OP_COUNT_W-1:0] closed_count;
   port_t             op_port;
   logic              refresh_valid;
   qid_t              refresh_qid;
@@ -106,16 +111,20 @@ module tb_queue_shaper
       .i_op_late      (1'b1),
       .i_op_len       (op_len),
       .i_op_port      (op_port),
+      .i_op_count     (op_count),
       .i_opened_valid (1'b0),
       .i_opened_qid   ('0),
       .i_refresh_valid(refresh_valid),
       .i_refresh_qid  (refresh_qid),
+      .i_refresh_count(refresh_count),
       .o_refresh_ready(refresh_ready),
       .o_hold         (hold),
       .o_open_valid   (open_valid),
       .o_open_qid     (open_qid),
+      .o_open_count   (open_count),
       .o_closed_valid (closed_valid),
       .o_closed_qid   (closed_qid),
+      .o_closed_count (closed_count),
       .o_closed_time  (closed_time),
       .o_closed_cut   (closed_cut),
       .o_init_done    (init_done)
@@ -212,6 +221,9 @@ module tb_queue_shaper
       if (index < 0 || !queues[index].wait_reply) begin
         error($sformatf("open reply for queue %0d that waits for none", open_qid));
       end else begin
+        if (open_count != queues[index].count)
+          error($sformatf("queue %0d replied open with count %0d, its operation's is %0d",
+                          open_qid, open_count, queues[index].count));
         if (queues[index].shaped && queues[index].op_cycle >= 0
             && open_cycle(queues[index]) > queues[index].op_cycle + SOON)
           error($sformatf("queue %0d replied open, opens at %0d after its operation at %0d",
@@ -228,6 +240,9 @@ module tb_queue_shaper
       end else if (queues[index].wait_reply) begin
         longint opens = open_cycle(queues[index]);
         longint at = absolute(cycle - 1000, closed_time);
+        if (closed_count != queues[index].count)
+          error($sformatf("queue %0d replied closed with count %0d, its operation's is %0d",
+                          closed_qid, closed_count, queues[index].count));
         if (opens <= queues[index].op_cycle + SOON && queues[index].op_charged)
           error($sformatf("queue %0d replied closed, opens at %0d after its operation at %0d",
                           closed_qid, opens, queues[index].op_cycle));
@@ -267,6 +282,7 @@ module tb_queue_shaper
     op_reply = 1'b0;
     op_len = '0;
     op_port = '0;
+    op_count = '0;
     if (index < 0) return;
     queue = queues[index];
     if (shaped != queue.shaped) error($sformatf("queue %0d shaped %0b", queue.qid, shaped));
@@ -289,6 +305,8 @@ module tb_queue_shaper
       op_reply = !hot || empties;
       op_len = len_t'(length);
       op_port = port_t'($urandom_range(0, NUM_PORTS - 1));
+      queue.count++;
+      op_count = queue.count;
       if (hot) count_hot++;
       else count_cold++;
       // A deferred hot charge keeps its queue from the next pick, as the
@@ -320,6 +338,8 @@ module tb_queue_shaper
         count_void_refresh++;
         op_valid = 1'b1;
         op_reply = 1'b1;
+        queue.count++;
+        op_count = queue.count;
         queue.op_cycle = cycle;
         queue.op_charged = 1'b0;
         queue.last_op = cycle;
@@ -402,6 +422,8 @@ module tb_queue_shaper
       int index = refresh_list[0];
       refresh_valid = 1'b1;
       refresh_qid = qid_t'(queues[index].qid);
+      queues[index].count++;
+      refresh_count = queues[index].count;
       queues[index].wait_reply = 1'b1;
       queues[index].wait_since = cycle;
       queues[index].op_charged = 1'b0;
@@ -445,7 +467,7 @@ module tb_queue_shaper
       while (find(qid) >= 0);
       queues[index] = '{qid: qid, shaped: 0, rate: 0, burst: 0, level: 0, since: 0, away: 0,
                         wait_reply: 0, op_cycle: 0, op_charged: 0, in_wheel: 0, expire: 0, cut: 0,
-                        last_op: -100, wait_since: 0, held_until: -1};
+                        last_op: -100, wait_since: 0, held_until: -1, count: 0};
     end
     prev_look = -1;
     prev_prev_look = -1;

@@ -119,6 +119,26 @@ module tb_sched;
   queue_shape_t shape_set;
   logic shape_ready;
 
+  // Replies to queues waiting for their bucket that only the count of their
+  // operation drops, because a newer operation or a setting of the queue
+  // came after it
+  longint count_drops;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_drops = 0;
+    end else begin
+      if (dut.u_queue_sched.u_away.i_open_valid
+          && dut.u_queue_sched.u_away.flight_r[dut.u_queue_sched.u_away.i_open_qid]
+          && !dut.u_queue_sched.u_away.open_current)
+        count_drops++;
+      if (dut.u_queue_sched.u_away.i_closed_valid
+          && dut.u_queue_sched.u_away.flight_r[dut.u_queue_sched.u_away.i_closed_qid]
+          && !dut.u_queue_sched.u_away.closed_current)
+        count_drops++;
+    end
+  end
+
   // Exact bucket of each shaped queue, checked at every pop. A lone queue
   // also follows its ideal departures, from its first pop on.
   localparam longint ONE = 64'd1 << RATE_FRAC_W;
@@ -143,6 +163,10 @@ module tb_sched;
   int     sh_worst_early[NUM_QUEUES];
   longint sh_pops[NUM_QUEUES];
   longint sh_set_seen;
+  // Settings that the bucket model has taken, and the ideal flag of the one
+  // in hand
+  longint sh_sets_taken;
+  bit     sh_set_ideal;
 
   // Voided decisions of shaped queues at a closed bucket. A closing may cost
   // one. The counts of voids past the reach of the open flags, whose bucket
@@ -223,37 +247,47 @@ module tb_sched;
     return 64 + SHAPE_OVERHEAD + int'((SHAPE_ROUND_ROBIN * rate + ONE - 1) / ONE);
   endfunction
 
-  task automatic shape(int qid, longint rate, int burst, bit ideal);
+  // The bucket model takes a setting in the cycle model, after the pop of
+  // the completion cycle, which the design charges to the old setting. Taken
+  // here, after the clock edge, it would race the cycle model for that pop.
+  task automatic shape_send(queue_shape_t setting, bit ideal);
+    longint taken = sh_sets_taken;
     @(posedge clk);
     shape_valid <= 1'b1;
-    shape_set <= '{qid: qid_t'(qid), shaped: 1'b1, rate: RATE_W'(rate), burst: BURST_W'(burst),
-                   recip: SHAPER_RECIP_W'(((64'd1 << 43) + rate - 1) / rate)};
-    do @(posedge clk); while (!shape_ready);
-    sh_set_seen = cyc;
+    shape_set <= setting;
+    sh_set_ideal = ideal;
+    wait (sh_sets_taken != taken);
     shape_valid <= 1'b0;
-    sh_on[qid] = 1'b1;
-    sh_rate[qid] = rate;
-    sh_burst[qid] = burst;
-    sh_level[qid] = longint'(burst) * ONE;
+  endtask
+
+  task automatic shape_take();
+    int qid = int'(shape_set.qid);
+    sh_set_seen = cyc;
+    sh_sets_taken++;
+    sh_on[qid] = shape_set.shaped;
+    if (!shape_set.shaped) return;
+    sh_rate[qid] = longint'(shape_set.rate);
+    sh_burst[qid] = longint'(shape_set.burst);
+    sh_level[qid] = longint'(shape_set.burst) * ONE;
     sh_since[qid] = sh_set_seen + 1;
     sh_bytes[qid] = 0;
     sh_pops[qid] = 0;
     sh_first[qid] = -1;
-    sh_ideal_on[qid] = ideal;
+    sh_ideal_on[qid] = sh_set_ideal;
     sh_ideal_next[qid] = -1;
     sh_worst_late[qid] = 0;
     sh_worst_early[qid] = 0;
     sh_voids[qid] = 0;
   endtask
 
+  task automatic shape(int qid, longint rate, int burst, bit ideal);
+    shape_send('{qid: qid_t'(qid), shaped: 1'b1, rate: RATE_W'(rate), burst: BURST_W'(burst),
+                 recip: SHAPER_RECIP_W'(((64'd1 << 43) + rate - 1) / rate)}, ideal);
+  endtask
+
   // A setting that leaves the queue unshaped, so that its backlog drains
   task automatic unshape(int qid);
-    @(posedge clk);
-    shape_valid <= 1'b1;
-    shape_set <= '{qid: qid_t'(qid), shaped: 1'b0, rate: '0, burst: '0, recip: '0};
-    do @(posedge clk); while (!shape_ready);
-    shape_valid <= 1'b0;
-    sh_on[qid] = 1'b0;
+    shape_send('{qid: qid_t'(qid), shaped: 1'b0, rate: '0, burst: '0, recip: '0}, 1'b0);
   endtask
 
   // Keeps a queue at the depth with packets of random lengths, one enqueue
@@ -788,6 +822,8 @@ module tb_sched;
 
     if (peek_prev && !pop_valid && sh_on[int'(peek_prev_qid)])
       shape_void(int'(peek_prev_qid));
+
+    if (shape_valid && shape_ready) shape_take();
 
     if (frozen_valid && peek_prev && peek_prev_qid == frozen_qid) frozen_picks++;
 
@@ -2537,17 +2573,19 @@ module tb_sched;
       for (int qid = 0; qid < NUM_QUEUES; qid++) sh_on[qid] = 1'b0;
     end
 
-    // A lone shaped queue of mixed lengths at 17.6 Gb/s whose bucket is set
+    // A shaped queue of mixed lengths at 17.6 Gb/s whose bucket is set
     // again, to the same rate, every 11 to 40 cycles while it is backlogged,
-    // run with +bucket_reset. A setting often completes within a few cycles
-    // of a charge that closes the bucket beyond the soon window, so the
-    // queue is charged again from the full bucket while the closed reply of
-    // the first charge is still on its way. The bucket model is left off,
-    // because it charges a decision made in the cycle of a completion to
-    // the new setting. The design's assertions and the drain check the run.
-    if ($test$plusargs("bucket_reset")) begin
+    // alone in its class with +bucket_reset and beside a backlogged unshaped
+    // queue with +bucket_reset_shared. A setting often completes within a
+    // few cycles of a charge that closes the bucket beyond the soon window,
+    // so the queue is charged again from the full bucket while the closed
+    // reply of the first charge is still on its way. The bucket model checks
+    // every pop, and the run must meet replies that only their count drops.
+    if ($test$plusargs("bucket_reset") || $test$plusargs("bucket_reset_shared")) begin
+      bit shared = $test$plusargs("bucket_reset_shared");
       longint stop;
       longint next_set;
+      longint drops_before;
       int enqueued;
       gen_queues.delete();
       @(negedge clk);
@@ -2556,9 +2594,10 @@ module tb_sched;
       free_min = 2;
       free_max = 2;
       create(2990, 13, 1, 9216, LEN_SHORT);
+      if (shared) create(2991, 13, 1, 9216, LEN_SHORT);
       shape(2990, 86846765, 84, 1'b0);
-      sh_on[2990] = 1'b0;
       enqueued = 0;
+      drops_before = count_drops;
       stop = cyc + 20000;
       next_set = cyc + 40;
       while (cyc < stop) begin
@@ -2567,15 +2606,18 @@ module tb_sched;
           sched_enq.push_back('{cycle: cyc + 1, qid: 2990, len: $urandom_range(1518, 64)});
           enqueued++;
         end
+        if (shared && qm_q[2991].size() < 4 && !enqueue_due(2991))
+          sched_enq.push_back('{cycle: cyc + 1, qid: 2991, len: $urandom_range(1518, 64)});
         if (cyc >= next_set) begin
           shape(2990, 86846765, 84, 1'b0);
-          sh_on[2990] = 1'b0;
           next_set = cyc + $urandom_range(40, 11);
         end
       end
-      $display("MEASURED lone shaped queue set again every 11 to 40 cycles: %0d packets enqueued",
-               enqueued);
+      $display("MEASURED shaped queue set again every 11 to 40 cycles, %0s: %0d packets enqueued, %0d replies dropped by their count",
+               shared ? "beside an unshaped queue" : "alone in its class", enqueued,
+               count_drops - drops_before);
       if (enqueued < 50) fail($sformatf("queue 2990 took only %0d packets", enqueued));
+      if (count_drops == drops_before) fail("no reply was dropped by its count");
       unshape(2990);
       drain("shaped queue set again every few cycles");
     end
