@@ -93,16 +93,17 @@ Shaping
   shaped queues in the class. The first 20 departures follow a cold charge,
   whose return the specification does not bound, and are allowed 40 cycles
   (14 seen).
-* A queue's operation count has two bits, so a reply is told from those of
-  the queue's last three operations only. By the depths of the bucket
-  pipeline, a cold operation's closed reply comes 14 cycles after its issue
-  and a refresh after a cut wait can wait 8 cycles more behind a setting.
-  A setting followed by hot charges every second cycle of a bucket with a
-  large burst can give a queue four newer operations in that time, and an
-  old closed reply then matches the count of the newest one. The queue
-  would be filed in the wheel at the open cycle of the old operation. No
-  test has met this, and four bits would rule it out by the same depths
-  (at most 12 operations in 22 cycles).
+* A queue's operation count has two bits, so a reply is told apart from
+  those of the queue's last three operations only. By the depths of the
+  bucket pipeline, a cold operation's closed reply comes 14 cycles after its
+  issue, and the reply of a refresh after a cut wait up to 23 cycles after
+  its request, because the refresh can wait behind a setting. A setting
+  followed by charges every second cycle, from a bucket with a large burst,
+  can give a queue four newer operations in that time, and an old closed
+  reply then matches the count of the newest one. The queue would be filed
+  in the wheel at the open cycle of the old operation. No test has met
+  this. Four bits would rule it out by the same depths, since a queue takes
+  at most 12 operations in 23 cycles (found by reasoning).
 * A queue parked in the wheel by a voided pick in the cycle in which a
   setting of its bucket completes is not brought back by that setting. It
   waits for the open cycle of the old bucket, which costs it that wait but
