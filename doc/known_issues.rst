@@ -104,10 +104,6 @@ Shaping
   in the wheel at the open cycle of the old operation. No test has met
   this. Four bits would rule it out by the same depths, since a queue takes
   at most 12 operations in 23 cycles (found by reasoning).
-* A queue parked in the wheel by a voided pick in the cycle in which a
-  setting of its bucket completes is not brought back by that setting. It
-  waits for the open cycle of the old bucket, which costs it that wait but
-  no second return (found by reading).
 * The wheel's insert port takes parked queues first, then open replies, then
   closed replies. Where the wheel holds its ready low and a source of higher
   priority gets an entry meanwhile, the port's queue and time change while

@@ -196,7 +196,6 @@ module gtm_queue_sched_away
   logic closed_current;
   logic open_claim;
   logic set_fly;
-  logic set_fly_early;
   logic set_back;
   qid_t back_qid;
   logic expire_current;
@@ -367,22 +366,23 @@ module gtm_queue_sched_away
   // the hold ends within one level-one span.
   assign o_check_stale = i_check_tag != tag_r[qaddr_t'(i_check_qid)];
 
-  assign set_in_wheel = i_set_done && wheel_r[qaddr_t'(i_set_qid)]
-      && !(expire_take && i_expire_qid == i_set_qid);
+  // A queue parked in the cycle of the setting counts as in the wheel
+  assign set_in_wheel = i_set_done && (wheel_r[qaddr_t'(i_set_qid)]
+      || i_upd_parks && i_upd_qid == i_set_qid) && !(expire_take && i_expire_qid == i_set_qid);
   assign set_free = !stale_r[qaddr_t'(i_set_qid)] || stale_take && i_expire_qid == i_set_qid;
   assign set_now = set_in_wheel && set_free;
   assign set_hold = set_in_wheel && !set_free;
-  // Also a queue that starts its flight in the cycle of the setting
-  assign set_fly_early = i_set_done && (flight_r[qaddr_t'(i_set_qid)]
-      || i_upd_away && !i_upd_parks && i_upd_qid == i_set_qid);
-  assign set_fly = set_fly_early || i_set_done && refresh_step && i_expire_qid == i_set_qid;
+  // A queue waiting for a reply, also one that starts to wait in the cycle
+  // of the setting
+  assign set_fly = i_set_done && (flight_r[qaddr_t'(i_set_qid)]
+      || i_upd_away && !i_upd_parks && i_upd_qid == i_set_qid
+      || refresh_step && i_expire_qid == i_set_qid);
 
   // A drop that ends a hold waits for an empty return queue and a cycle
   // without a setting of another queue, so that one return is queued at a
-  // time
-  assign release_ok = !set_rejoin_valid_r
-      && !(i_set_done && wheel_r[qaddr_t'(i_set_qid)] && i_set_qid != i_expire_qid)
-      && !set_fly_early;
+  // time. Any such setting holds it, whether its queue returns or not,
+  // because the update's leave and park would reach the wheel's ready here.
+  assign release_ok = !set_rejoin_valid_r && !(i_set_done && i_set_qid != i_expire_qid);
   assign set_release = stale_take && set_held_r[qaddr_t'(i_expire_qid)];
   assign set_refile = set_now || set_release;
   assign refile_qid = set_now ? qaddr_t'(i_set_qid) : qaddr_t'(i_expire_qid);
