@@ -416,7 +416,7 @@ module gtm_queue_sched_away
         set_held_r[qaddr_t'(i_set_qid)] <= 1'b1;
       end
       if (set_refile) begin
-        set_held_r[qaddr_t'(refile_qid)] <= 1'b0;
+        set_held_r[refile_qid] <= 1'b0;
       end
       if (expire_take) begin
         set_held_r[qaddr_t'(i_expire_qid)] <= 1'b0;
@@ -432,7 +432,7 @@ module gtm_queue_sched_away
       tag_r <= '0;
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (set_refile && qaddr_t'(refile_qid) == qaddr_t'(queue)) begin
+        if (set_refile && refile_qid == qaddr_t'(queue)) begin
           tag_r[queue] <= tag_r[queue] + 1'b1;
         end
       end
@@ -448,7 +448,7 @@ module gtm_queue_sched_away
         stale_r[qaddr_t'(i_expire_qid)] <= 1'b0;
       end
       if (set_refile) begin
-        stale_r[qaddr_t'(refile_qid)] <= 1'b1;
+        stale_r[refile_qid] <= 1'b1;
       end
     end
   end
@@ -544,8 +544,8 @@ module gtm_queue_sched_away
         wheel_r[qaddr_t'(i_expire_qid)] <= 1'b0;
       end
       if (set_refile) begin
-        wheel_r[qaddr_t'(refile_qid)] <= 1'b0;
-        cut_r[qaddr_t'(refile_qid)]   <= 1'b0;
+        wheel_r[refile_qid] <= 1'b0;
+        cut_r[refile_qid]   <= 1'b0;
       end
       if (i_ret_pop) begin
         away_r[i_ret_addr]    <= 1'b0;
