@@ -93,40 +93,6 @@ Shaping
   shaped queues in the class. The first 20 departures follow a cold charge,
   whose return the specification does not bound, and are allowed 40 cycles
   (14 seen).
-* A queue waiting for its bucket's result when its bucket is set comes back
-  at once, but the queue shaper keeps only the address of the last setting
-  for that purpose. When a second setting of another queue completes within
-  the 9 cycles after the first, a reply of the first queue's older operation
-  can file it in the wheel instead, and its next decision comes up to 6
-  cycles later than it would (found by a directed probe of the scheduler
-  unit testbench, no registered test).
-* A hot charge that closes its bucket beyond the soon window has its closed
-  reply on the way for about 10 cycles. When a setting of the queue
-  completes in that time, the bucket is full again and the queue can be
-  charged a second time before that reply comes. The pick after the second
-  charge is voided, and the queue leaves to wait for the reply of the second
-  charge. The reply of the first charge comes first and brings the queue
-  back, and the reply of the second one then files it in the wheel while it
-  is in its list again, which ``a_wheel_only_away`` flags. The queue would
-  come back a second time. When the first reply files the queue in the
-  wheel instead and the wheel returns it at once, the second reply meets
-  it in the return lane and files it again, so it comes back twice, which
-  ``a_returned_once`` flags. ``sched_shape_reset`` sets a lone queue at
-  17.6 Gb/s again every 11 to 40 cycles and fails in one of these ways
-  (listed as a known failure). The bucket model of the scheduler testbench also charges
-  a decision made in the cycle of a completion to the new setting, where
-  the design charges it to the old one, so that test leaves the model off.
-  ``top_shape_set_churn`` runs the same queue at the top level with 64- to
-  1,518-byte packets, each setting pushed 11 to 40 cycles after the
-  completion of the one before, since a setting takes about 56 cycles to
-  complete. It fails on ``a_wheel_only_away`` on seeds 1, 2, 4, 5 and 6 of
-  the full build and seed 1 of the build without flow control, WRED and
-  multicast (all listed as known failures, seeds 4 to 6 in ``make
-  regress``), and in the simulator seeds 3 and 7 passed. Verilator stops
-  at the first failed assertion, so the figures below are those of the
-  simulator (``make test TESTS=top_shape_set_churn
-  top_shape_set_churn_SIMS=sim``), where every packet left once and in
-  order.
 * The ports date a decision only to within the delay to its first beat,
   which ``top_shape_set_churn`` bounds from settings that meet the waiting
   queue (1 to 23 cycles), and a completion only to within the last poll of

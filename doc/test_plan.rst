@@ -177,7 +177,7 @@ issues).
        ``a_one_void_per_closing``, in Verilator. At the ports it checks
        order, a minimum of departures from the rate and a stall limit, and
        the bucket only between departures that no completion can separate,
-       which are few. It fails on the present RTL (see the known issues).
+       which are few.
    * - A setting that meets a queue in the wheel while its stale entry
        still waits is held, and brings the queue back within 66,048 cycles
        of its completion

@@ -81,16 +81,16 @@ sched_shape_ARGS := +shape
 # mixed lengths, and a shaped queue picked once a round whose bucket stays
 # closed past the reach of the open flags. The lone queue of mixed lengths
 # at four more rates, four shaped queues of one class set again while
-# backlogged, a lone shaped queue set again every few cycles, and a shaped
-# queue alone in a weighted class that shares its port with another class.
+# backlogged, a shaped queue set again every few cycles, alone in its class
+# and beside a backlogged unshaped queue, and a shaped queue alone in a
+# weighted class that shares its port with another class.
 SCHED_SHAPE_TESTS := sched_shape_shared sched_shape_voids sched_shape_mixed sched_shape_refresh \
-  sched_shape_mixed_rates sched_shape_churn sched_shape_reset sched_shape_class_turn
+  sched_shape_mixed_rates sched_shape_churn sched_shape_reset sched_shape_reset_shared \
+  sched_shape_class_turn
 TESTS += $(SCHED_SHAPE_TESTS)
 $(foreach test,$(SCHED_SHAPE_TESTS),$(eval $(test)_TOP := tb_sched)\
   $(eval $(test)_FILES := dv/unit/sched/tb_sched.f)\
   $(eval $(test)_ARGS := +$(test:sched_shape_%=bucket_%)))
-sched_shape_reset_KNOWN := the closed reply of a charge made just before a setting brings the queue back after its second charge from the full bucket, and the reply of that charge then files it in the wheel while it is listed or brings it back a second time
-sched_shape_reset_KNOWN_MATCH := %Error: gtm_queue_sched_away\.sv:[0-9]+: Assertion failed in tb_sched\.dut\.u_queue_sched\.u_away\.a_(wheel_only_away|returned_once): .assert. failed\.$$
 sched_seed2_TOP := tb_sched
 sched_seed2_FILES := dv/unit/sched/tb_sched.f
 sched_seed2_SEED := 2
@@ -697,18 +697,16 @@ $(foreach name,$(HELD_WINDOW_RUNS),$(eval $(name)_TOP := tb)\
     $(eval $(name)_REGRESS := 1)))
 
 # A shaped queue of 64- to 1,518-byte packets set again 11 to 40 cycles after
-# each completion for 20,000 cycles, on both builds. The RTL fails it on
-# seeds 1, 2, 4, 5 and 6 and passed it on seeds 3 and 7, so make regress
-# takes seeds 4 to 6.
+# each completion for 20,000 cycles, on both builds. Seeds 1, 2 and 4 to 6
+# meet replies of operations older than a setting, and make regress takes
+# seeds 4 to 6.
 SHAPE_CHURN_TESTS := shape_set_churn shape_set_churn_seed2 shape_set_churn_lite shape_set_churn_seed4 \
   shape_set_churn_seed5 shape_set_churn_seed6
 TESTS += $(SHAPE_CHURN_TESTS:%=top_%)
 $(foreach test,$(SHAPE_CHURN_TESTS),$(eval top_$(test)_TOP := tb)\
   $(eval top_$(test)_FILES := dv/tb/tb.f)\
   $(eval top_$(test)_C := $(GM_C))\
-  $(eval top_$(test)_ARGS := +TEST=shape_set_churn)\
-  $(eval top_$(test)_KNOWN := a reply of a bucket operation older than the setting or than a later charge of the queue files it in the wheel while it is listed)\
-  $(eval top_$(test)_KNOWN_MATCH := %Error: gtm_queue_sched_away\.sv:[0-9]+: Assertion failed in tb\.dut\.u_sched\.u_queue_sched\.u_away\.a_wheel_only_away: .assert. failed\.$$$$))
+  $(eval top_$(test)_ARGS := +TEST=shape_set_churn))
 top_shape_set_churn_lite_FILES := dv/tb/tb_lite.f
 $(foreach seed,2 4 5 6,$(eval top_shape_set_churn_seed$(seed)_SEED := $(seed)))
 $(foreach seed,4 5 6,$(eval top_shape_set_churn_seed$(seed)_REGRESS := 1))

@@ -320,8 +320,10 @@ package gtm_pkg;
   // Count of a queue's bucket operations, carried by each operation and its
   // reply. A reply whose count is not the queue's newest is dropped, so an
   // older operation's reply never moves a queue after a later charge or
-  // setting.
-  localparam int SHAPER_OP_COUNT_W = 2;
+  // setting. A reply can come up to 23 cycles after its request (a refresh
+  // behind a setting), in which a queue takes at most 12 operations, so four
+  // bits never wrap onto the newest.
+  localparam int SHAPER_OP_COUNT_W = 4;
 
   // Queue bucket settings, with the reciprocal ceil(2^43 / rate)
   typedef struct packed {
