@@ -279,10 +279,10 @@ module gtm_queue_sched_away
   assign o_refresh_count = count_r[qaddr_t'(i_expire_qid)] + 1'b1;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_r <= '0;
-    end else begin
-      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (!i_rst_n) begin
+        count_r[queue] <= '0;
+      end else begin
         count_r[queue] <= count_r[queue]
             + count_t'(upd_step && upd_addr == qaddr_t'(queue))
             + count_t'(refresh_step && qaddr_t'(i_expire_qid) == qaddr_t'(queue))
