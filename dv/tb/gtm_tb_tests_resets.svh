@@ -8,6 +8,12 @@ int churn_offered;
 int churn_length_min;
 int churn_length_max;
 
+// Shared with the stall watch, which runs in a process of its own. Verilator
+// gives a forked process its own copy of the task's locals, so these must
+// live here.
+bit churning;
+longint churn_stalled;
+
 // Pushes SET_SHAPER with the arguments already in the registers and reads
 // its completion. CMD_STATUS.CPL rises in the cycle of the completion, so
 // polling it places the completion after the start of the last read that
@@ -95,7 +101,6 @@ task automatic test_shape_set_churn();
   int settings;
   int departures;
   int minimum;
-  longint stalled = 0;
   int chained = 0;
   int origin;
   longint charged;
@@ -104,7 +109,6 @@ task automatic test_shape_set_churn();
   longint worst_late = 0;
   real worst_over = -1.0e9;
   string first_over = "";
-  bit churning = 1'b0;
 
   void'($value$plusargs("window=%d", window));
   void'($value$plusargs("stall_limit=%d", stall_limit));
@@ -169,10 +173,11 @@ task automatic test_shape_set_churn();
   churn_length_min = 64;
   churn_length_max = 1518;
   churning = 1'b1;
+  churn_stalled = 0;
   fork
     while (churning) begin
       longint last = stream_count[0] > 0 ? stream_cycles[0][stream_count[0] - 1] : cycle;
-      if (cycle - last > stalled) stalled = cycle - last;
+      if (cycle - last > churn_stalled) churn_stalled = cycle - last;
       if (cycle - last > stall_limit)
         fail($sformatf("queue %0d sent nothing for %0d cycles while settings were pushed", QID, stall_limit));
       @(posedge clk);
@@ -241,7 +246,7 @@ task automatic test_shape_set_churn();
   minimum = int'(0.9 * real'(RATE) * (stop - start) / real'(1 << 24) / LARGEST_CHARGE);
   measured($sformatf("queue %0d shaped to %.1f Gb/s, burst %0d bytes, %0d cycles: %0d settings completed %0d to %0d cycles apart, %0d departures (at least %0d), largest lateness %0d cycles, longest time without a departure %0d cycles (limit %0d)",
                      QID, gm_shape_rate_bps(RATE) / 1.0e9, BURST, stop - start, settings, gap_min, gap_max,
-                     departures, minimum, worst_late, stalled, stall_limit));
+                     departures, minimum, worst_late, churn_stalled, stall_limit));
   measured($sformatf("queue %0d: %0d of %0d departures follow one of their bucket with no completion possible between, worst excess over the bucket %0s bytes (bound 0), lateness measured on these",
                      QID, chained, stream_count[0], worst_text(worst_over)));
 
