@@ -117,11 +117,12 @@ def faults(body):
     return found
 
 
-def candidates(path, functions=False):
+def candidates(path, functions=False, continued=False):
     """Lines of one file that can take a fault, with their kind and faults."""
     found = []
     in_always, depth, in_comment, ifdefs = False, 0, False, 0
     in_function, in_header = False, False
+    assign_target = None
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         code, comment = raw, ""
         if in_comment:
@@ -155,6 +156,22 @@ def candidates(path, functions=False):
             in_header = not code.endswith(";")
             continue
         in_body = functions and in_function
+
+        # The lines after the first of a continuous assignment are drawn
+        # from only when asked, for the same reason. Each is a fault target
+        # as a whole, of the kind its assignment's target gives.
+        if assign_target is not None:
+            target_name, assign_target = assign_target, None if code.endswith(";") else assign_target
+            if not continued or ifdefs or SKIP.search(code):
+                continue
+            options = faults(code)
+            if options:
+                control = bool(CONTROL_NAME.search(target_name))
+                news = [indent + new + gap + comment for _, new in options]
+                found.append((number, "control" if control else "data", raw.strip(), news))
+            continue
+        if code.startswith("assign ") and not code.endswith(";"):
+            assign_target = re.match(r"assign\s+(\w+)", code).group(1)
 
         starts = bool(ALWAYS.match(code))
         if starts:
@@ -208,6 +225,9 @@ def main():
                         help="leave out the files rtl/gtm_UNIT_*.sv")
     parser.add_argument("--functions", action="store_true",
                         help="draw from the bodies of functions too")
+    parser.add_argument("--continued", action="store_true",
+                        help="draw from the later lines of continuous assignments too")
+    parser.add_argument("--unit", help="name the rows' unit so, for a draw from part of a unit")
     parser.add_argument("units", nargs="+", metavar="UNIT=TEST",
                         help="unit (files rtl/gtm_UNIT.sv, rtl/gtm_UNIT_*.sv or rtl/lib/gtm_UNIT.sv)"
                         " and its test")
@@ -234,7 +254,7 @@ def main():
             sys.exit(f"draw.py: {spec}: expected UNIT=TEST with files rtl/gtm_{unit}*.sv")
         for path in paths:
             file = str(path.relative_to(ROOT))
-            for number, kind, old, news in candidates(path, args.functions):
+            for number, kind, old, news in candidates(path, args.functions, args.continued):
                 if (file, old) in taken or not first <= number <= last:
                     continue
                 key = f"{file}:{number}"
@@ -252,12 +272,14 @@ def main():
     lines_option = f" --lines {args.lines}" if args.lines else ""
     lines_option += " --exact" if args.exact else ""
     lines_option += " --functions" if args.functions else ""
+    lines_option += " --continued" if args.continued else ""
+    lines_option += f" --unit {args.unit}" if args.unit else ""
     added = [f"# draw --seed {args.seed} --count {args.count}{lines_option} {' '.join(args.units)}"]
     for key in picked:
         unit, file, number, kind, old, news, test = details[key]
         digest = hashlib.sha256(f"{args.seed}:{key}".encode()).digest()
         new = news[int.from_bytes(digest[:4], "big") % len(news)].strip()
-        added.append("\t".join([f"m{next_id:02d}", unit, file, str(number), kind, old, new, test]))
+        added.append("\t".join([f"m{next_id:02d}", args.unit or unit, file, str(number), kind, old, new, test]))
         next_id += 1
     with TABLE.open("a") as table:
         table.write("\n".join(added) + "\n")
