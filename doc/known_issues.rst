@@ -199,6 +199,25 @@ Shaping
   assertion ``a_one_void_per_closing`` checks in every test and the
   scheduler testbench counts in ``sched_shape_voids``. No figure of the
   decisions lost this way was taken.
+* The operation count has four bits. A reply comes at most 23 cycles after
+  its request (a refresh that waits behind a setting), and a queue takes at
+  most one decision every second cycle, so about 13 operations of one queue
+  can be in flight against 16 values. That bound is taken from the depths
+  of the bucket pipeline and is not checked by an assertion, and a refresh
+  that waits longer behind scrubs and settings would narrow it (found by
+  reading). No assertion checks either that an update and a refresh of one
+  queue never take a count in the same cycle, which would leave the queue
+  waiting for a reply that never matches.
+* A class keeps its deficit while its only queue waits for its bucket. When
+  that queue is moved or deleted while it waits, or waits long in the wheel
+  after a cold charge, the class keeps up to one class quantum with no
+  listed queue until a queue joins it again, and that queue's first round
+  can exceed the fairness bound by that amount. No test moves or deletes a
+  queue while it waits, and ``sched_shape_class_turn`` covers only a short
+  wait (found by reading).
+* ``a_class_emptied_only_by_empty_queue`` allows the far foreseen charge by
+  its hot and far terms without the length compare of the design's rule,
+  so it cannot catch a fault in that compare.
 * The wheel's generation tag has one bit, so a queue can have one stale
   entry. A setting that meets a queue whose stale entry is still in the
   wheel is held until the wheel drops that entry at its next migration,
@@ -460,6 +479,14 @@ Mutants
   reset, is taken from its RTL and not proved. A miter with the real queue
   scheduler at 16 queues did not finish within six minutes.
 * m72 and m76 survive and take the two waivers (``dv/mutants/waivers.txt``).
+* m481 (the open reply's count compare) and m482 (the count step of a
+  refresh) survive ``sched_shape_reset``, m485 (the class-empties rule)
+  survives ``sched_shape_class_turn``, and m486 and m487 (the age compares
+  of the hot-charge look-up) survive ``queue_shaper``. None of the five has
+  been read yet for a stronger test or a proof, so the mutant target is not
+  met. The proofs of m200, m202, m300, m301 and m439 read files that the
+  queue-bucket mends changed and were not run again, and the rows on
+  unchanged files were not run on the present RTL.
 * m73 and m307 were drawn on lines of the migration visit that were
   rewritten when visits moved to free decision slots, and now carry their
   faults on the lines that do the same job (the visit offer and the record
@@ -485,13 +512,20 @@ Mutants
 Synthesis, layout and equivalence
 ---------------------------------
 
+* The layout of the present RTL (``make pnr``, seven cores) did not close.
+  The router stopped after 5 rounds with 696 violations left and nets
+  unrouted, so the flow ended at detailed routing with no slack taken after
+  routing. The layout of the RTL before the queue-bucket mends, with the
+  same scripts, had routed with no violation. The cause was not looked
+  into, and the equivalence and gate-level runs below are of the present
+  RTL's synthesized netlist, not of a layout.
 * Both builds meet 425 MHz after synthesis at the slow corner with no
-  failing endpoint, the full build by +135.5 ps (``make synth``) and the
-  reduced build by +308.5 ps (``make build/reduced/gtm_top.v``). These are
+  failing endpoint, the full build by +58.3 ps (``make synth``) and the
+  reduced build by +244.8 ps (``make build/reduced/gtm_top.v``). These are
   estimates of synthesis before layout, and the full build is not laid out.
-* The reduced build holds 811,473 cells, of which 149,361 are flip-flops
+* The reduced build holds 833,529 cells, of which 151,690 are flip-flops
   (``make build/reduced/gtm_top.v``), and its layout at both corners peaks
-  at 16.2 GB of the machine's 24 GiB in detailed routing. The largest parts
+  at 19.5 GB of the machine's 24 GiB in detailed routing. The largest parts
   are the queue scheduler (125,025 cells), the wheel (71,022), the egress
   gate (73,553), the class and port shaper lanes (57,007, 57,564 and
   28,940), the queue shaper (54,453) and the ingress (54,262). The margins,
@@ -571,15 +605,15 @@ Synthesis, layout and equivalence
 CI
 --
 
-* The two-core CI time (67.5 minutes against 90) was measured pinned to two
-  cores of an eight-core machine whose other cores ran other simulations
-  for its first 35 minutes, not on a machine of two cores alone.
-* ``make regress`` was not run as one command on the present commit. Its
-  checks were run in one clean clone of an earlier commit of the same RTL:
-  CI's 193 on eight cores, then the 172 mutant rows and the 22 simulator and
-  long runs that CI leaves out, on six cores. All passed but the waived m72
-  and m76. The four second-seed runs of ``top_shape_held`` that it has
-  gained since were run alone and passed.
+* The eight-core CI time (39.2 minutes against 30) was measured while the
+  machine also ran other simulations and a gate-level run, so it is not a
+  figure of CI alone.
+* ``make regress`` was not run on the present RTL. Of the checks it adds
+  to CI, only the 32 mutant rows on the files of the queue-bucket mends
+  were run (see Mutants).
+* The two-core CI time was not measured on the present commit, which adds
+  the ``top_shape_class_share``, ``top_shape_held_class100_window`` and
+  ``top_shape_set_churn`` runs and two scheduler unit tests to CI.
 * A test listed as a known failure is matched on three lines of its log:
   the first that holds "error", the first ``TEST FAILED`` line and the first
   simulator error. A failure of another kind that comes later in the same
